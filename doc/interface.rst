@@ -1,0 +1,1218 @@
+Ashland-BDT interface specification
+===================================
+
+Ashland-BDT is a fixed-latency boosted-decision-tree trigger classifier. A new
+crossing arrives every 11 core cycles on 16 links, and exactly ``L`` cycles
+after the last word of its frames the block emits one decision word for it.
+Nothing between the link inputs and the decision output can stall. A fixed
+schedule, set by a crossing sequencer that is locked to the crossing marker,
+decides when each crossing enters and when its decision leaves. Data errors
+never move the schedule. They set error flags that travel with the crossing,
+and a flagged crossing gets the programmed default decision.
+
+This document specifies everything that can be seen at the ports and through
+the registers. A testbench and a reference model can be written from it
+alone. Every number that verification needs is given here once.
+
+Clock, reset and ports
+----------------------
+
+The block has one clock, ``clk_i`` (440 MHz, 11 cycles per 40 MHz crossing),
+and one clock domain. Every input is sampled on the rising edge of ``clk_i``
+and every output changes only after it. Resets are synchronous.
+
+Standalone top ``ashl_bdt_top``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk_i``
+     - in
+     - 1
+     - core clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - hardware reset, active low, synchronous
+   * - ``link_data_i``
+     - in
+     - 16 x 64
+     - lane ``n`` occupies bits ``64n+63 : 64n``
+   * - ``link_valid_i``
+     - in
+     - 16
+     - word valid, one bit per lane
+   * - ``link_sof_i``
+     - in
+     - 16
+     - frame start, one bit per lane, high with word 0
+   * - ``marker_i``
+     - in
+     - 1
+     - crossing marker strobe
+   * - ``marker_xid_i``
+     - in
+     - 12
+     - crossing ID carried by the marker
+   * - ``veto_i``
+     - in
+     - 4
+     - external veto inputs
+   * - ``dec_valid_o``
+     - out
+     - 1
+     - decision word valid, one cycle per crossing
+   * - ``dec_word_o``
+     - out
+     - 32
+     - decision word
+   * - ``mon_valid_o``
+     - out
+     - 1
+     - score monitoring beat valid
+   * - ``mon_sop_o``
+     - out
+     - 1
+     - first beat of a crossing's monitoring record
+   * - ``mon_data_o``
+     - out
+     - 64
+     - score monitoring beat
+   * - ``s_axi_*``
+     - 
+     - 
+     - AXI4-Lite slave, 16-bit address, 32-bit data (see below)
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, active high
+
+The AXI4-Lite port has the usual channels: ``s_axi_awvalid``,
+``s_axi_awready``, ``s_axi_awaddr[15:0]``, ``s_axi_awprot[2:0]``,
+``s_axi_wvalid``, ``s_axi_wready``, ``s_axi_wdata[31:0]``,
+``s_axi_wstrb[3:0]``, ``s_axi_bvalid``, ``s_axi_bready``,
+``s_axi_bresp[1:0]``, ``s_axi_arvalid``, ``s_axi_arready``,
+``s_axi_araddr[15:0]``, ``s_axi_arprot[2:0]``, ``s_axi_rvalid``,
+``s_axi_rready``, ``s_axi_rdata[31:0]`` and ``s_axi_rresp[1:0]``. The
+protection bits are ignored.
+
+Cascade top ``ashl_bdt_cascade_top``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cascade top has every port of the standalone top except ``veto_i``, and
+adds the partial-score ports below. It has no decision unit. Its
+``dec_word_o`` carries the result word described under `Cascade variant`_.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``casc_in_valid_i``
+     - in
+     - 1
+     - partner partial-score beat valid
+   * - ``casc_in_data_i``
+     - in
+     - 64
+     - partner partial-score beat
+   * - ``casc_out_valid_o``
+     - out
+     - 1
+     - own partial-score beat valid
+   * - ``casc_out_data_o``
+     - out
+     - 64
+     - own partial-score beat
+
+Link frames
+-----------
+
+Each lane carries one frame of 11 words per crossing, word 0 first, one word
+per cycle with ``link_valid_i`` high. ``link_sof_i`` is high with word 0
+only. At full occupancy the frames of consecutive crossings follow each other
+with no gap. Lanes ``4t`` to ``4t+3`` carry objects of type ``t`` (0 to 3).
+Word ``w`` of lane ``4t+k`` holds object slot ``s = 4w + k`` of type ``t``,
+so each type has 44 slots.
+
+Word layout
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - description
+   * - 63:48
+     - control
+     - see the next table
+   * - 47
+     - valid
+     - slot holds an object
+   * - 46:31
+     - pt
+     - transverse momentum, unsigned 16 bits
+   * - 30:19
+     - eta
+     - pseudorapidity, signed 12 bits
+   * - 18:7
+     - phi
+     - azimuth, signed 12 bits
+   * - 6:0
+     - quality
+     - unsigned 7 bits
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits 63:60
+     - bits 59:48
+   * - 0
+     - lane number
+     - crossing ID
+   * - 1 to 9
+     - lane number
+     - reserved, sent as zero
+   * - 10
+     - CRC bits 15:12
+     - CRC bits 11:0
+
+The receiver ignores the lane number and the reserved bits. A slot whose
+valid bit is clear is empty, and its other object bits are ignored.
+
+CRC
+~~~
+
+The CRC is CRC-16-CCITT with polynomial ``0x1021``, initial value ``0xFFFF``,
+no reflection and no final XOR (the check value of the ASCII string
+``123456789`` is ``0x29B1``). It covers the 11 words of the frame in order,
+each word as 64 bits most significant bit first, with bits 63:48 of word 10
+taken as zero. The result is sent in bits 63:48 of word 10.
+
+Crossing marker and sequencer
+-----------------------------
+
+The crossing clock arrives as ``marker_i``, a one-cycle strobe every 11
+cycles, with the crossing's 12-bit ID on ``marker_xid_i``. After either reset
+ends, the crossing sequencer is unlocked and waits for the first marker. The
+cycle in which that marker is seen is phase 0 of the slot of crossing
+``marker_xid_i``, and the sequencer is locked from then on. Each later slot
+starts 11 cycles after the previous one and belongs to the next crossing ID
+(modulo 4096). A marker seen in the first cycle after a reset ends locks the
+sequencer.
+
+Once locked, the sequencer runs free and only checks later markers. In each
+slot the marker must appear in phase 0 with the slot's crossing ID. The
+following marker errors flag the crossing of the slot in which they are seen
+with ``MARKER`` and increment ``MARKER_ERRORS``:
+
+* no marker in phase 0 (missing),
+* a marker in any phase other than 0 (mistimed),
+* a marker in phase 0 with another crossing ID (wrong ID).
+
+A slot with more than one of these counts once. Every slot still starts
+exactly one crossing and releases exactly one decision. Only a reset or the
+``RELOCK`` command moves the sequencer's phase. ``RELOCK`` performs a soft
+datapath reset (see `Resets`_), so no crossing is in flight when the phase
+changes.
+
+Receive window, T0 and latency
+------------------------------
+
+The receive offset ``R`` (register ``RX_OFFSET``, 8 to 63) places the frames
+against the marker. For the crossing whose slot starts at marker cycle
+``M``, word 0 of every enabled lane must be presented in the receive window,
+cycles ``M + R - 8`` to ``M + R``. The lanes may arrive in any order within
+the window, so up to 8 cycles of skew are absorbed.
+
+The latency reference ``T0`` of a crossing is ``M + R + 10``, the latest cycle
+in which the last word of an in-window frame can be presented. The decision
+word of the crossing is presented on ``dec_word_o`` with ``dec_valid_o`` high
+in cycle ``T0 + L`` exactly, where ``L`` is the ``LATENCY`` register. This
+does not depend on the lanes' actual arrival, the data, errors, the model or
+any register other than ``RX_OFFSET`` and ``LATENCY``.
+
+``L`` ranges from ``L_MIN`` to 176. ``L_MIN`` is the block's intrinsic
+latency, read from the ``LMIN`` register. It is 76 (see `Latency budget`_).
+With ``L = L_MIN`` and a lane 8 cycles early, the decision still leaves within
+84 cycles of that lane's last word. With ``L`` at most 80 every frame's last
+word is within 88 cycles of its decision.
+
+Lane checks
+~~~~~~~~~~~
+
+Every enabled lane (``LANE_ENABLE``) is checked in every slot after lock.
+Each check below that fails counts once in the lane's counter of that kind
+and flags the crossing with ``LINK``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - error
+     - counter
+     - condition
+   * - missing frame
+     - ``TIMING``
+     - no word with ``link_valid_i`` and ``link_sof_i`` high inside the window
+   * - late frame
+     - ``TIMING``
+     - a frame start in cycle ``M + R + 1``, after the window of its crossing
+   * - early frame
+     - ``TIMING``
+     - a frame start in cycle ``M + R + 2``, before the window of the next
+       crossing, which then also has no frame and counts as missing
+   * - length
+     - ``LENGTH``
+     - ``link_valid_i`` low on any of words 1 to 10 of an in-window frame,
+       or a second frame start before its word 10
+   * - CRC
+     - ``CRC``
+     - CRC mismatch on an in-window frame of full length
+   * - crossing ID
+     - ``XID``
+     - word 0 of an in-window frame carries an ID other than the slot's
+
+A late frame is charged to the crossing whose window it missed and an early
+frame to the crossing whose window it precedes. One slot and lane counts at
+most once per kind. Counting and flags are computed only while the sequencer
+is locked.
+
+Lane lock and enable
+~~~~~~~~~~~~~~~~~~~~
+
+A lane's frame in a slot is good when none of the checks above fails. Each
+enabled lane starts unlocked after either reset. It becomes locked after
+``LOCK_CFG.GOOD`` consecutive good frames, and a locked lane becomes unlocked
+after ``LOCK_CFG.BAD`` consecutive frames that are not good. The lock state
+is updated with each slot's frame before that crossing is judged, so a
+crossing is flagged ``LOCK`` when any enabled lane is unlocked after its own
+frame has been counted. A zero in either count acts as 1. A lane that loses
+lock raises the ``LOCK_LOST`` interrupt source.
+
+A lane whose ``LANE_ENABLE`` bit is clear is not checked, never flags a
+crossing, and its 11 slots read as empty. ``LANE_ENABLE`` is taken by the
+receiver at the start of each slot.
+
+Crossing data path
+------------------
+
+Objects
+~~~~~~~
+
+For each type, the 8 objects of highest pT among its 44 slots are selected
+and ranked 0 (highest) to 7. The sort key of an object in slot ``s`` is its
+pT followed by ``43 - s``, so of two objects with equal pT the one in the
+lower slot ranks higher. Empty slots rank below every object. Ranks beyond
+the number of objects present are empty.
+
+For each type ``t`` the receiver also forms:
+
+* ``SUM[t]``, the sum of pT over the type's objects with pT greater than the
+  sum threshold of type ``t`` (22 bits, unsigned),
+* ``COUNT[t]``, the number of the type's objects with pT greater than the
+  count threshold of type ``t`` (6 bits, unsigned).
+
+Features
+~~~~~~~~
+
+There are 64 features, each a signed 16-bit value. Feature ``f`` is formed
+from its definition (model items ``FEATDEF_A[f]`` and ``FEATDEF_B[f]``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - item bits
+     - meaning
+   * - source
+     - A 1:0
+     - 0 object field, 1 type pT sum, 2 type count, 3 zero
+   * - type
+     - A 3:2
+     - object type
+   * - rank
+     - A 6:4
+     - object rank, for source 0
+   * - field
+     - A 8:7
+     - 0 pT, 1 eta, 2 phi, 3 quality, for source 0
+   * - shift
+     - A 13:9
+     - right shift, 0 to 31
+   * - scale
+     - A 31:16
+     - signed multiplier
+   * - offset
+     - B 15:0
+     - signed offset
+   * - default
+     - B 31:16
+     - signed value for an empty rank
+
+The raw value ``r`` is the selected field (pT and quality zero-extended, eta
+and phi sign-extended), ``SUM[type]``, ``COUNT[type]``, or 0 for source 3.
+If the source is 0 and the selected rank is empty, the feature is the default
+value and no arithmetic is done. Otherwise, in exact integer arithmetic:
+
+.. code-block:: text
+
+   p = r * scale
+   q = (p + (shift > 0 ? 2**(shift - 1) : 0)) >> shift     (arithmetic shift, floor)
+   v = q + offset
+   feature = min(max(v, -32768), 32767)
+
+Local feature files and windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of the 24 engines reads its features from a 64-entry local file loaded
+through two windows, given by the model item ``WINDOWS`` of the engine
+(``baseA``, ``lenA``, ``baseB``, ``lenB``). Entry ``i`` of the file holds:
+
+* feature ``(baseA + i) mod 64`` for ``i < lenA``,
+* feature ``(baseB + i - lenA) mod 64`` for ``lenA <= i < lenA + lenB``,
+* zero for every other entry.
+
+Lengths are 0 to 64. Entries at 64 or above are dropped, so windows with
+``lenA + lenB > 64`` behave as if ``lenB`` were ``64 - lenA``.
+
+Trees
+~~~~~
+
+Each engine holds 11 tree slots, so the array holds 264 trees. Tree slot
+``j`` of engine ``e`` has a root word (``ROOT``), and levels 1 to 5 and the
+leaf level hold sibling pairs. A node has 23 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - node bits
+     - field
+   * - 22
+     - leaf flag
+   * - 21:16
+     - local feature index
+   * - 15:0
+     - signed threshold, or the signed leaf value when the leaf flag is set
+
+Traversal of slot ``j`` starts at the root with node index ``n = 0``. At a
+node that is not a leaf, with local feature value ``x`` and threshold
+``thr``, the direction is ``d = (x >= thr) ? 1 : 0`` (signed compare) and
+the child at the next level is element ``d`` of pair ``P[j * 2**k + n]`` of
+that level, where ``k`` is the parent's level, and ``n`` becomes
+``2n + d``. The pair element 0 is the node in bits 22:0, element 1 the node
+in bits 45:23. Levels are 0 (root) to 5. Below a level-5 node that is not a
+leaf, the tree value is element ``d`` of leaf pair ``LEAF[j * 32 + n]``
+(element 0 in bits 15:0, element 1 in bits 31:16). At a node with the leaf
+flag set, at any level, the tree value is the node's signed 16-bit value and
+the traversal reads nothing further. A depth-0 tree is a root leaf.
+
+The tree value is added into the score of the class stored in the root word
+(bits 24:23).
+
+Scores
+~~~~~~
+
+For each class ``c`` of 0 to 3, the raw score is
+
+.. code-block:: text
+
+   score[c] = min(max(BASE[c] + sum of the values of all 264 trees of class c, -32768), 32767)
+
+computed exactly and saturated once. Classes at or above the class count
+(``XF_CTRL.classes``) report a raw score of 0 and an output of 0. A score's
+LSB is ``2**-10``.
+
+Output transform
+~~~~~~~~~~~~~~~~
+
+The transform turns raw scores into outputs (unsigned 16 bits, LSB
+``2**-16``). All arithmetic below is exact integer arithmetic. ``sat_n``
+clamps to the signed ``n``-bit range and ``>>`` is an arithmetic shift.
+
+The polynomial evaluation is shared by both modes. Given an input
+``a`` (non-negative), a range ``rng`` and a centre ``ctr`` (both from the
+model) and a sign ``g`` (+1 or -1):
+
+.. code-block:: text
+
+   t = g * min(a, rng) - ctr
+   s = sat_18(t * 16)
+   horner(C, s):  p = C[6]
+                  for k in 5 down to 0:  p = sat_20(((p * s + 2**16) >> 17) + C[k])
+                  return p
+
+``C`` is a set of seven signed 20-bit coefficients (``C[k]`` multiplies
+``s**k``). Coefficients of degree above the order ``XF_CTRL.order`` (3 to 6;
+values below 3 act as 3 and above 6 as 6) are taken as zero. The ratio of two
+evaluations is
+
+.. code-block:: text
+
+   ratio(N, D):  if N < 0:          result 0,       flag XFORM
+                 else if D <= 0:    result 0xFFFF,  flag XFORM
+                 else:              result min(floor(N * 2**16 / D), 0xFFFF)
+
+Logistic mode (``XF_CTRL.mode = 0``). Each class ``c`` below the class count
+is transformed alone:
+
+.. code-block:: text
+
+   a = |score[c]|
+   q = ratio(horner(LOG_NUM, s), horner(LOG_DEN, s))     with rng = LOG_RANGE, ctr = LOG_CENTRE, g = +1
+   out[c] = (score[c] >= 0) ? q : 0xFFFF - q
+
+Softmax mode (``XF_CTRL.mode = 1``). With ``m`` the largest score among the
+classes below the class count:
+
+.. code-block:: text
+
+   a[c] = m - score[c]
+   e[c] = ratio(horner(EXP_NUM, s), horner(EXP_DEN, s))  with rng = EXP_RANGE, ctr = EXP_CENTRE, g = -1
+   S = sum of e[c] over the classes below the class count
+   out[c] = (S == 0) ? 0xFFFF (flag XFORM) : min(floor(e[c] * 2**16 / S), 0xFFFF)
+
+The stated range of the logistic is ``|x| < 8`` (score codes -8191 to 8191).
+With the reference model's order-4 coefficients (centre 2560, range 8191) the
+output is within ``2**-10`` of the float64 logistic over that range and
+constant beyond it. The coefficients are model items, so the accuracy follows
+from the model loaded.
+
+Trigger decision
+~~~~~~~~~~~~~~~~
+
+Each of the 8 trigger bits ``b`` uses its menu registers ``TRIG_CTRL[b]``,
+``TRIG_THRESH[b]`` and ``TRIG_PRESCALE[b]``. For an unflagged crossing:
+
+.. code-block:: text
+
+   value     = TRIG_CTRL.source ? score[class] (signed) : out[class] (unsigned)
+   candidate = TRIG_CTRL.enable and value >= TRIG_THRESH (same signedness)
+   passed    = candidate and (TRIG_CTRL.veto_mask & veto) == 0
+   if passed:
+       acc = acc + 256
+       f = max(TRIG_PRESCALE, 256)
+       fire = acc >= f
+       if fire: acc = acc - f
+   trig[b] = passed and fire
+   accept  = OR of trig[7:0]
+
+``veto`` is ``veto_i`` sampled in cycle ``T0 + L_MIN - 3`` of the crossing.
+``acc`` is the bit's prescale accumulator, 17 bits, cleared by either reset
+and when a menu commit takes effect. A flagged crossing leaves every
+accumulator unchanged. A prescale factor of 256 (1.0) passes every
+candidate, 512 every second one, and 384 two of every three.
+
+The menu registers are staging registers. Writing 1 to ``MENU_COMMIT``
+requests a commit. The decision unit copies the whole staged menu into its
+active menu when the next crossing enters it, and that crossing is the first
+to use the new menu. ``MENU_STATUS`` reports the commit as pending until then
+and holds the ID of that first crossing afterwards. A write to a menu
+register while a commit is pending is refused (SLVERR). After a hardware
+reset the active menu is all zero, so no bit can fire.
+
+Default decision
+~~~~~~~~~~~~~~~~
+
+A crossing with any error flag gets the default decision: trigger bits and
+accept from ``DEFAULT_DECISION``, with its flags and its own crossing ID.
+
+Decision word
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 31:20
+     - crossing ID
+   * - 19:12
+     - error flags (see `Error flags`_)
+   * - 11:10
+     - reserved, zero
+   * - 9
+     - bank tag of the model that scored the crossing
+   * - 8
+     - accept
+   * - 7:0
+     - trigger bits
+
+Score monitoring stream
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every crossing produces three beats on ``mon_data_o``, in cycles ``T0 + L``,
+``T0 + L + 1`` and ``T0 + L + 2``, with ``mon_valid_o`` high and
+``mon_sop_o`` high on the first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat
+     - bits
+     - field
+   * - 0
+     - 11:0
+     - crossing ID
+   * - 0
+     - 12
+     - bank tag
+   * - 0
+     - 23:16
+     - error flags
+   * - 0
+     - 47:32
+     - model generation of the bank that scored the crossing
+   * - 1
+     - 16c+15 : 16c
+     - raw score of class ``c``
+   * - 2
+     - 16c+15 : 16c
+     - output of class ``c``
+
+Unused bits are zero. For a flagged crossing the scores and outputs are
+zero. For a crossing flagged ``MISSING`` the bank tag and generation are zero
+as well.
+
+Error flags
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - flag
+     - set when
+     - also
+   * - 0
+     - ``LINK``
+     - any lane check fails on an enabled lane
+     - lane counters, ``LINK_ERROR`` interrupt
+   * - 1
+     - ``LOCK``
+     - an enabled lane is unlocked
+     - ``LANE_LOCKED``, ``LOCK_LOST`` interrupt
+   * - 2
+     - ``MARKER``
+     - marker missing, mistimed or with a wrong ID in the slot
+     - ``MARKER_ERRORS``, interrupt
+   * - 3
+     - ``MODEL``
+     - an uncorrectable SECDED error in a model word the crossing used
+     - ``DBE_COUNT``, interrupt
+   * - 4
+     - ``CASCADE``
+     - cascade input missing, with another crossing ID or generation, or
+       flagged by the partner
+     - ``CASCADE_ERRORS``, interrupt
+   * - 5
+     - ``MISSING``
+     - no decision for the crossing at its release slot
+     - ``MISSING_COUNT``, interrupt
+   * - 6
+     - ``XFORM``
+     - a transform division had an out-of-range operand
+     - interrupt
+   * - 7
+     - reserved
+     - never set
+     - 
+
+A single-bit SECDED error is corrected and never flags a crossing. It
+increments ``SBE_COUNT``. Both SECDED counters count crossings: a crossing
+that used at least one word with a corrected error counts once in
+``SBE_COUNT``, and one that used at least one word with an uncorrectable
+error counts once in ``DBE_COUNT``. Every banked model item is protected,
+and a word counts only when the crossing used it. A tree word is used only
+when the traversal reaches it.
+
+Model store
+-----------
+
+Banks
+~~~~~
+
+Every model item exists in two banks, 0 and 1. One bank is active and scores
+crossings; the other is the shadow bank and takes loads. After a hardware
+reset bank 0 is active and both banks hold unknown data. The bank tag of a
+crossing is fixed when its slot starts, and every unit uses the items of
+that bank for that crossing, so no crossing ever mixes banks.
+
+Model items and their addresses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Items are addressed by a 16-bit item address in ``MODEL_ADDR``. Narrow items
+are 32 bits and node pairs are 46 bits. Unused bits of an item are written
+as zero and read back as written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item address
+     - item
+     - bits
+     - contents
+   * - ``0x0000 + 2f``
+     - ``FEATDEF_A[f]``, f = 0 to 63
+     - 32
+     - see `Features`_
+   * - ``0x0001 + 2f``
+     - ``FEATDEF_B[f]``
+     - 32
+     - see `Features`_
+   * - ``0x0080 + t``
+     - ``OBJ_THRESH[t]``, t = 0 to 3
+     - 32
+     - 15:0 sum threshold, 31:16 count threshold (pT codes)
+   * - ``0x0084 + c``
+     - ``BASE[c]``, c = 0 to 3
+     - 32
+     - 15:0 signed base score
+   * - ``0x0088``
+     - ``XF_CTRL``
+     - 32
+     - 2:0 order, 4 mode (0 logistic, 1 softmax), 10:8 class count (1 to 4;
+       0 acts as 1, above 4 as 4)
+   * - ``0x0089``
+     - ``LOG_SHAPE``
+     - 32
+     - 15:0 ``LOG_RANGE`` (unsigned), 31:16 ``LOG_CENTRE`` (signed)
+   * - ``0x008A``
+     - ``EXP_SHAPE``
+     - 32
+     - 15:0 ``EXP_RANGE`` (unsigned), 31:16 ``EXP_CENTRE`` (signed)
+   * - ``0x008B``
+     - ``GENERATION``
+     - 32
+     - 15:0 model generation number
+   * - ``0x0090 + k``
+     - ``LOG_NUM[k]``, k = 0 to 6
+     - 32
+     - 19:0 signed coefficient
+   * - ``0x0098 + k``
+     - ``LOG_DEN[k]``
+     - 32
+     - 19:0
+   * - ``0x00A0 + k``
+     - ``EXP_NUM[k]``
+     - 32
+     - 19:0
+   * - ``0x00A8 + k``
+     - ``EXP_DEN[k]``
+     - 32
+     - 19:0
+   * - ``E + 0x000``
+     - ``WINDOWS``
+     - 32
+     - 5:0 baseA, 14:8 lenA, 21:16 baseB, 30:24 lenB
+   * - ``E + 0x010 + j``
+     - ``ROOT[j]``, j = 0 to 10
+     - 32
+     - 22:0 root node, 24:23 class
+   * - ``E + 0x020 + i``
+     - level 1 pairs, i = 0 to 10
+     - 46
+     - pair ``i = j``
+   * - ``E + 0x040 + i``
+     - level 2 pairs, i = 0 to 21
+     - 46
+     - pair ``i = 2j + n``
+   * - ``E + 0x080 + i``
+     - level 3 pairs, i = 0 to 43
+     - 46
+     - pair ``i = 4j + n``
+   * - ``E + 0x100 + i``
+     - level 4 pairs, i = 0 to 87
+     - 46
+     - pair ``i = 8j + n``
+   * - ``E + 0x200 + i``
+     - level 5 pairs, i = 0 to 175
+     - 46
+     - pair ``i = 16j + n``
+   * - ``E + 0x400 + i``
+     - leaf pairs, i = 0 to 351
+     - 32
+     - pair ``i = 32j + n``
+
+``E = 0x1000 + 0x800 e`` is the base of engine ``e`` (0 to 23). A write to
+any other item address is refused (SLVERR) and changes nothing.
+
+SECDED
+~~~~~~
+
+The model store adds a SECDED code to every item on write. For ``k`` data
+bits (32 or 46) the codeword is ``{check[6:0], data[k-1:0]}``. Data bit
+``i`` takes the ``i``-th Hamming position that is not a power of two
+(3, 5, 6, 7, 9, 10, ...). Check bit ``j`` (0 to 5) is the XOR of the data
+bits whose position has bit ``j`` set, and check bit 6 is the XOR of all
+data bits and check bits 0 to 5. On use, a codeword with a non-zero syndrome
+and odd overall parity is corrected when the syndrome names a data or check
+position and is uncorrectable otherwise. A non-zero syndrome with even parity
+is uncorrectable. A zero syndrome with odd parity is a corrected error in
+check bit 6.
+
+Loading
+~~~~~~~
+
+Loads reach only the shadow bank, through the indirect window
+``MODEL_ADDR``, ``MODEL_WDATA_HI``, ``MODEL_DATA`` and ``MODEL_RDATA_HI``.
+
+* A write to ``MODEL_DATA`` writes the item at ``MODEL_ADDR`` with
+  ``{MODEL_WDATA_HI[13:0], MODEL_DATA}`` (the upper 14 bits only for 46-bit
+  items), then increments ``MODEL_ADDR``. The write response is sent only
+  after the item is in its memory.
+* A read of ``MODEL_DATA`` reads the stored codeword of the item at
+  ``MODEL_ADDR`` from the shadow bank, returns data bits 31:0, loads
+  ``MODEL_RDATA_HI`` with data bits 45:32 in 13:0 and the check bits in
+  22:16, then increments ``MODEL_ADDR``. The codeword is returned as stored,
+  without correction.
+* ``MODEL_INJECT_LO`` and ``MODEL_INJECT_HI`` (same layout as
+  ``MODEL_RDATA_HI``) are XORed into the codeword of the next item written,
+  and both clear after that write.
+
+Bank swap
+~~~~~~~~~
+
+A write to ``SWAP_CTRL`` with ``ARM`` set arms a swap at crossing ID
+``XID``. The first slot whose sequencer ID equals ``XID`` starts with the
+other bank, which is active from then on. The marker and the frames play no
+part in this, so a bad marker or a corrupt frame can neither move nor cancel a
+swap. The arm is refused (SLVERR) when:
+
+* the sequencer is not locked,
+* ``(XID - current slot ID) mod 4096`` is below 4 or above 2047,
+* a swap is already armed or draining.
+
+After the swap the old bank is locked while crossings tagged with it remain
+in the pipeline. The drain ends 13 slots (143 cycles) after the swap slot
+starts. Then
+``SWAP_STATUS.DRAINING`` clears and the ``SWAP_DONE`` interrupt source is
+set.
+
+A write to ``MODEL_DATA`` while a swap is armed or draining is refused
+(SLVERR), writes nothing, does not increment the address, disarms an armed
+swap, and sets ``ERR_STICKY.SHADOW_WRITE``. So a partly loaded bank never
+becomes active. A read of ``MODEL_DATA`` during the drain is refused as well
+(without the other effects).
+
+``SWAP_CTRL.NOW`` swaps at once. It is accepted only while the datapath is in
+soft reset and no swap is armed, and is refused (SLVERR) otherwise.
+
+A soft reset disarms an armed swap (``ERR_STICKY.SWAP_CANCELLED`` is set) and
+ends a drain at once, because the pipeline is emptied.
+
+Registers
+---------
+
+All registers are 32 bits at 4-byte aligned addresses. Unlisted bits read as
+zero and are ignored on write. An access to an unlisted address is refused
+(SLVERR, read data 0). A write with ``s_axi_wstrb`` other than ``0xF`` is
+refused. A refused access changes nothing unless stated, and sets
+``ERR_STICKY.REFUSED`` and the ``REFUSED`` interrupt source.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - description
+   * - ``0x0000``
+     - ``ID``
+     - RO
+     - ``0x4153_4244``
+     - block identifier
+   * - ``0x0004``
+     - ``CONFIG``
+     - RO
+     - see text
+     - 7:0 engines (24), 11:8 trees per engine (11), 12 variant (0
+       standalone, 1 cascade)
+   * - ``0x0008``
+     - ``CTRL``
+     - RW
+     - ``0x1``
+     - 0 ``SOFT_RESET``, 1 ``RELOCK`` (write 1, reads 0)
+   * - ``0x000C``
+     - ``STATUS``
+     - RO
+     - 
+     - 0 sequencer locked, 1 in soft reset, 2 swap armed, 3 draining, 4
+       active bank
+   * - ``0x0010``
+     - ``RX_OFFSET``
+     - RW, soft reset only
+     - 8
+     - 5:0 receive offset ``R``, 8 to 63
+   * - ``0x0014``
+     - ``LATENCY``
+     - RW, soft reset only
+     - 80
+     - 7:0 ``L``, ``L_MIN`` to 176
+   * - ``0x0018``
+     - ``LMIN``
+     - RO
+     - 76
+     - 7:0 ``L_MIN``
+   * - ``0x001C``
+     - ``LANE_ENABLE``
+     - RW
+     - ``0xFFFF``
+     - 15:0 lane enable
+   * - ``0x0020``
+     - ``LOCK_CFG``
+     - RW
+     - ``0x0204``
+     - 7:0 ``GOOD``, 15:8 ``BAD``
+   * - ``0x0024``
+     - ``LANE_LOCKED``
+     - RO
+     - 0
+     - 15:0 lane locked
+   * - ``0x0028``
+     - ``DEFAULT_DECISION``
+     - RW
+     - 0
+     - 7:0 trigger bits, 8 accept
+   * - ``0x002C``
+     - ``CASCADE_CFG``
+     - RW, soft reset only
+     - 0
+     - cascade top only: 0 ignore input, 7:4 wait point
+   * - ``0x0030``
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - interrupt sources, see below
+   * - ``0x0034``
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one bit per source
+   * - ``0x0038``
+     - ``ERR_STICKY``
+     - W1C
+     - 0
+     - 0 ``REFUSED``, 1 ``SHADOW_WRITE``, 2 ``SWAP_CANCELLED``
+   * - ``0x0040``
+     - ``MODEL_ADDR``
+     - RW
+     - 0
+     - 15:0 item address
+   * - ``0x0044``
+     - ``MODEL_WDATA_HI``
+     - RW
+     - 0
+     - 13:0 data bits 45:32
+   * - ``0x0048``
+     - ``MODEL_DATA``
+     - RW
+     - 
+     - indirect data, see `Loading`_
+   * - ``0x004C``
+     - ``MODEL_RDATA_HI``
+     - RO
+     - 0
+     - 13:0 data bits 45:32, 22:16 check bits
+   * - ``0x0050``
+     - ``MODEL_INJECT_LO``
+     - RW
+     - 0
+     - flip mask for data bits 31:0
+   * - ``0x0054``
+     - ``MODEL_INJECT_HI``
+     - RW
+     - 0
+     - 13:0 data bits 45:32, 22:16 check bits
+   * - ``0x0058``
+     - ``SWAP_CTRL``
+     - RW
+     - 0
+     - 11:0 ``XID``, 30 ``ARM``, 31 ``NOW``; reads back the armed ID
+   * - ``0x005C``
+     - ``SWAP_STATUS``
+     - RO
+     - 0
+     - 0 armed, 1 draining, 2 active bank, 27:16 ID of the last swap slot
+   * - ``0x0060``
+     - ``GEN_ACTIVE``
+     - RO
+     - 
+     - 15:0 generation item of the active bank (as stored, corrected)
+   * - ``0x0070``
+     - ``SBE_COUNT``
+     - RC
+     - 0
+     - 15:0 crossings with a corrected model error
+   * - ``0x0074``
+     - ``DBE_COUNT``
+     - RC
+     - 0
+     - 15:0 crossings with an uncorrectable model error
+   * - ``0x0078``
+     - ``MISSING_COUNT``
+     - RC
+     - 0
+     - 15:0 crossings released without a decision
+   * - ``0x007C``
+     - ``MARKER_ERRORS``
+     - RC
+     - 0
+     - 15:0 slots with a marker error
+   * - ``0x0080``
+     - ``CASCADE_ERRORS``
+     - RC
+     - 0
+     - 15:0 cascade input errors (cascade top)
+   * - ``0x0100 + 16n + 4k``
+     - ``LANE_ERR[n][k]``
+     - RC
+     - 0
+     - lane ``n``, kind ``k``: 0 ``CRC``, 1 ``LENGTH``, 2 ``TIMING``, 3
+       ``XID``
+   * - ``0x0200 + 16b``
+     - ``TRIG_CTRL[b]``
+     - RW, staged
+     - 0
+     - 0 enable, 2:1 class, 3 source (0 output, 1 raw score), 11:8 veto mask
+   * - ``0x0204 + 16b``
+     - ``TRIG_THRESH[b]``
+     - RW, staged
+     - 0
+     - 15:0 threshold
+   * - ``0x0208 + 16b``
+     - ``TRIG_PRESCALE[b]``
+     - RW, staged
+     - 0
+     - 15:0 factor, 8 fraction bits
+   * - ``0x0280``
+     - ``MENU_COMMIT``
+     - WO
+     - 
+     - write 1 to commit the staged menu
+   * - ``0x0284``
+     - ``MENU_STATUS``
+     - RO
+     - 0
+     - 0 commit pending, 27:16 first crossing of the active menu
+
+Counters marked RC are 16-bit saturating counters. A read returns the value
+and a write of any value clears the counter. A read that meets an increment
+in the same cycle returns the value before the increment, and the increment
+is kept. A clearing write that meets an increment leaves the counter at 1.
+
+Registers marked "soft reset only" can be written only while
+``CTRL.SOFT_RESET`` is 1. A write at other times, or one whose value is out
+of range, is refused. They always read back.
+
+Interrupts
+~~~~~~~~~~
+
+``irq_o`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. An event
+sets its status bit. Writing 1 to a status bit clears it, but an event in the
+same cycle wins and the bit stays set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - source
+     - event
+   * - 0
+     - ``LINK_ERROR``
+     - a crossing flagged ``LINK``
+   * - 1
+     - ``LOCK_LOST``
+     - a locked lane became unlocked
+   * - 2
+     - ``MARKER_ERROR``
+     - a marker error
+   * - 3
+     - ``MODEL_SBE``
+     - a corrected model error
+   * - 4
+     - ``MODEL_DBE``
+     - an uncorrectable model error
+   * - 5
+     - ``SWAP_DONE``
+     - a drain ended
+   * - 6
+     - ``MISSING``
+     - a crossing released without its decision
+   * - 7
+     - ``CASCADE_ERROR``
+     - a cascade input error
+   * - 8
+     - ``REFUSED``
+     - an AXI access was refused
+   * - 9
+     - ``XFORM``
+     - a crossing flagged ``XFORM``
+   * - 10
+     - ``SEQ_LOCKED``
+     - the sequencer locked
+
+AXI4-Lite behaviour
+~~~~~~~~~~~~~~~~~~~
+
+The slave handles one transaction at a time. The write address and write
+data may arrive in either order or together. A new transaction is accepted
+only after the previous response has been accepted. When a read and a write
+are both pending in the same cycle, the write is served first. Responses are
+OKAY or SLVERR; DECERR is never used. The ``READY`` signals may stay low for
+any number of cycles, and the slave holds its response until the master
+takes it.
+
+Resets
+------
+
+Hardware reset
+~~~~~~~~~~~~~~
+
+``rst_ni`` low resets everything except the model banks. While it is low,
+``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` are low, no
+response is driven, ``dec_valid_o``, ``mon_valid_o``,
+``casc_out_valid_o`` and ``irq_o`` are low, and the link, marker and cascade
+inputs are ignored. Registers take their reset values, so ``CTRL.SOFT_RESET``
+is 1 after a hardware reset and the datapath stays in soft reset until
+software clears it. An AXI transaction presented in the first cycle after
+``rst_ni`` rises is accepted and completes normally.
+
+Soft datapath reset
+~~~~~~~~~~~~~~~~~~~
+
+``CTRL.SOFT_RESET`` at 1 holds the datapath in reset: the sequencer, the
+link receiver and its lane lock states, and every pipeline stage from the
+sorter to the output, including the prescale accumulators and the decision
+queue. While it is 1 no crossing starts, the link, marker and cascade inputs
+are ignored, and no decision, monitoring beat or partial score is emitted.
+The register block, all registers and counters, the interrupt state, the
+model banks, the bank state, the load path and the staged and active menus
+are kept. A load write in flight when the soft reset begins still completes.
+Crossings in flight when the soft reset begins are discarded and produce no
+decision, monitoring beat or partial score.
+
+After ``SOFT_RESET`` is cleared the sequencer waits for a marker. A marker in
+the first cycle after the clearing write takes effect locks it, and frames
+are checked from that crossing's receive window on. Since every lane starts
+unlocked, the first crossings after a soft reset are flagged ``LOCK`` until
+the lanes have locked. ``RELOCK`` holds the datapath in soft reset for one
+cycle and then releases it.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - W1C of an interrupt status bit and a new event in the same cycle
+     - the bit stays set
+   * - read of a counter and its increment
+     - the read returns the old value, the increment is kept
+   * - clearing write of a counter and its increment
+     - the counter becomes 1
+   * - ``SWAP_CTRL`` arm and the slot of the armed ID
+     - the arm refuses IDs fewer than 4 slots ahead, so an accepted arm is
+       always ahead of its slot
+   * - model write during an armed swap or a drain
+     - refused, see `Bank swap`_
+   * - path-length register write while running
+     - refused
+   * - menu register write while a commit is pending
+     - refused
+   * - ``MENU_COMMIT`` while a commit is pending
+     - accepted, no further effect
+   * - AXI read and write presented together
+     - the write is served first
+   * - soft reset and an armed swap
+     - the swap is disarmed, ``SWAP_CANCELLED`` set
+   * - soft reset and a model write in flight
+     - the write completes
+
+Latency budget
+--------------
+
+The budget below is the design's, counted from ``T0``. It is informative
+except for ``L_MIN``, which is normative and readable in ``LMIN``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cycles
+     - output at
+   * - link receiver
+     - 3
+     - T0 + 3
+   * - unpacker and sorter
+     - 4
+     - T0 + 7
+   * - feature former
+     - 5
+     - T0 + 12
+   * - feature broadcast
+     - 3
+     - T0 + 15
+   * - tree engine array
+     - 20
+     - T0 + 35
+   * - score accumulator
+     - 3
+     - T0 + 38
+   * - output transform
+     - 34
+     - T0 + 72
+   * - decision unit
+     - 2
+     - T0 + 74
+   * - latency controller
+     - 2
+     - T0 + 76
+
+Cascade variant
+---------------
+
+The cascade top is specified here and is not built yet. Two chips receive the
+same links and marker. Each sends its exact class sums (leaf sums plus its
+base score, 26 bits signed per class) on ``casc_out_data_o`` in three beats
+at cycles ``T0 + 37`` to ``T0 + 39``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat
+     - bits
+     - field
+   * - 0
+     - 11:0
+     - crossing ID
+   * - 0
+     - 19:12
+     - error flags
+   * - 0
+     - 35:20
+     - model generation
+   * - 1
+     - 25:0, 51:26
+     - sums of classes 0 and 1
+   * - 2
+     - 25:0, 51:26
+     - sums of classes 2 and 3
+
+The receiving chip adds the partner's sums before the single saturation, ORs
+in the partner's flags, and flags ``CASCADE`` when the partner's beats are
+missing at the wait point or carry another crossing ID or generation. One
+chip of a pair sets ``CASCADE_CFG`` bit 0 to ignore its input. The result
+word on ``dec_word_o`` has the decision word's layout with the trigger bits
+and accept zero.
