@@ -281,8 +281,10 @@ and flags the crossing with ``LINK``.
      - ``XID``
      - word 0 of an in-window frame carries an ID other than the slot's
 
-A late frame is charged to the crossing whose window it missed and an early
-frame to the crossing whose window it precedes. One slot and lane counts at
+A frame start while a frame is in progress ends the frame in progress, which
+then has a length error, and begins a new frame. A late frame is charged to
+the crossing whose window it missed and an early frame to the crossing whose
+window it precedes. Neither is used as data. One slot and lane counts at
 most once per kind. Counting and flags are computed only while the sequencer
 is locked.
 
@@ -642,7 +644,8 @@ Banks
 
 Every model item exists in two banks, 0 and 1. One bank is active and scores
 crossings; the other is the shadow bank and takes loads. After a hardware
-reset bank 0 is active and both banks hold unknown data. The bank tag of a
+reset bank 0 is active. The contents of both banks are not reset, so
+software loads a bank before it is used. The bank tag of a
 crossing is fixed when its slot starts, and every unit uses the items of
 that bank for that crossing, so no crossing ever mixes banks.
 
