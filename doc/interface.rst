@@ -1067,7 +1067,11 @@ same cycle wins and the bit stays set.
 AXI4-Lite behaviour
 ~~~~~~~~~~~~~~~~~~~
 
-The slave handles one transaction at a time. The write address and write
+The slave handles one transaction at a time. While idle it holds
+``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` high, so an address
+and data presented together are accepted in the cycle they are presented. A
+write takes effect in the cycle after both its address and its data have been
+accepted, whatever the master does on the response channel. The write address and write
 data may arrive in either order or together. A new transaction is accepted
 only after the previous response has been accepted. When a read and a write
 are both pending in the same cycle, the write is served first. Responses are
