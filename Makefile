@@ -1,0 +1,74 @@
+# Ashland-BDT build and check targets
+SHELL := /bin/bash
+JOBS ?= $(shell nproc)
+BUILD := build
+RTL_F := rtl/ashl_bdt_top.f
+SVA_F := rtl/ashl_bdt_sva.f
+MACROS := dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv
+UNITS := rx sort feat tree xform lat regs
+SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
+	-j $(JOBS) --build-jobs $(JOBS) -O1
+export TMPDIR := /tmp
+
+.PHONY: ci all lint elab test unit-tests top-tests model-selftest mutants synth-units clean
+
+all: lint elab test
+
+# Verilator -Wall and slang on the shipped build; waivers live in dv/lint/verilator.vlt
+lint:
+	verilator --lint-only -Wall dv/lint/verilator.vlt -f $(RTL_F) $(MACROS) --top-module ashl_bdt_top
+	verilator --lint-only -Wall dv/lint/verilator.vlt -f $(RTL_F) -f $(SVA_F) $(MACROS) --top-module ashl_bdt_top
+	slang --top ashl_bdt_top -f $(RTL_F) $(MACROS)
+	slang --top ashl_bdt_top -f $(RTL_F) -f $(SVA_F) $(MACROS)
+
+# Yosys elaboration: no latch, loop, undriven or multiply driven net
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+
+# Unit testbenches, then the top-level cases
+test: model-selftest unit-tests top-tests
+	@dv/summary.sh $(BUILD)/results
+
+model-selftest:
+	mkdir -p $(BUILD)/results
+	cd dv/model && python3 -m ashl_ref.selftest 2>&1 | tee ../../$(BUILD)/results/model.log
+
+unit-tests: $(addprefix unit-,$(UNITS))
+
+unit-%:
+	mkdir -p $(BUILD)/results
+	verilator $(SIM_FLAGS) -Mdir $(BUILD)/unit_$* -f dv/unit/$*/tb.f --top-module tb_$* > $(BUILD)/unit_$*.build.log 2>&1 \
+	  || { tail -40 $(BUILD)/unit_$*.build.log; echo "$*: 0 passed, 1 failed (build)" > $(BUILD)/results/unit_$*.log; exit 0; }
+	$(BUILD)/unit_$*/Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 2>&1 | tee $(BUILD)/results/unit_$*.log; true
+
+$(BUILD)/tb/Vtb_top: FORCE
+	mkdir -p $(BUILD)/tb
+	verilator $(SIM_FLAGS) -Mdir $(BUILD)/tb -f $(RTL_F) -f $(SVA_F) $(MACROS) -f dv/tb/tb.f --top-module tb_top > $(BUILD)/tb/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/tb/build.log; exit 1; }
+
+top-tests: $(BUILD)/tb/Vtb_top
+	mkdir -p $(BUILD)/results
+	dv/tb/run_all.sh $(BUILD) 2>&1 | tee $(BUILD)/results/top.log; true
+
+# Deliberate test bugs, applied to copies (see dv/mutants/mutants.tsv)
+mutants:
+	dv/mutants/run.sh
+
+# Post-synthesis timing of the units timed alone (slow corner)
+synth-units:
+	syn/unit_timing.sh ashl_sort syn/sort.f
+	syn/unit_timing.sh ashl_tree_engine syn/tree_engine.f
+	syn/unit_timing.sh ashl_xform syn/xform.f
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
+
+# Everything CI runs, in order
+ci:
+	$(MAKE) lint
+	$(MAKE) elab
+	$(MAKE) test
+	$(MAKE) mutants

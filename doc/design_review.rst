@@ -1,0 +1,119 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had only
+the requirements and the plan and who worked concrete cases through it. A
+second set of cases came from a later reading of the plan. Every case below
+held for the plan, and the design carries the fix. The last column names the
+test or run that covers the case. Test cases are the JSON files in
+``dv/tests/cases`` run by ``make test``, and unit tests are the testbenches in
+``dv/unit``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 8 32 24
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - ``L`` was counted from ``T0`` in one place and from the elastic buffer
+       read point in another. At ``L = L_MIN`` the release slot opened before
+       the decision reached the queue, so every crossing got the default
+       decision.
+     - high
+     - One reference. ``T0``, the read point and the release are all fixed
+       from the same sequencer slot, and the decision leaves at ``T0 + L``.
+     - every top-level case checks each decision at ``T0 + L``;
+       ``latency_lmin``, ``latency_88``, ``latency_176``
+   * - The local feature file had 32 entries. A tree testing features 0, 21,
+       42 and 63 fits no pair of windows, so random trees and ordinary models
+       could not be loaded.
+     - high
+     - 64-entry local file, 6-bit node feature index, window lengths adding
+       up to 64.
+     - ``random_trees_windows``; tree unit test
+   * - The Horner chains span 12 cycles against an 11-cycle crossing. With one
+       coefficient set for the whole unit, the crossings on both sides of a
+       swap sat in the chains together and one of them mixed banks.
+     - high
+     - Every stage selects banked items by the bank tag of the crossing in
+       that stage.
+     - ``swap_two_models``; transform unit test (two banks back to back)
+   * - The cascade partial score left only with the decision at ``L``, so the
+       pair's latency reached 121 cycles.
+     - high
+     - The partial score leaves from the score accumulator at ``T0 + 37``,
+       independent of ``L``.
+     - not built yet (cascade variant)
+   * - With 8 cycles of skew the earliest lane's frame ended 8 cycles before
+       ``T0``, so at ``L_MIN = 83`` its decision came 91 cycles after its last
+       word.
+     - medium
+     - ``L_MIN`` at most 80, budget recut to 76 (rank sorter, 32 feature
+       units in two beats, carry-save score tree).
+     - ``max_skew`` (latency from every lane's last word reported by the
+       testbench)
+   * - A lost marker left its crossing with no start and no release, so its
+       frames produced no decision. An early marker made two crossings
+       overlap.
+     - high
+     - Free-running sequencer locked to the marker. A bad marker flags its
+       slot's crossing and every slot still yields one decision.
+     - ``marker_errors``; receiver unit test
+   * - The cascade input was checked only for presence and crossing ID. A
+       partner on another model, or with a flagged crossing, gave a wrong sum
+       without a flag.
+     - high
+     - The partial score carries the partner's flags and model generation.
+     - not built yet (cascade variant)
+   * - A swap armed in the middle of a 500-word load fired with the bank half
+       loaded. A soft reset could also drop a load write in flight.
+     - high
+     - A refused shadow write disarms the swap and sets a sticky error. A
+       model write is acknowledged only after it lands. The soft reset leaves
+       the load path alone.
+     - ``arm_mid_load``, ``soft_reset_after_load``
+   * - Writing the cascade wait point under traffic moved the path, so a
+       crossing reached the adder twice or not at all.
+     - medium
+     - Path-length registers are written only in soft reset and checked
+       against ``L_MIN``.
+     - ``path_length_writes``; register unit test
+   * - Two compare-exchange levels on a full object exceed the 2.273 ns
+       period, and one level per stage makes the sorter too slow for the
+       budget.
+     - medium
+     - Rank sorter: all pairwise compares in one stage, placement by win
+       count in the next.
+     - sorter unit test; ``make synth-units`` (sorter timed alone)
+   * - A divider with a carry-propagate remainder retires one bit per cycle,
+       so the two divides of the softmax path take 50 cycles instead of 34.
+     - medium
+     - Divider retires two bits per cycle with a redundant remainder, Horner
+       operands of at least 18 bits, class lanes in parallel.
+     - transform unit test; ``make synth-units`` (transform timed alone)
+   * - A crossing with a CRC error that raised a score advanced a prescaler
+       before the latency controller replaced its decision, so later good
+       decisions changed and could not be predicted.
+     - high
+     - A crossing with any error flag leaves every prescaler unchanged.
+     - ``prescale_with_errors``; latency and decision unit test
+   * - Software changing the menu with separate register writes let crossings
+       in between see a new mask with an old threshold.
+     - high
+     - The menu is written to staging registers and a commit copies it whole
+       at one crossing boundary.
+     - ``menu_commit``; latency and decision unit test
+   * - Changing the receive offset under traffic, or relocking to another
+       marker phase, made crossings overlap in the lockstep read.
+     - high
+     - ``RX_OFFSET`` is written only in soft reset, and ``RELOCK`` performs a
+       soft datapath reset.
+     - ``path_length_writes``, ``soft_reset_traffic``
+   * - Only node and leaf words had SECDED. A flipped bit in a base score,
+       coefficient or feature definition gave wrong scores with no flag.
+     - high
+     - Every banked item is stored with SECDED and checked in the unit that
+       uses it.
+     - ``model_errors``; feature, tree and transform unit tests

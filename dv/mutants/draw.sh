@@ -1,0 +1,31 @@
+#!/usr/bin/env bash
+# Draw mutant lines once: half from control logic, half from datapath logic.
+# Appends rows to mutants.tsv; rows already there are never redrawn.
+# Usage: dv/mutants/draw.sh COUNT UNIT...   (UNIT names a folder under rtl/)
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+count=$1
+shift
+table=dv/mutants/mutants.tsv
+pool=$(mktemp)
+
+# Candidate lines: statements with an operator the fault list can change
+for unit in "$@"; do
+  for file in rtl/"$unit"/*.sv; do
+    grep -nE '(==|!=|<=|>=|&&|\|\||[^<>=!]\s[<>]\s|\+|-|&|\||~|!|1'"'"'b[01])' "$file" \
+      | grep -vE '^[0-9]+:\s*(//|input|output|logic|localparam|parameter|typedef|import|module|\.|assert|cover|assume)' \
+      | grep -vE '^[0-9]+:.*\[[^]]*-1:0\]\s+\w+\s*;' \
+      | sed "s|^|$unit\t$file\t|" || true
+  done
+done > "$pool"
+
+control=$(grep -P '\t[0-9]+:.*\b(if|else|case|valid|state|start|armed|lock|count|phase|pending|enable|strobe|sof|eof|rst)' "$pool" | shuf || true)
+data=$(grep -vP '\t[0-9]+:.*\b(if|else|case|valid|state|start|armed|lock|count|phase|pending|enable|strobe|sof|eof|rst)' "$pool" | shuf || true)
+rm -f "$pool"
+
+[ -f "$table" ] || printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
+next=$(($(tail -n +2 "$table" | wc -l) + 1))
+{
+  printf '%s\n' "$control" | sed '/^$/d' | sed 's/^/control\t/'
+  printf '%s\n' "$data" | sed '/^$/d' | sed 's/^/data\t/'
+} | python3 dv/mutants/fault.py "$next" $((count / 2)) $((count - count / 2)) >> "$table"

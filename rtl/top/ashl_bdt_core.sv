@@ -1,0 +1,157 @@
+// Ashland-BDT datapath and control, shared by the standalone and cascade tops.
+// Units are chained by strobes on a fixed schedule counted from each crossing's
+// T0, so nothing here can stall. The register block owns the soft datapath
+// reset; banked model storage and the load bus stay on the hardware reset.
+module ashl_bdt_core
+  import ashl_pkg::*;
+(
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic              [NUM_LANES*LANE_W-1:0] link_data_i,
+    input  logic              [       NUM_LANES-1:0] link_valid_i,
+    input  logic              [       NUM_LANES-1:0] link_sof_i,
+    input  logic                                     marker_i,
+    input  logic              [           XID_W-1:0] marker_xid_i,
+    input  logic              [        NUM_VETO-1:0] veto_i,
+           ashl_axil_if.slave                        axi,
+    output logic                                     dec_valid_o,
+    output logic              [      DEC_WORD_W-1:0] dec_word_o,
+    output logic                                     mon_valid_o,
+    output logic                                     mon_sop_o,
+    output logic              [           MON_W-1:0] mon_data_o,
+    output logic                                     irq_o
+);
+
+  logic dp_rst_request_n;
+  logic dp_rst_n;
+
+  ashl_csr_if csr ();
+  ashl_mreq_if mreq ();
+  ashl_bank_if bank ();
+  ashl_load_if load ();
+  ashl_seq_if seq ();
+  ashl_obj_if obj ();
+  ashl_sorted_if sorted ();
+  ashl_feat_if feat ();
+  ashl_ffile_if ffile ();
+  ashl_esum_if esum ();
+  ashl_score_if score ();
+  ashl_xout_if xout ();
+  ashl_dec_if decision ();
+
+  // Datapath reset
+  assign dp_rst_n = rst_ni && dp_rst_request_n;
+
+  // Control
+  ashl_regs u_regs (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .axi      (axi),
+      .csr      (csr),
+      .mreq     (mreq),
+      .dp_rst_no(dp_rst_request_n),
+      .irq_o    (irq_o)
+  );
+
+  ashl_model u_model (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .csr   (csr),
+      .mreq  (mreq),
+      .bank  (bank),
+      .load  (load)
+  );
+
+  // Front end
+  ashl_rx u_rx (
+      .clk_i       (clk_i),
+      .dp_rst_ni   (dp_rst_n),
+      .link_data_i (link_data_i),
+      .link_valid_i(link_valid_i),
+      .link_sof_i  (link_sof_i),
+      .marker_i    (marker_i),
+      .marker_xid_i(marker_xid_i),
+      .csr         (csr),
+      .bank        (bank),
+      .seq         (seq),
+      .obj         (obj)
+  );
+
+  ashl_sort u_sort (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .dp_rst_ni(dp_rst_n),
+      .obj      (obj),
+      .load     (load),
+      .sorted   (sorted)
+  );
+
+  ashl_feat u_feat (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .dp_rst_ni(dp_rst_n),
+      .sorted   (sorted),
+      .load     (load),
+      .feat     (feat)
+  );
+
+  // Trees
+  ashl_bcast u_bcast (
+      .clk_i    (clk_i),
+      .dp_rst_ni(dp_rst_n),
+      .feat     (feat),
+      .ffile    (ffile)
+  );
+
+  ashl_tree u_tree (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .dp_rst_ni(dp_rst_n),
+      .ffile    (ffile),
+      .load     (load),
+      .esum     (esum)
+  );
+
+  // Back end
+  ashl_score u_score (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .dp_rst_ni(dp_rst_n),
+      .esum     (esum),
+      .load     (load),
+      .score    (score)
+  );
+
+  ashl_xform u_xform (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .dp_rst_ni(dp_rst_n),
+      .score    (score),
+      .load     (load),
+      .xout     (xout)
+  );
+
+  ashl_dec u_dec (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .dp_rst_ni(dp_rst_n),
+      .veto_i   (veto_i),
+      .csr      (csr),
+      .xout     (xout),
+      .dec      (decision)
+  );
+
+  ashl_lat u_lat (
+      .clk_i      (clk_i),
+      .dp_rst_ni  (dp_rst_n),
+      .csr        (csr),
+      .seq        (seq),
+      .dec        (decision),
+      .dec_valid_o(dec_valid_o),
+      .dec_word_o (dec_word_o),
+      .mon_valid_o(mon_valid_o),
+      .mon_sop_o  (mon_sop_o),
+      .mon_data_o (mon_data_o)
+  );
+
+endmodule

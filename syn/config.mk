@@ -1,0 +1,19 @@
+# One flow configuration for every block and unit; TOP and SYN_FILES come from the caller
+export PLATFORM = asap7
+export DESIGN_NAME = $(TOP)
+export DESIGN_NICKNAME = $(TOP)
+export VERILOG_FILES = $(SYN_FILES)
+export SDC_FILE = $(SYN_DIR)/constraints.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export CORNER = WC
+export CORNERS = WC BC
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_128x64.lef $(PLATFORM_DIR)/lef/fakeram_256x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
