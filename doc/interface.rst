@@ -581,8 +581,8 @@ Every crossing produces three beats on ``mon_data_o``, in cycles ``T0 + L``,
      - output of class ``c``
 
 Unused bits are zero. For a flagged crossing the scores and outputs are
-zero. For a crossing flagged ``MISSING`` the bank tag and generation are zero
-as well.
+zero. A flagged crossing carries its own bank tag and generation, except one
+flagged ``MISSING``, for which they are zero as well.
 
 Error flags
 -----------
@@ -633,8 +633,10 @@ increments ``SBE_COUNT``. Both SECDED counters count crossings: a crossing
 that used at least one word with a corrected error counts once in
 ``SBE_COUNT``, and one that used at least one word with an uncorrectable
 error counts once in ``DBE_COUNT``. Every banked model item is protected,
-and a word counts only when the crossing used it. A tree word is used only
-when the traversal reaches it.
+and a word counts only when the crossing used it. Every crossing uses all the
+global items and the ``WINDOWS`` and ``ROOT`` words of its bank. A pair or
+leaf word is used only when the traversal reads it. Errors are counted for
+every crossing that reaches the latency controller, flagged or not.
 
 Model store
 -----------
@@ -791,7 +793,8 @@ part in this, so a bad marker or a corrupt frame can neither move nor cancel a
 swap. The arm is refused (SLVERR) when:
 
 * the sequencer is not locked,
-* ``(XID - current slot ID) mod 4096`` is below 4 or above 2047,
+* ``(XID - current slot ID) mod 4096`` is below 4 or above 2047, where the
+  current slot is the one holding the cycle in which the write takes effect,
 * a swap is already armed or draining.
 
 After the swap the old bank is locked while crossings tagged with it remain
@@ -807,7 +810,8 @@ becomes active. A read of ``MODEL_DATA`` during the drain is refused as well
 (without the other effects).
 
 ``SWAP_CTRL.NOW`` swaps at once. It is accepted only while the datapath is in
-soft reset and no swap is armed, and is refused (SLVERR) otherwise.
+soft reset and no swap is armed, and is refused (SLVERR) otherwise. It leaves
+``SWAP_STATUS`` bits 27:16 unchanged.
 
 A soft reset disarms an armed swap (``ERR_STICKY.SWAP_CANCELLED`` is set) and
 ends a drain at once, because the pipeline is emptied.
@@ -1109,7 +1113,8 @@ Crossings in flight when the soft reset begins are discarded and produce no
 decision, monitoring beat or partial score.
 
 After ``SOFT_RESET`` is cleared the sequencer waits for a marker. A marker in
-the first cycle after the clearing write takes effect locks it, and frames
+the cycle in which the clearing write takes effect (the cycle after it is
+accepted) or later locks it, and frames
 are checked from that crossing's receive window on. Since every lane starts
 unlocked, the first crossings after a soft reset are flagged ``LOCK`` until
 the lanes have locked. ``RELOCK`` holds the datapath in soft reset for one
