@@ -1,0 +1,119 @@
+"""Model item addresses, node encoding and model images."""
+
+from . import secded
+
+NUM_ENGINES = 24
+TREES = 11
+ENGINE_BASE = 0x1000
+ENGINE_STRIDE = 0x800
+
+FEATDEF = 0x0000
+OBJ_THRESH = 0x0080
+BASE = 0x0084
+XF_CTRL = 0x0088
+LOG_SHAPE = 0x0089
+EXP_SHAPE = 0x008A
+GENERATION = 0x008B
+LOG_NUM = 0x0090
+LOG_DEN = 0x0098
+EXP_NUM = 0x00A0
+EXP_DEN = 0x00A8
+
+WINDOWS = 0x000
+ROOT = 0x010
+LEVEL = {1: 0x020, 2: 0x040, 3: 0x080, 4: 0x100, 5: 0x200}
+LEAF = 0x400
+LEVEL_SIZE = {1: 11, 2: 22, 3: 44, 4: 88, 5: 176}
+LEAF_SIZE = 352
+
+
+def engine_base(engine):
+    return ENGINE_BASE + ENGINE_STRIDE * engine
+
+
+def item_width(address):
+    """Data width of an item (32 or 46), or None for an unused address."""
+    if address < 0x1000:
+        if address < 0x80 or 0x80 <= address <= 0x8B:
+            return 32
+        if 0x90 <= address < 0xB0 and (address & 7) < 7:
+            return 32
+        return None
+    offset = address - ENGINE_BASE
+    if offset >= ENGINE_STRIDE * NUM_ENGINES:
+        return None
+    offset %= ENGINE_STRIDE
+    if offset == WINDOWS or ROOT <= offset < ROOT + TREES:
+        return 32
+    for level, base in LEVEL.items():
+        if base <= offset < base + LEVEL_SIZE[level]:
+            return 46
+    if LEAF <= offset < LEAF + LEAF_SIZE:
+        return 32
+    return None
+
+
+def node_word(leaf, feature, value):
+    return (int(leaf) << 22) | ((feature & 0x3F) << 16) | (value & 0xFFFF)
+
+
+def windows_word(base_a, len_a, base_b, len_b):
+    return (base_a & 0x3F) | ((len_a & 0x7F) << 8) | ((base_b & 0x3F) << 16) | ((len_b & 0x7F) << 24)
+
+
+def featdef_words(source, obj_type=0, rank=0, field=0, shift=0, scale=1, offset=0, default=0):
+    word_a = ((source & 3) | ((obj_type & 3) << 2) | ((rank & 7) << 4) | ((field & 3) << 7)
+              | ((shift & 31) << 9) | ((scale & 0xFFFF) << 16))
+    word_b = (offset & 0xFFFF) | ((default & 0xFFFF) << 16)
+    return word_a, word_b
+
+
+class Tree:
+    """Tree as nested tuples: ('leaf', value) or ('split', feature, thr, low, high)."""
+
+    def __init__(self, root, klass=0):
+        self.root = root
+        self.klass = klass
+
+
+def encode_tree(items, engine, slot, tree):
+    """Write the items of one tree slot into an image."""
+    base = engine_base(engine)
+
+    def word(node):
+        if node[0] == "leaf":
+            return node_word(True, 0, node[1])
+        return node_word(False, node[1], node[2])
+
+    items[base + ROOT + slot] = word(tree.root) | ((tree.klass & 3) << 23)
+
+    def place(node, level, index):
+        if node[0] == "leaf":
+            return
+        low, high = node[3], node[4]
+        if level == 5:
+            if low[0] != "leaf" or high[0] != "leaf":
+                raise ValueError("level-5 split with a non-leaf child")
+            items[base + LEAF + slot * 32 + index] = (low[1] & 0xFFFF) | ((high[1] & 0xFFFF) << 16)
+            return
+        pair_index = slot * (1 << level) + index
+        items[base + LEVEL[level + 1] + pair_index] = word(low) | (word(high) << 23)
+        place(low, level + 1, 2 * index)
+        place(high, level + 1, 2 * index + 1)
+
+    place(tree.root, 0, 0)
+
+
+def stored(items, inject=None):
+    """Codewords (data, check) for every item, with optional flip masks."""
+    bank = {}
+    for address, data in items.items():
+        width = item_width(address)
+        data &= (1 << width) - 1
+        check = secded.encode(data, width)
+        if inject and address in inject:
+            flip_data, flip_check = inject[address]
+            data ^= flip_data & ((1 << width) - 1)
+            check ^= flip_check
+        bank[address] = (data, check)
+    return bank

@@ -1,0 +1,175 @@
+"""Self-test of the reference model: python3 -m ashl_ref.selftest (from dv/model)."""
+
+import sys
+
+import numpy as np
+
+from . import crc, datapath, image, secded, system, xform
+
+results = []
+
+
+def check(name, condition, detail=""):
+    results.append(bool(condition))
+    if not condition:
+        print(f"FAIL {name} {detail}")
+
+
+def test_crc():
+    check("crc check value", crc.crc16_bytes(b"123456789") == 0x29B1)
+
+
+def test_secded():
+    rng = np.random.default_rng(3)
+    for width in (32, 46):
+        for _ in range(6):
+            data = int(rng.integers(0, 1 << 62)) & ((1 << width) - 1)
+            check_bits = secded.encode(data, width)
+            check("secded clean", secded.decode(data, check_bits, width) == (data, 0))
+            codeword = data | (check_bits << width)
+            total = width + 7
+            for i in range(total):
+                flipped = codeword ^ (1 << i)
+                decoded = secded.decode(flipped & ((1 << width) - 1), flipped >> width, width)
+                check(f"secded single {width}/{i}", decoded == (data, 1), decoded)
+            doubles_ok = True
+            for i in range(total):
+                for j in range(i + 1, total):
+                    flipped = codeword ^ (1 << i) ^ (1 << j)
+                    status = secded.decode(flipped & ((1 << width) - 1), flipped >> width, width)[1]
+                    doubles_ok &= status == 2
+            check(f"secded double {width}", doubles_ok)
+
+
+def test_pade():
+    for func in ("logistic", "exp"):
+        for order in range(xform.ORDER_MIN, xform.ORDER_MAX + 1):
+            spread = xform.pade_crosscheck(func, order)
+            check(f"pade cross-check {func} {order}", spread < 1e-9, spread)
+            num, den = xform.pade_coefficients(func, order)
+            check(f"pade zeros {func} {order}", all(c == 0 for c in num[order + 1:] + den[order + 1:]))
+            check(f"pade range {func} {order}", all(abs(c) < 1 << 19 for c in num + den))
+
+
+def test_horner_headroom():
+    for func, sign in (("logistic", 1), ("exp", -1)):
+        num, den = xform.pade_coefficients(func, 4)
+        centre = xform.LOG_CENTRE if func == "logistic" else xform.EXP_CENTRE
+        clamped = True
+        for magnitude in range(0, 8192, 7):
+            s_code = xform.sat((sign * magnitude - centre) * 16, 18)
+            for coefficients in (num, den):
+                p = coefficients[6]
+                for k in range(5, -1, -1):
+                    p = ((p * s_code + (1 << 16)) >> 17) + coefficients[k]
+                    clamped &= abs(p) < 8 << 16
+        check(f"horner headroom {func}", clamped)
+
+
+def test_accuracy():
+    error, saturated = xform.logistic_error(4)
+    print(f"logistic order 4: max error {error:.3e} = {error * 1024:.3f} x 2**-10 over |x| < 8")
+    check("logistic accuracy", error <= 2 ** -10, error)
+    check("logistic saturation", saturated)
+
+
+def test_transform():
+    items = xform.make_xform_items(order=4, mode=0, classes=2)
+    outputs, scores, flag = xform.transform([0, -1024, 500, 600], items)
+    check("logistic at zero", abs(outputs[0] - 32768) <= 32, outputs)
+    check("logistic of -1", abs(outputs[1] / 65536 - 1 / (1 + np.e)) < 2 ** -10, outputs)
+    check("inactive classes", outputs[2:] == [0, 0] and scores[2:] == [0, 0] and not flag)
+    items = xform.make_xform_items(order=5, mode=1, classes=3)
+    outputs, _, flag = xform.transform([100, 100, 100, 7], items)
+    check("softmax equal", max(outputs[:3]) - min(outputs[:3]) == 0 and abs(outputs[0] - 21845) < 40,
+          outputs)
+    reference = np.exp(np.array([1.0, 0.0, -2.0]))
+    reference /= reference.sum()
+    outputs, _, _ = xform.transform([1024, 0, -2048, 0], items)
+    check("softmax values", np.max(np.abs(np.array(outputs[:3]) / 65536 - reference)) < 2e-3, outputs)
+    bad = dict(items)
+    bad[xform.ITEM_EXP_DEN] = (-(1 << 18)) & 0xFFFFF
+    for k in range(1, 7):
+        bad[xform.ITEM_EXP_DEN + k] = 0
+    check("xform flag", xform.transform([0, 0, 0, 0], bad)[2])
+
+
+def test_datapath():
+    slots = [(0, 0, 0, 0, 0)] * 44
+    slots[5] = (1, 100, 0, 0, 1)
+    slots[2] = (1, 100, 0, 0, 2)
+    slots[9] = (1, 300, 0, 0, 3)
+    ranked = datapath.top_objects(slots)
+    check("sorter ties", [obj[4] for obj in ranked[:3]] == [3, 2, 1] and ranked[3] is None, ranked)
+
+    items = {}
+    word_a, word_b = image.featdef_words(source=0, obj_type=0, rank=0, field=0, shift=3,
+                                         scale=-5, offset=7, default=-9)
+    items[image.FEATDEF] = word_a
+    items[image.FEATDEF + 1] = word_b
+    word_a, word_b = image.featdef_words(source=0, obj_type=1, rank=0, default=-9)
+    items[image.FEATDEF + 2] = word_a
+    items[image.FEATDEF + 3] = word_b
+    for index in range(2, 64):
+        items[image.FEATDEF + 2 * index], items[image.FEATDEF + 2 * index + 1] = \
+            image.featdef_words(source=3, offset=index)
+    for obj_type in range(4):
+        items[image.OBJ_THRESH + obj_type] = 0
+    types = [slots] + [[(0, 0, 0, 0, 0)] * 44] * 3
+    values = datapath.features(items.__getitem__, types)
+    check("feature rounding", values[0] == ((300 * -5 + 4) >> 3) + 7, values[:2])
+    check("feature default", values[1] == -9)
+
+    entries = datapath.local_file(image.windows_word(60, 50, 5, 30), list(range(100, 164)))
+    check("windows wrap", entries[0] == 160 and entries[4] == 100 and entries[50] == 105
+          and entries[63] == 118)
+
+
+def test_trees():
+    def chain(level):
+        if level == 6:
+            return ("leaf", 7 if level else 0)
+        low = ("leaf", 100 + level)
+        high = chain(level + 1) if level < 5 else ("leaf", 9)
+        if level == 5:
+            return ("split", 5, 10, ("leaf", 7), ("leaf", 9))
+        return ("split", level, 10, low, high)
+
+    tree = image.Tree(("split", 0, 0, ("leaf", 5), chain(1)), 2)
+    items = {}
+    image.encode_tree(items, 3, 4, tree)
+    view = datapath.BankView(image.stored(items))
+    use = datapath.Use(view)
+    cases = [([1, 20, 20, 20, 20, 20], 9), ([1, 20, 20, 20, 20, 0], 7), ([-1] + [20] * 5, 5),
+             ([0, 20, 9, 20, 20, 20], 102)]
+    for values, expected in cases:
+        entries = values + [0] * 58
+        check(f"tree {values}", datapath.tree_value(use, 3, 4, entries) == (2, expected),
+              datapath.tree_value(use, 3, 4, entries))
+
+
+def test_lanes():
+    def record(faults):
+        lanes = [(0, faults.get(n, 0), [0] * 11) for n in range(16)]
+        return system.SlotRecord(0, 0, 0, 0, lanes, "empty")
+
+    stream = [record({}), record({}), record({3: system.FAULT_EARLY}), record({4: system.FAULT_LATE}),
+              record({5: system.FAULT_LENGTH}), record({}), record({})]
+    kinds, _ = system.lane_results(stream, 8)
+    check("early frame", kinds[1][3] == {system.KIND_LENGTH} and kinds[2][3] == {system.KIND_TIMING})
+    check("late frame", kinds[3][4] == {system.KIND_TIMING} and kinds[4][4] == set())
+    check("length", kinds[4][5] == {system.KIND_LENGTH} and kinds[5][5] == set())
+
+
+def main():
+    for test in (test_crc, test_secded, test_pade, test_horner_headroom, test_accuracy,
+                 test_transform, test_datapath, test_trees, test_lanes):
+        test()
+    passed = sum(results)
+    failed = len(results) - passed
+    print(f"model: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,678 @@
+"""Block-level model: registers, sequencer, lanes, bank swap and decisions."""
+
+import heapq
+
+from . import datapath, image, secded, xform
+
+SLOT_CYCLES = 11
+L_MIN = 76
+DRAIN_CYCLES = 143
+DECIDE_AFTER_T0 = 72
+
+# Register byte addresses
+ID = 0x0000
+CONFIG = 0x0004
+CTRL = 0x0008
+STATUS = 0x000C
+RX_OFFSET = 0x0010
+LATENCY = 0x0014
+LMIN = 0x0018
+LANE_ENABLE = 0x001C
+LOCK_CFG = 0x0020
+LANE_LOCKED = 0x0024
+DEFAULT_DECISION = 0x0028
+CASCADE_CFG = 0x002C
+IRQ_STATUS = 0x0030
+IRQ_ENABLE = 0x0034
+ERR_STICKY = 0x0038
+MODEL_ADDR = 0x0040
+MODEL_WDATA_HI = 0x0044
+MODEL_DATA = 0x0048
+MODEL_RDATA_HI = 0x004C
+MODEL_INJECT_LO = 0x0050
+MODEL_INJECT_HI = 0x0054
+SWAP_CTRL = 0x0058
+SWAP_STATUS = 0x005C
+GEN_ACTIVE = 0x0060
+SBE_COUNT = 0x0070
+DBE_COUNT = 0x0074
+MISSING_COUNT = 0x0078
+MARKER_ERRORS = 0x007C
+CASCADE_ERRORS = 0x0080
+LANE_ERR = 0x0100
+TRIG = 0x0200
+MENU_COMMIT = 0x0280
+MENU_STATUS = 0x0284
+
+BLOCK_ID = 0x41534244
+CONFIG_VALUE = 24 | (11 << 8)
+
+OKAY = 0
+SLVERR = 2
+
+# Flags, interrupt sources, lane error kinds
+FLAG_LINK, FLAG_LOCK, FLAG_MARKER, FLAG_MODEL, FLAG_CASCADE, FLAG_MISSING, FLAG_XFORM = range(7)
+(IRQ_LINK_ERROR, IRQ_LOCK_LOST, IRQ_MARKER_ERROR, IRQ_MODEL_SBE, IRQ_MODEL_DBE, IRQ_SWAP_DONE,
+ IRQ_MISSING, IRQ_CASCADE_ERROR, IRQ_REFUSED, IRQ_XFORM, IRQ_SEQ_LOCKED) = range(11)
+KIND_CRC, KIND_LENGTH, KIND_TIMING, KIND_XID = range(4)
+
+FAULT_NONE, FAULT_CRC, FAULT_MISSING, FAULT_LATE, FAULT_EARLY, FAULT_XID, FAULT_LENGTH = range(7)
+MARKER_NORMAL, MARKER_MISSING, MARKER_MISTIMED, MARKER_WRONG_ID = range(4)
+
+# Longest time an operation can take, from its start to the start of the next one
+WRITE_SPAN = 8
+MODEL_WRITE_SPAN = 13
+READ_SPAN = 8
+MODEL_READ_SPAN = 15
+
+
+class ModelError(Exception):
+    """The case asks for something whose outcome the specification leaves open."""
+
+
+class SlotRecord:
+    def __init__(self, true_xid, marker_kind, marker_xid, veto, lanes, kind):
+        self.true_xid = true_xid
+        self.marker_kind = marker_kind
+        self.marker_xid = marker_xid
+        self.veto = veto
+        self.lanes = lanes
+        self.kind = kind
+
+
+class Op:
+    def __init__(self, op, addr=0, data=0, slot=None, phase=0, expect=None, mask=0xFFFFFFFF,
+                 cycles=0, setup=False, note=""):
+        self.op = op
+        self.addr = addr
+        self.data = data
+        self.slot = slot
+        self.phase = phase
+        self.expect = expect
+        self.mask = mask
+        self.cycles = cycles
+        self.setup = setup
+        self.note = note
+        self.resp = None
+        self.read = None
+
+
+def slot_marker(slot):
+    return SLOT_CYCLES * slot
+
+
+# Lane receive checks
+
+def lane_results(stream, rx_offset):
+    """Per slot and lane: the set of failed checks and the in-window words."""
+    count = len(stream)
+    kinds = [[set() for _ in range(16)] for _ in range(count)]
+    data = [[[0] * 11 for _ in range(16)] for _ in range(count)]
+    for lane in range(16):
+        frames = []
+        for k, record in enumerate(stream):
+            skew, fault, words = record.lanes[lane]
+            marker = slot_marker(k)
+            if fault == FAULT_MISSING:
+                continue
+            if fault == FAULT_LATE:
+                start = marker + rx_offset + 1
+            elif fault == FAULT_EARLY:
+                start = marker + rx_offset - 9
+            else:
+                start = marker + rx_offset - skew
+            if fault == FAULT_LENGTH:
+                cycles = [start + i for i in range(6)] + [start + i + 1 for i in range(6, 11)]
+            else:
+                cycles = [start + i for i in range(11)]
+            frames.append([start, k, fault, cycles, words])
+        frames.sort(key=lambda frame: frame[0])
+
+        for index, (start, k, fault, cycles, words) in enumerate(frames):
+            cut = frames[index + 1][0] if index + 1 < len(frames) else None
+            presented = [c for c in cycles if cut is None or c < cut]
+            full = fault != FAULT_LENGTH and len(presented) == 11
+            slot = (start - rx_offset + 8) // SLOT_CYCLES
+            window_start = slot_marker(slot) + rx_offset - 8
+            offset = start - window_start
+            if offset <= 8:
+                if not 0 <= slot < count:
+                    continue
+                if kinds[slot][lane] & {-1}:
+                    raise ModelError("two frames in one window")
+                kinds[slot][lane].add(-1)
+                if not full:
+                    kinds[slot][lane].add(KIND_LENGTH)
+                elif fault == FAULT_CRC:
+                    kinds[slot][lane].add(KIND_CRC)
+                if fault == FAULT_XID:
+                    kinds[slot][lane].add(KIND_XID)
+                data[slot][lane] = list(words)
+            elif offset == 9:
+                if 0 <= slot < count:
+                    kinds[slot][lane].add(KIND_TIMING)
+            else:
+                if 0 <= slot + 1 < count:
+                    kinds[slot + 1][lane].add(KIND_TIMING)
+
+        for k in range(count):
+            if -1 in kinds[k][lane]:
+                kinds[k][lane].discard(-1)
+            else:
+                kinds[k][lane].add(KIND_TIMING)
+    return kinds, data
+
+
+class Crossing:
+    def __init__(self, slot, xid, bank, start, release, decide):
+        self.slot = slot
+        self.xid = xid
+        self.bank = bank
+        self.start = start
+        self.release = release
+        self.decide = decide
+        self.flags = 0
+        self.result = None
+        self.counted = False
+        self.discarded = False
+        self.word = None
+
+
+class Block:
+    """Times are core cycles from the marker of slot 0. A write accepted in
+    cycle X takes effect in X + 1, ahead of any event in that cycle."""
+
+    def __init__(self, stream, rx_offset, latency):
+        self.stream = stream
+        self.rx = rx_offset
+        self.latency = latency
+        self.stored = [{}, {}]
+        self.views = [datapath.BankView(self.stored[0]), datapath.BankView(self.stored[1])]
+        self.lane_kinds, self.lane_data = lane_results(stream, rx_offset)
+        self.expect = []
+        self.events = []
+        self.sequence = 0
+        self.now = None
+        self.in_flight = []
+        self.recent = []
+        for k in range(len(stream)):
+            self.push(slot_marker(k), "slot", k)
+        self.hardware_reset()
+
+    # Reset state
+
+    def hardware_reset(self):
+        self.regs = {RX_OFFSET: 8, LATENCY: 80, LANE_ENABLE: 0xFFFF, LOCK_CFG: 0x0204,
+                     DEFAULT_DECISION: 0, CASCADE_CFG: 0, IRQ_ENABLE: 0, MODEL_ADDR: 0,
+                     MODEL_WDATA_HI: 0, MODEL_RDATA_HI: 0, MODEL_INJECT_LO: 0, MODEL_INJECT_HI: 0}
+        self.soft_reset = 1
+        self.irq = 0
+        self.sticky = 0
+        self.counters = {SBE_COUNT: 0, DBE_COUNT: 0, MISSING_COUNT: 0, MARKER_ERRORS: 0,
+                         CASCADE_ERRORS: 0}
+        self.lane_err = [[0] * 4 for _ in range(16)]
+        self.staged = [[0, 0, 0] for _ in range(8)]
+        self.active_menu = [[0, 0, 0] for _ in range(8)]
+        self.commit_pending = False
+        self.menu_first = 0
+        self.active_bank = 0
+        self.armed = False
+        self.armed_xid = 0
+        self.draining = False
+        self.drain_end = None
+        self.last_swap = 0
+        self.last_swap_known = True
+        self.datapath_reset()
+
+    def datapath_reset(self):
+        self.locked = False
+        self.seq_xid = 0
+        self.lane_locked = [False] * 16
+        self.good_run = [0] * 16
+        self.bad_run = [0] * 16
+        self.accumulators = [0] * 8
+
+    # Events
+
+    def push(self, time, kind, payload):
+        self.sequence += 1
+        heapq.heappush(self.events, (time, self.sequence, kind, payload))
+
+    def advance(self, until):
+        """Handle every event before cycle until."""
+        while self.events and self.events[0][0] < until:
+            time, _, kind, payload = heapq.heappop(self.events)
+            self.now = time
+            getattr(self, "on_" + kind)(payload)
+
+    def events_between(self, low, high, kinds):
+        return [e for e in self.events if low <= e[0] <= high and e[2] in kinds]
+
+    def running(self):
+        return not self.soft_reset
+
+    def on_slot(self, k):
+        record = self.stream[k]
+        if not self.running():
+            return
+        if not self.locked:
+            if record.marker_kind in (MARKER_MISTIMED, MARKER_WRONG_ID):
+                raise ModelError(f"slot {k}: marker fault while the sequencer waits to lock")
+            if record.marker_kind == MARKER_MISSING:
+                return
+            self.locked = True
+            self.seq_xid = record.marker_xid
+            self.irq |= 1 << IRQ_SEQ_LOCKED
+        else:
+            self.seq_xid = (self.seq_xid + 1) % 4096
+        if self.seq_xid != record.true_xid:
+            raise ModelError(f"slot {k}: sequencer ID {self.seq_xid:#x} differs from the stream")
+        self.start_crossing(k, record)
+
+    def start_crossing(self, k, record):
+        marker = slot_marker(k)
+        if self.armed and self.seq_xid == self.armed_xid:
+            self.armed = False
+            self.active_bank ^= 1
+            self.draining = True
+            self.drain_end = marker + DRAIN_CYCLES
+            self.last_swap = self.seq_xid
+            self.last_swap_known = True
+            self.push(self.drain_end, "drain_end", self.drain_end)
+
+        t0 = marker + self.rx + 10
+        crossing = Crossing(k, self.seq_xid, self.active_bank, marker, t0 + self.latency,
+                            t0 + DECIDE_AFTER_T0)
+        flags = 0
+        events = False
+
+        # Marker check
+        if record.marker_kind != MARKER_NORMAL:
+            flags |= 1 << FLAG_MARKER
+            self.count(MARKER_ERRORS)
+            self.irq |= 1 << IRQ_MARKER_ERROR
+            events = True
+
+        # Lane checks and lock
+        enable = self.regs[LANE_ENABLE]
+        good_needed = max(self.regs[LOCK_CFG] & 0xFF, 1)
+        bad_needed = max((self.regs[LOCK_CFG] >> 8) & 0xFF, 1)
+        for lane in range(16):
+            if not enable >> lane & 1:
+                continue
+            kinds = self.lane_kinds[k][lane]
+            for kind in kinds:
+                self.lane_err[lane][kind] = min(self.lane_err[lane][kind] + 1, 0xFFFF)
+                events = True
+            if kinds:
+                flags |= 1 << FLAG_LINK
+            if self.lane_locked[lane]:
+                self.bad_run[lane] = self.bad_run[lane] + 1 if kinds else 0
+                if self.bad_run[lane] >= bad_needed:
+                    self.lane_locked[lane] = False
+                    self.good_run[lane] = 0
+                    self.irq |= 1 << IRQ_LOCK_LOST
+                    events = True
+            else:
+                self.good_run[lane] = 0 if kinds else self.good_run[lane] + 1
+                if self.good_run[lane] >= good_needed:
+                    self.lane_locked[lane] = True
+                    self.bad_run[lane] = 0
+            if not self.lane_locked[lane]:
+                flags |= 1 << FLAG_LOCK
+        if flags & (1 << FLAG_LINK):
+            self.irq |= 1 << IRQ_LINK_ERROR
+
+        # Data path with the crossing's own bank
+        result = datapath.evaluate(self.views[crossing.bank], self.lane_data[k], enable)
+        if result["sbe"]:
+            self.count(SBE_COUNT)
+            self.irq |= 1 << IRQ_MODEL_SBE
+            events = True
+        if result["dbe"]:
+            flags |= 1 << FLAG_MODEL
+            self.count(DBE_COUNT)
+            self.irq |= 1 << IRQ_MODEL_DBE
+            events = True
+        if result["xform"]:
+            flags |= 1 << FLAG_XFORM
+            self.irq |= 1 << IRQ_XFORM
+            events = True
+        crossing.flags = flags
+        crossing.result = result
+        crossing.counted = events
+        crossing.veto = record.veto
+        self.in_flight.append(crossing)
+        self.push(crossing.decide, "decide", crossing)
+        self.push(crossing.release, "release", crossing)
+
+    def count(self, register):
+        self.counters[register] = min(self.counters[register] + 1, 0xFFFF)
+
+    def on_decide(self, crossing):
+        if crossing.discarded:
+            return
+        if self.commit_pending:
+            self.active_menu = [list(entry) for entry in self.staged]
+            self.accumulators = [0] * 8
+            self.commit_pending = False
+            self.menu_first = crossing.xid
+        crossing.word = self.decision(crossing)
+
+    def decision(self, crossing):
+        flags = crossing.flags
+        result = crossing.result
+        if flags:
+            default = self.regs[DEFAULT_DECISION]
+            trig, accept = default & 0xFF, (default >> 8) & 1
+        else:
+            trig = 0
+            for bit, (ctrl, thresh, prescale) in enumerate(self.active_menu):
+                klass = (ctrl >> 1) & 3
+                if ctrl >> 3 & 1:
+                    value, limit = result["scores"][klass], xform.sign_extend(thresh, 16)
+                else:
+                    value, limit = result["outputs"][klass], thresh & 0xFFFF
+                candidate = (ctrl & 1) and value >= limit
+                passed = candidate and ((ctrl >> 8) & 0xF & crossing.veto) == 0
+                if passed:
+                    self.accumulators[bit] += 256
+                    factor = max(prescale & 0xFFFF, 256)
+                    if self.accumulators[bit] >= factor:
+                        self.accumulators[bit] -= factor
+                        trig |= 1 << bit
+            accept = int(trig != 0)
+        word = (crossing.xid << 20) | (flags << 12) | (crossing.bank << 9) | (accept << 8) | trig
+        mon0 = crossing.xid | (crossing.bank << 12) | (flags << 16) | (result["generation"] << 32)
+        mon1 = mon2 = 0
+        if not flags:
+            for c in range(4):
+                mon1 |= (result["scores"][c] & 0xFFFF) << (16 * c)
+                mon2 |= (result["outputs"][c] & 0xFFFF) << (16 * c)
+        return word, mon0, mon1, mon2
+
+    def on_release(self, crossing):
+        if crossing in self.in_flight:
+            self.in_flight.remove(crossing)
+        if crossing.discarded:
+            return
+        self.expect.append((crossing.slot,) + crossing.word)
+        self.recent.append(crossing)
+        self.recent = self.recent[-4:]
+
+    def on_drain_end(self, time):
+        if self.draining and self.drain_end == time:
+            self.draining = False
+            self.irq |= 1 << IRQ_SWAP_DONE
+
+    def discard_in_flight(self, when):
+        """A reset reaching the output stage in cycle when drops unfinished crossings."""
+        for crossing in self.recent:
+            if crossing.release < when <= crossing.release + 2:
+                raise ModelError(f"reset at {when} cuts the monitoring beats of slot {crossing.slot}")
+        for crossing in list(self.in_flight):
+            if crossing.start < when and crossing.counted and when - crossing.start < self.rx + 50:
+                raise ModelError(f"reset at {when} meets counting for slot {crossing.slot}")
+            crossing.discarded = True
+        self.in_flight = []
+
+    def enter_soft_reset(self, when):
+        if self.draining:
+            raise ModelError("soft reset during a drain")
+        self.discard_in_flight(when)
+        if self.armed:
+            self.armed = False
+            self.sticky |= 4
+        self.soft_reset = 1
+        self.datapath_reset()
+
+    # Host operations
+
+    def refuse(self):
+        self.sticky |= 1
+        self.irq |= 1 << IRQ_REFUSED
+        return SLVERR
+
+    def write(self, addr, data):
+        regs = self.regs
+        if addr == CTRL:
+            if data & 1 and not self.soft_reset:
+                self.enter_soft_reset(self.now)
+            elif not data & 1 and self.soft_reset:
+                self.soft_reset = 0
+            if data & 2:
+                raise ModelError("RELOCK is not modelled")
+            return OKAY
+        if addr in (RX_OFFSET, LATENCY, CASCADE_CFG):
+            if not self.soft_reset:
+                return self.refuse()
+            if addr == RX_OFFSET:
+                value = data & 0x3F
+                if not 8 <= value <= 63:
+                    return self.refuse()
+                if value != self.rx:
+                    raise ModelError("the stream header fixes RX_OFFSET")
+            elif addr == LATENCY:
+                value = data & 0xFF
+                if not L_MIN <= value <= 176:
+                    return self.refuse()
+                if value != self.latency:
+                    raise ModelError("the stream header fixes LATENCY")
+            else:
+                value = data & 0xF1
+            regs[addr] = value
+            return OKAY
+        if addr in (LANE_ENABLE, LOCK_CFG, DEFAULT_DECISION, IRQ_ENABLE, MODEL_ADDR,
+                    MODEL_WDATA_HI, MODEL_INJECT_LO, MODEL_INJECT_HI):
+            width = {LANE_ENABLE: 0xFFFF, LOCK_CFG: 0xFFFF, DEFAULT_DECISION: 0x1FF,
+                     IRQ_ENABLE: 0x7FF, MODEL_ADDR: 0xFFFF, MODEL_WDATA_HI: 0x3FFF,
+                     MODEL_INJECT_LO: 0xFFFFFFFF, MODEL_INJECT_HI: 0x7F3FFF}[addr]
+            regs[addr] = data & width
+            return OKAY
+        if addr == IRQ_STATUS:
+            self.irq &= ~data
+            return OKAY
+        if addr == ERR_STICKY:
+            self.sticky &= ~data
+            return OKAY
+        if addr == MODEL_DATA:
+            return self.model_write(data)
+        if addr == SWAP_CTRL:
+            return self.swap_write(data)
+        if addr in self.counters:
+            self.counters[addr] = 0
+            return OKAY
+        if LANE_ERR <= addr < LANE_ERR + 0x100:
+            lane, kind = (addr - LANE_ERR) // 16, ((addr - LANE_ERR) % 16) // 4
+            self.lane_err[lane][kind] = 0
+            return OKAY
+        if TRIG <= addr < TRIG + 0x80 and (addr & 0xF) < 0xC:
+            if self.commit_pending:
+                return self.refuse()
+            bit, field = (addr - TRIG) // 16, (addr & 0xF) // 4
+            mask = (0xF0F, 0xFFFF, 0xFFFF)[field]
+            self.staged[bit][field] = data & mask
+            return OKAY
+        if addr == MENU_COMMIT:
+            if data & 1:
+                self.commit_pending = True
+            return OKAY
+        return self.refuse()
+
+    def model_write(self, data):
+        if self.armed or self.draining:
+            self.armed = False
+            self.sticky |= 2
+            return self.refuse()
+        address = self.regs[MODEL_ADDR]
+        width = image.item_width(address)
+        if width is None:
+            return self.refuse()
+        value = ((self.regs[MODEL_WDATA_HI] << 32) | data) & ((1 << width) - 1)
+        check = secded.encode(value, width)
+        value ^= (self.regs[MODEL_INJECT_LO] | ((self.regs[MODEL_INJECT_HI] & 0x3FFF) << 32)) \
+            & ((1 << width) - 1)
+        check ^= (self.regs[MODEL_INJECT_HI] >> 16) & 0x7F
+        self.regs[MODEL_INJECT_LO] = 0
+        self.regs[MODEL_INJECT_HI] = 0
+        shadow = self.active_bank ^ 1
+        self.stored[shadow][address] = (value, check)
+        self.views[shadow].invalidate(address)
+        self.regs[MODEL_ADDR] = (address + 1) & 0xFFFF
+        return OKAY
+
+    def swap_write(self, data):
+        if data >> 31 & 1:
+            if not self.soft_reset or self.armed:
+                return self.refuse()
+            self.active_bank ^= 1
+            self.last_swap_known = False
+            return OKAY
+        if data >> 30 & 1:
+            xid = data & 0xFFF
+            if not self.locked or self.soft_reset or self.armed or self.draining:
+                return self.refuse()
+            current = self.current_slot_xid()
+            ahead = (xid - current) % 4096
+            if ahead < 4 or ahead > 2047:
+                return self.refuse()
+            self.armed = True
+            self.armed_xid = xid
+            return OKAY
+        raise ModelError("SWAP_CTRL write without ARM or NOW")
+
+    def current_slot_xid(self):
+        """Sequencer ID of the slot holding the current cycle."""
+        last = max(k for k in range(len(self.stream)) if slot_marker(k) <= self.now)
+        if self.now - slot_marker(last) > 9:
+            raise ModelError("arm too close to a slot boundary")
+        return self.stream[last].true_xid if self.locked else None
+
+    def read(self, addr):
+        regs = self.regs
+        simple = {ID: BLOCK_ID, CONFIG: CONFIG_VALUE, LMIN: L_MIN}
+        if addr in simple:
+            return simple[addr], OKAY
+        if addr in regs:
+            return regs[addr], OKAY
+        if addr == CTRL:
+            return self.soft_reset, OKAY
+        if addr == STATUS:
+            return (int(self.locked) | (self.soft_reset << 1) | (int(self.armed) << 2)
+                    | (int(self.draining) << 3) | (self.active_bank << 4)), OKAY
+        if addr == LANE_LOCKED:
+            return sum(1 << n for n in range(16) if self.lane_locked[n]
+                       and self.regs[LANE_ENABLE] >> n & 1), OKAY
+        if addr == IRQ_STATUS:
+            return self.irq, OKAY
+        if addr == ERR_STICKY:
+            return self.sticky, OKAY
+        if addr == MODEL_DATA:
+            if self.draining:
+                return 0, self.refuse()
+            address = regs[MODEL_ADDR]
+            value, check = self.stored[self.active_bank ^ 1][address]
+            regs[MODEL_RDATA_HI] = ((value >> 32) & 0x3FFF) | (check << 16)
+            regs[MODEL_ADDR] = (address + 1) & 0xFFFF
+            return value & 0xFFFFFFFF, OKAY
+        if addr == SWAP_CTRL:
+            return self.armed_xid, OKAY
+        if addr == SWAP_STATUS:
+            return (int(self.armed) | (int(self.draining) << 1) | (self.active_bank << 2)
+                    | (self.last_swap << 16)), OKAY
+        if addr == GEN_ACTIVE:
+            stored = self.stored[self.active_bank].get(image.GENERATION)
+            if stored is None:
+                return 0, OKAY
+            return secded.decode(stored[0], stored[1], 32)[0] & 0xFFFF, OKAY
+        if addr in self.counters:
+            return self.counters[addr], OKAY
+        if LANE_ERR <= addr < LANE_ERR + 0x100:
+            lane, kind = (addr - LANE_ERR) // 16, ((addr - LANE_ERR) % 16) // 4
+            return self.lane_err[lane][kind], OKAY
+        if TRIG <= addr < TRIG + 0x80 and (addr & 0xF) < 0xC:
+            return self.staged[(addr - TRIG) // 16][(addr & 0xF) // 4], OKAY
+        if addr == MENU_STATUS:
+            return int(self.commit_pending) | (self.menu_first << 16), OKAY
+        return 0, self.refuse()
+
+    # Running a case
+
+    def run(self, ops):
+        """Apply the host operations in order and fill in their expected results."""
+        started = False
+        done_low = done_high = None
+        for op in ops:
+            if op.setup:
+                if started:
+                    raise ModelError("setup operation after SETUP_END")
+                self.apply(op)
+                continue
+            if op.op == "SETUP_END":
+                started = True
+                continue
+            if op.op == "END":
+                self.advance(float("inf"))
+                continue
+            if op.slot == "asap":
+                op.slot = max(0, -(-(done_high + 1 - op.phase) // SLOT_CYCLES))
+            if op.slot is not None:
+                start = slot_marker(op.slot) + op.phase
+                if done_high is not None and done_high >= start:
+                    raise ModelError(f"operation at slot {op.slot} phase {op.phase} "
+                                     f"may start before the previous one completes")
+                low = high = start
+            else:
+                if done_high is None:
+                    raise ModelError("untimed operation right after SETUP_END")
+                low, high = done_low + 1, done_high + 1
+
+            if op.op == "HRST":
+                self.advance(low)
+                self.now = low
+                self.discard_in_flight(low)
+                self.hardware_reset()
+                self.events = [e for e in self.events if e[2] != "drain_end"]
+                heapq.heapify(self.events)
+                done_low = done_high = low + op.cycles - 1
+                continue
+
+            effect_low, effect_high = low + 1, high + 1
+            self.advance(effect_low)
+            if effect_low != effect_high and self.running():
+                self.check_stable(op, effect_low, effect_high)
+            self.now = effect_low
+            self.apply(op)
+            span = WRITE_SPAN if op.op == "W" else READ_SPAN
+            if op.addr == MODEL_DATA:
+                span = MODEL_WRITE_SPAN if op.op == "W" else MODEL_READ_SPAN
+            done_low, done_high = low + 2, high + span
+
+    def check_stable(self, op, low, high):
+        if op.op == "R" and op.addr in (ID, CONFIG, LMIN, RX_OFFSET, LATENCY, LOCK_CFG, LANE_ENABLE,
+                                        DEFAULT_DECISION, IRQ_ENABLE):
+            return
+        if op.op == "W" and op.addr in (MODEL_ADDR, MODEL_WDATA_HI, MODEL_INJECT_LO, MODEL_INJECT_HI):
+            return
+        if op.op == "W" and op.addr == MODEL_DATA:
+            if (self.draining or self.armed) and self.events_between(low, high, ("drain_end",)):
+                raise ModelError("model write may meet the end of a drain")
+            return
+        if op.op == "W" and TRIG <= op.addr < TRIG + 0x80:
+            if self.commit_pending and self.events_between(low, high, ("decide",)):
+                raise ModelError("menu write may meet the commit")
+            return
+        if op.op == "W" and op.addr in (RX_OFFSET, LATENCY) and not self.soft_reset:
+            return
+        raise ModelError(f"untimed {op.op} {op.addr:#06x} while the datapath runs")
+
+    def apply(self, op):
+        if op.op == "W":
+            op.resp = self.write(op.addr, op.data)
+            if op.expect is not None and op.expect != op.resp:
+                raise ModelError(f"write {op.addr:#06x} {op.note}: response {op.resp}, "
+                                 f"case expects {op.expect}")
+        elif op.op == "R":
+            op.read, op.resp = self.read(op.addr)
+            if op.addr == SWAP_STATUS and not self.last_swap_known:
+                op.mask &= ~0x0FFF0000

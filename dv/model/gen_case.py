@@ -1,0 +1,435 @@
+#!/usr/bin/env python3
+"""Generate one top-level test case: python3 gen_case.py <case.json> <output folder>."""
+
+import json
+import math
+import pathlib
+import sys
+import zlib
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+from ashl_ref import datapath, events, image, models, system  # noqa: E402
+from ashl_ref.system import Op  # noqa: E402
+
+REGISTERS = {name: getattr(system, name) for name in (
+    "ID", "CONFIG", "CTRL", "STATUS", "RX_OFFSET", "LATENCY", "LMIN", "LANE_ENABLE", "LOCK_CFG",
+    "LANE_LOCKED", "DEFAULT_DECISION", "CASCADE_CFG", "IRQ_STATUS", "IRQ_ENABLE", "ERR_STICKY",
+    "MODEL_ADDR", "MODEL_WDATA_HI", "MODEL_DATA", "MODEL_RDATA_HI", "MODEL_INJECT_LO",
+    "MODEL_INJECT_HI", "SWAP_CTRL", "SWAP_STATUS", "GEN_ACTIVE", "SBE_COUNT", "DBE_COUNT",
+    "MISSING_COUNT", "MARKER_ERRORS", "CASCADE_ERRORS", "MENU_COMMIT", "MENU_STATUS")}
+FAULTS = {"none": 0, "crc": 1, "missing": 2, "late": 3, "early": 4, "xid": 5, "length": 6}
+MARKERS = {"normal": 0, "missing": 1, "mistimed": 2, "wrong": 3}
+RESPONSES = {"OKAY": 0, "SLVERR": 2}
+
+
+def number(value):
+    return int(value, 0) if isinstance(value, str) else int(value)
+
+
+def register(name):
+    if isinstance(name, str) and name in REGISTERS:
+        return REGISTERS[name]
+    for index, field in enumerate(("TRIG_CTRL", "TRIG_THRESH", "TRIG_PRESCALE")):
+        if isinstance(name, str) and name.startswith(field) and name[len(field):].isdigit():
+            return system.TRIG + 16 * int(name[len(field):]) + 4 * index
+    return number(name)
+
+
+class TraceUse(datapath.Use):
+    def __init__(self, view):
+        super().__init__(view)
+        self.addresses = set()
+
+    def __call__(self, address):
+        self.addresses.add(address)
+        return super().__call__(address)
+
+
+class Case:
+    def __init__(self, spec, name):
+        self.spec = spec
+        self.name = name
+        self.rng = np.random.default_rng(spec.get("seed", 1))
+        self.rx = spec.get("rx_offset", 8)
+        self.latency = spec.get("latency", 80)
+        self.slots = spec["slots"]
+        self.tail = math.ceil((self.rx + 10 + self.latency + 60) / 11) + 2
+        self.ops = []
+
+    # Stream
+
+    def build_stream(self):
+        spec = self.spec
+        rng = self.rng
+        mix = spec.get("mix", {"background": 0.5, "signal": 0.3, "ties": 0.1, "empty": 0.05, "full": 0.05})
+        kinds_and_events = events.event_mix(rng, self.slots, mix)
+        xid0 = number(spec.get("xid0", int(rng.integers(0, 4096))))
+        skews = self.skew_plan()
+        stream = []
+        for k in range(self.slots):
+            kind, lanes = kinds_and_events[k]
+            if k >= self.slots - self.tail:
+                kind, lanes = "empty", events.make_event(rng, "empty")
+            xid = (xid0 + k) % 4096
+            veto = int(rng.integers(0, 16)) if spec.get("vetoes", True) else 0
+            lane_records = [(skews[k][n], 0, lanes[n]) for n in range(16)]
+            stream.append(system.SlotRecord(xid, 0, xid, veto, lane_records, kind))
+
+        for entry in spec.get("faults", []):
+            self.apply_faults(stream, entry)
+        for entry in spec.get("markers", []):
+            slots = entry["slots"] if "slots" in entry else [entry["slot"]]
+            for k in slots:
+                self.check_not_tail(k)
+                record = stream[k]
+                record.marker_kind = MARKERS[entry["kind"]]
+                if record.marker_kind == 3:
+                    record.marker_xid = record.true_xid ^ number(entry.get("flip", 0x10))
+        self.stream = stream
+
+    def check_not_tail(self, k):
+        if k >= self.slots - self.tail:
+            raise system.ModelError(f"fault in slot {k}, inside the quiet tail")
+
+    def skew_plan(self):
+        mode = self.spec.get("skew", "random")
+        rng = self.rng
+        if mode == "zero":
+            return [[0] * 16 for _ in range(self.slots)]
+        if mode == "max":
+            return [[8] * 16 for _ in range(self.slots)]
+        if mode == "split":
+            return [[8 if n % 2 == 0 else n % 8 for n in range(16)] for _ in range(self.slots)]
+        if mode == "random":
+            lane_skew = [int(s) for s in rng.integers(0, 9, size=16)]
+            return [list(lane_skew) for _ in range(self.slots)]
+        if mode == "descend":
+            # Skew on a lane may only fall while frames run back to back
+            plans = []
+            steps = self.slots - self.tail
+            for lane in range(16):
+                drops = sorted(int(x) for x in rng.integers(1, steps, size=8))
+                plans.append([8 - sum(1 for d in drops if d <= k) for k in range(self.slots)])
+            return [[plans[n][k] for n in range(16)] for k in range(self.slots)]
+        raise ValueError(mode)
+
+    def apply_faults(self, stream, entry):
+        rng = self.rng
+        if "slot" in entry:
+            self.check_not_tail(entry["slot"])
+            lanes = entry["lanes"] if "lanes" in entry else [entry["lane"]]
+            for lane in lanes:
+                skew, _, words = stream[entry["slot"]].lanes[lane]
+                stream[entry["slot"]].lanes[lane] = (skew, FAULTS[entry["fault"]], words)
+            return
+        first, last = entry["range"]
+        self.check_not_tail(last)
+        kinds = [FAULTS[k] for k in entry["kinds"]]
+        for k in range(first, last + 1):
+            for lane in range(16):
+                if rng.random() < entry["rate"]:
+                    skew, _, words = stream[k].lanes[lane]
+                    stream[k].lanes[lane] = (skew, int(rng.choice(kinds)), words)
+
+    # Models
+
+    def build_models(self):
+        self.models = {}
+        sample = events.event_mix(np.random.default_rng(self.spec.get("seed", 1) + 7),
+                                  self.spec.get("training_events", 400),
+                                  {"background": 0.6, "signal": 0.4})
+        for name, model_spec in self.spec.get("models", {}).items():
+            if "derive" in model_spec:
+                self.models[name] = models.derive_model(self.models[model_spec["derive"]], model_spec)
+                continue
+            seed = zlib.crc32(f"{self.name}:{name}".encode())
+            events_for_model = sample if model_spec.get("kind") != "trained" else events.event_mix(
+                np.random.default_rng(seed), model_spec.get("training_events", 1500),
+                {"background": 0.5, "signal": 0.5})
+            items, info = models.build_model(model_spec, seed, events_for_model)
+            self.models[name] = items
+            if "accuracy" in info:
+                print(f"{self.name}: model {name} trained, accuracy {info['accuracy']:.3f}")
+        self.injections = {name: {} for name in self.models}
+        for entry in self.spec.get("inject", []):
+            self.pick_injections(entry)
+
+    def traced(self, name):
+        """Items used by each stream event with the given model."""
+        if not hasattr(self, "_traces"):
+            self._traces = {}
+        if name not in self._traces:
+            view = datapath.BankView(image.stored(self.models[name]))
+            used = []
+            for record in self.stream:
+                use = TraceUse(view)
+                lanes = [record.lanes[n][2] for n in range(16)]
+                datapath.evaluate(view, lanes, 0xFFFF, use)
+                used.append(use.addresses)
+            self._traces[name] = used
+        return self._traces[name]
+
+    def pick_injections(self, entry):
+        name = entry["model"]
+        used = self.traced(name)
+        quiet = set().union(*used[self.slots - self.tail:])
+        counts = {}
+        for addresses in used[:self.slots - self.tail]:
+            for address in addresses:
+                counts[address] = counts.get(address, 0) + 1
+        busy = self.slots - self.tail
+        candidates = []
+        for address, count in counts.items():
+            if address in quiet or address < image.ENGINE_BASE or address in self.injections[name]:
+                continue
+            offset = (address - image.ENGINE_BASE) % image.ENGINE_STRIDE
+            data = self.models[name][address]
+            # A corrupt word must end its traversal, or what follows it is undefined
+            leaf = offset >= image.LEAF or (offset >= image.LEVEL[1] and data >> 22 & data >> 45 & 1)
+            if entry["kind"] == "dbe" and not leaf:
+                continue
+            if entry["kind"] == "sbe" and offset < image.LEVEL[1]:
+                continue
+            if 0.02 * busy <= count <= 0.5 * busy:
+                candidates.append(address)
+        candidates.sort()
+        if len(candidates) < entry.get("count", 1):
+            raise system.ModelError(f"not enough words to inject into for {entry}")
+        chosen = self.rng.choice(len(candidates), size=entry.get("count", 1), replace=False)
+        for index in chosen:
+            address = candidates[int(index)]
+            width = image.item_width(address)
+            bits = self.rng.choice(width + 7, size=2 if entry["kind"] == "dbe" else 1, replace=False)
+            flip_data = sum(1 << int(b) for b in bits if b < width)
+            flip_check = sum(1 << int(b - width) for b in bits if b >= width)
+            self.injections[name][address] = (flip_data, flip_check)
+
+    # Host operations
+
+    def add(self, *args, **kwargs):
+        self.ops.append(Op(*args, **kwargs))
+
+    def load_ops(self, name, setup, start=0, count=None, refused_first=False, diff_from=None):
+        items = self.models[name]
+        inject = self.injections.get(name, {})
+        addresses = sorted(items)
+        if diff_from:
+            other = self.models[diff_from]
+            addresses = [a for a in addresses if other.get(a) != items[a]]
+        if count is not None:
+            addresses = addresses[start:start + count]
+        next_address = None
+        high = None
+        for address in addresses:
+            data = items[address]
+            if address != next_address:
+                self.add("W", system.MODEL_ADDR, address, setup=setup, expect=0)
+            if image.item_width(address) == 46 and (data >> 32) != high:
+                high = data >> 32
+                self.add("W", system.MODEL_WDATA_HI, high, setup=setup, expect=0)
+            if address in inject:
+                flip_data, flip_check = inject[address]
+                self.add("W", system.MODEL_INJECT_LO, flip_data & 0xFFFFFFFF, setup=setup, expect=0)
+                self.add("W", system.MODEL_INJECT_HI, (flip_data >> 32) | (flip_check << 16),
+                         setup=setup, expect=0)
+            expect = 2 if refused_first else 0
+            self.add("W", system.MODEL_DATA, data & 0xFFFFFFFF, setup=setup, expect=expect)
+            if refused_first:
+                # The refused write leaves MODEL_ADDR where it was, so we send the item again
+                refused_first = False
+                self.add("W", system.MODEL_DATA, data & 0xFFFFFFFF, setup=setup, expect=0)
+            next_address = address + 1
+
+    def menu_ops(self, setup):
+        for bit, entry in enumerate(self.menu_values()):
+            ctrl, thresh, prescale = entry
+            self.add("W", system.TRIG + 16 * bit, ctrl, setup=setup, expect=0)
+            self.add("W", system.TRIG + 16 * bit + 4, thresh, setup=setup, expect=0)
+            self.add("W", system.TRIG + 16 * bit + 8, prescale, setup=setup, expect=0)
+
+    def menu_values(self, menu=None):
+        menu = self.spec.get("menu", []) if menu is None else menu
+        values = [(0, 0, 0)] * 8
+        for entry in menu:
+            ctrl = (entry.get("enable", 1) | (entry.get("class", 0) << 1)
+                    | (entry.get("source", 0) << 3) | (entry.get("veto_mask", 0) << 8))
+            if "quantile" in entry:
+                thresh = self.quantile(entry)
+            else:
+                thresh = number(entry.get("thresh", 0)) & 0xFFFF
+            values[entry["bit"]] = (ctrl, thresh, number(entry.get("prescale", 256)))
+        return values
+
+    def quantile(self, entry):
+        """Threshold at a quantile of the live model's results on the stream."""
+        if not hasattr(self, "_live_results"):
+            view = datapath.BankView(image.stored(self.models[self.spec["live"]]))
+            self._live_results = [datapath.evaluate(view, [r.lanes[n][2] for n in range(16)], 0xFFFF)
+                                  for r in self.stream[:120]]
+        key = "scores" if entry.get("source", 0) else "outputs"
+        values = [result[key][entry.get("class", 0)] for result in self._live_results]
+        return int(np.quantile(values, entry["quantile"])) & 0xFFFF
+
+    def register_ops(self, setup):
+        spec = self.spec
+        self.add("W", system.RX_OFFSET, self.rx, setup=setup, expect=0)
+        self.add("W", system.LATENCY, self.latency, setup=setup, expect=0)
+        lock = spec.get("lock_cfg", [4, 2])
+        self.add("W", system.LOCK_CFG, lock[0] | (lock[1] << 8), setup=setup, expect=0)
+        self.add("W", system.LANE_ENABLE, number(spec.get("lane_enable", 0xFFFF)), setup=setup, expect=0)
+        self.add("W", system.DEFAULT_DECISION, number(spec.get("default_decision", 0x1A5)),
+                 setup=setup, expect=0)
+        self.add("W", system.IRQ_ENABLE, number(spec.get("irq_enable", 0x7FF)), setup=setup, expect=0)
+
+    def setup_ops(self):
+        self.add("R", system.ID, setup=True)
+        self.add("R", system.LMIN, setup=True)
+        self.register_ops(True)
+        self.load_ops(self.spec["live"], True)
+        self.add("W", system.SWAP_CTRL, 1 << 31, setup=True, expect=0)
+        if self.spec.get("shadow"):
+            self.load_ops(self.spec["shadow"], True)
+            for address in sorted(self.injections.get(self.spec["shadow"], {})):
+                self.add("W", system.MODEL_ADDR, address, setup=True, expect=0)
+                self.add("R", system.MODEL_DATA, setup=True)
+                self.add("R", system.MODEL_RDATA_HI, setup=True)
+        self.menu_ops(True)
+        self.add("W", system.MENU_COMMIT, 1, setup=True, expect=0)
+        self.add("W", system.CTRL, 0, setup=True, expect=0)
+        self.add("SETUP_END", setup=False)
+
+    def action_ops(self):
+        for action in self.spec.get("actions", []):
+            slot = action.get("slot")
+            phase = action.get("phase", 10 if action["do"] == "release" else 3)
+            if action["do"] in ("soft_reset", "hrst") and "phase" not in action:
+                phase = self.reset_phase(1 if action["do"] == "soft_reset" else 0)
+            expect = RESPONSES.get(action.get("expect"))
+            timed = dict(slot=slot, phase=phase) if slot is not None else {}
+            do = action["do"]
+            if do == "arm":
+                xid = (self.stream[slot].true_xid + action["ahead"]) % 4096
+                self.add("W", system.SWAP_CTRL, (1 << 30) | xid, expect=expect, note="arm", **timed)
+            elif do == "write":
+                self.add("W", register(action["reg"]), number(action["data"]), expect=expect, **timed)
+            elif do == "read":
+                self.add("R", register(action["reg"]), **timed)
+            elif do == "soft_reset":
+                self.add("W", system.CTRL, 1, expect=0, **timed)
+            elif do == "release":
+                self.add("W", system.CTRL, 0, expect=0, **timed)
+            elif do == "hrst":
+                self.add("HRST", cycles=action.get("cycles", 20), **timed)
+            elif do == "setup":
+                self.add("R", system.STATUS)
+                self.register_ops(False)
+                if action.get("load"):
+                    self.load_ops(action["load"], False)
+                if action.get("swap_now", True):
+                    self.add("W", system.SWAP_CTRL, 1 << 31, expect=0)
+                self.menu_ops(False)
+                self.add("W", system.MENU_COMMIT, 1, expect=0)
+            elif do == "load":
+                self.load_ops(action["model"], False, action.get("start", 0), action.get("count"),
+                              action.get("refused_first", False), action.get("diff_from"))
+            elif do == "swap_now":
+                self.add("W", system.SWAP_CTRL, 1 << 31, expect=expect)
+            elif do == "menu":
+                for bit, (ctrl, thresh, prescale) in enumerate(self.menu_values(action["menu"])):
+                    self.add("W", system.TRIG + 16 * bit, ctrl, expect=0)
+                    self.add("W", system.TRIG + 16 * bit + 4, thresh, expect=0)
+                    self.add("W", system.TRIG + 16 * bit + 8, prescale, expect=0)
+            elif do == "commit":
+                self.add("W", system.MENU_COMMIT, 1, expect=0, **timed)
+            elif do == "readback":
+                self.add("W", system.MODEL_ADDR, number(action["addr"]), expect=0)
+                for _ in range(action.get("count", 1)):
+                    self.add("R", system.MODEL_DATA)
+                    self.add("R", system.MODEL_RDATA_HI)
+            else:
+                raise ValueError(do)
+
+    def reset_phase(self, delay):
+        """A phase whose reset falls well clear of every decision and its beats."""
+        offset = (self.rx + 10 + self.latency) % 11
+        return next(p for p in range(1, 9) if 4 <= (p + delay - offset) % 11 <= 8)
+
+    def final_ops(self):
+        phase = self.reset_phase(1)
+        last = self.slots - 2
+        self.add("R", system.LANE_LOCKED, slot=last - 4, phase=2)
+        self.add("R", system.STATUS, slot=last - 2, phase=2)
+        self.add("W", system.CTRL, 1, slot=last, phase=phase, expect=0)
+        for name in ("STATUS", "LANE_LOCKED", "SBE_COUNT", "DBE_COUNT", "MISSING_COUNT",
+                     "MARKER_ERRORS", "IRQ_STATUS", "ERR_STICKY", "SWAP_STATUS", "MENU_STATUS",
+                     "GEN_ACTIVE", "CONFIG"):
+            self.add("R", REGISTERS[name])
+        for address in range(system.LANE_ERR, system.LANE_ERR + 0x100, 4):
+            self.add("R", address)
+        self.add("END")
+
+    # Output
+
+    def write(self, folder):
+        folder.mkdir(parents=True, exist_ok=True)
+        with open(folder / "xings.txt", "w") as out:
+            out.write(f"H {self.rx} {self.latency} {self.slots}\n")
+            for k, record in enumerate(self.stream):
+                out.write(f"S {k} {record.true_xid:03x} {record.marker_kind} "
+                          f"{record.marker_xid:03x} {record.veto:x}\n")
+                for lane, (skew, fault, words) in enumerate(record.lanes):
+                    fields = " ".join(f"{w & events.MASK48:012x}" for w in words)
+                    out.write(f"L {lane} {skew} {fault} {fields}\n")
+        with open(folder / "axi.txt", "w") as out:
+            for op in self.ops:
+                slot = "-1" if op.setup or op.op == "SETUP_END" else (
+                    "*" if op.slot is None else str(op.slot))
+                phase = op.phase if op.slot is not None else 0
+                if op.op == "W":
+                    out.write(f"{slot} {phase} W {op.addr:04x} {op.data:08x} {op.resp:x}\n")
+                elif op.op == "R":
+                    out.write(f"{slot} {phase} R {op.addr:04x} {op.read & op.mask:08x} "
+                              f"{op.mask:08x} {op.resp:x}\n")
+                elif op.op == "HRST":
+                    out.write(f"{slot} {phase} HRST {op.cycles}\n")
+                else:
+                    out.write(f"{slot} {phase} {op.op}\n")
+        with open(folder / "expect.txt", "w") as out:
+            for slot, word, mon0, mon1, mon2 in self.block.expect:
+                out.write(f"{slot} {word:08x} {mon0:016x} {mon1:016x} {mon2:016x}\n")
+
+    def generate(self, folder):
+        self.build_stream()
+        self.build_models()
+        self.setup_ops()
+        self.action_ops()
+        self.final_ops()
+        self.block = system.Block(self.stream, self.rx, self.latency)
+        self.block.run(self.ops)
+        self.write(folder)
+        return self.summary()
+
+    def summary(self):
+        flagged = sum(1 for e in self.block.expect if (e[1] >> 12) & 0xFF)
+        accepted = sum(1 for e in self.block.expect if (e[1] >> 8) & 1 and not (e[1] >> 12) & 0xFF)
+        writes = sum(1 for op in self.ops if op.op == "W")
+        refused = sum(1 for op in self.ops if op.resp == 2)
+        return (f"{self.name}: {self.slots} slots, {len(self.block.expect)} decisions, "
+                f"{flagged} flagged, {accepted} accepted, {writes} writes, {refused} refused")
+
+
+def main():
+    if len(sys.argv) != 3:
+        print(__doc__.strip())
+        return 2
+    path = pathlib.Path(sys.argv[1])
+    case = Case(json.loads(path.read_text()), path.stem)
+    print(case.generate(pathlib.Path(sys.argv[2])))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
