@@ -778,7 +778,8 @@ Loads reach only the shadow bank, through the indirect window
   ``MODEL_ADDR`` from the shadow bank, returns data bits 31:0, loads
   ``MODEL_RDATA_HI`` with data bits 45:32 in 13:0 and the check bits in
   22:16, then increments ``MODEL_ADDR``. The codeword is returned as stored,
-  without correction.
+  without correction. A read at an item address outside the table is refused
+  (SLVERR) and does not increment ``MODEL_ADDR``.
 * ``MODEL_INJECT_LO`` and ``MODEL_INJECT_HI`` (same layout as
   ``MODEL_RDATA_HI``) are XORed into the codeword of the next item written,
   and both clear after that write.
@@ -794,7 +795,10 @@ swap. The arm is refused (SLVERR) when:
 
 * the sequencer is not locked,
 * ``(XID - current slot ID) mod 4096`` is below 4 or above 2047, where the
-  current slot is the one holding the cycle in which the write takes effect,
+  current slot is the one in which the model store takes the write, between
+  cycles ``A + 1`` and ``A + 3`` for a write accepted in cycle ``A`` (the
+  outcome is open when a slot starts inside that span, so software arms with
+  a margin),
 * a swap is already armed or draining.
 
 After the swap the old bank is locked while crossings tagged with it remain
@@ -811,10 +815,13 @@ becomes active. A read of ``MODEL_DATA`` during the drain is refused as well
 
 ``SWAP_CTRL.NOW`` swaps at once. It is accepted only while the datapath is in
 soft reset and no swap is armed, and is refused (SLVERR) otherwise. It leaves
-``SWAP_STATUS`` bits 27:16 unchanged.
+``SWAP_STATUS`` bits 27:16 unchanged and does not set ``SWAP_DONE``. A write
+of ``SWAP_CTRL`` with both ``ARM`` and ``NOW`` set is refused, and one with
+neither has no effect.
 
 A soft reset disarms an armed swap (``ERR_STICKY.SWAP_CANCELLED`` is set) and
-ends a drain at once, because the pipeline is emptied.
+ends a drain at once, because the pipeline is emptied. A drain ended this way
+sets ``SWAP_DONE`` as well.
 
 Registers
 ---------
@@ -1074,8 +1081,13 @@ AXI4-Lite behaviour
 The slave handles one transaction at a time. While idle it holds
 ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` high, so an address
 and data presented together are accepted in the cycle they are presented. A
-write takes effect in the cycle after both its address and its data have been
-accepted, whatever the master does on the response channel. The write address and write
+write whose address and data have both been accepted by cycle ``A`` is
+performed at the end of cycle ``A + 1``, whatever the master does on the
+response channel, so the register holds the new value from cycle ``A + 2``
+and an event in cycle ``A + 1`` meets the write. A read accepted in cycle
+``A`` samples its register at the end of cycle ``A + 1``. A write to a
+read-only register is ignored and answered OKAY, and a read of
+``MENU_COMMIT`` returns 0. The write address and write
 data may arrive in either order or together. A new transaction is accepted
 only after the previous response has been accepted. When a read and a write
 are both pending in the same cycle, the write is served first. Responses are
@@ -1095,8 +1107,9 @@ response is driven, ``dec_valid_o``, ``mon_valid_o``,
 ``casc_out_valid_o`` and ``irq_o`` are low, and the link, marker and cascade
 inputs are ignored. Registers take their reset values, so ``CTRL.SOFT_RESET``
 is 1 after a hardware reset and the datapath stays in soft reset until
-software clears it. An AXI transaction presented in the first cycle after
-``rst_ni`` rises is accepted and completes normally.
+software clears it. The ``READY`` signals stay low in the first cycle after ``rst_ni`` rises, so
+a transaction presented in that cycle is accepted in the next and completes
+normally.
 
 Soft datapath reset
 ~~~~~~~~~~~~~~~~~~~
@@ -1112,9 +1125,9 @@ are kept. A load write in flight when the soft reset begins still completes.
 Crossings in flight when the soft reset begins are discarded and produce no
 decision, monitoring beat or partial score.
 
-After ``SOFT_RESET`` is cleared the sequencer waits for a marker. A marker in
-the cycle in which the clearing write takes effect (the cycle after it is
-accepted) or later locks it, and frames
+After ``SOFT_RESET`` is cleared the sequencer waits for a marker. For a
+clearing write accepted in cycle ``A``, a marker in cycle ``A + 2`` or later
+locks it, and frames
 are checked from that crossing's receive window on. Since every lane starts
 unlocked, the first crossings after a soft reset are flagged ``LOCK`` until
 the lanes have locked. ``RELOCK`` holds the datapath in soft reset for one

@@ -1,0 +1,4 @@
+rtl/common/ashl_pkg.sv
+rtl/common/ashl_secded_enc.sv
+rtl/common/ashl_secded_dec.sv
+dv/unit/secded/tb_secded.sv

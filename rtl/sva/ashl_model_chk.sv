@@ -1,0 +1,64 @@
+// Load bus and bank swap checks for the model store
+module ashl_model_chk
+  import ashl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    ashl_mreq_if.store mreq,
+    ashl_bank_if.store bank,
+    ashl_load_if.store load
+);
+
+  logic model_open;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) model_open <= 1'b0;
+    else if (mreq.req) model_open <= 1'b1;
+    else if (mreq.ack) model_open <= 1'b0;
+  end
+
+  // Requests
+  a_ack_after_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mreq.ack |-> model_open);
+  a_write_lands :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load.wr_valid |=> !mreq.ack [* LOAD_WR_LAT]);
+  a_read_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load.rd_valid |=> !mreq.ack [* LOAD_RD_LAT]);
+
+  // Load bus
+  a_one_strobe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load.wr_valid && load.rd_valid));
+  a_shadow_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load.wr_valid || load.rd_valid |-> load.bank != bank.active);
+  a_no_load_while_swapping :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load.wr_valid |-> !mreq.swap_armed && !mreq.swap_draining);
+
+  // Bank state
+  a_armed_or_draining :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(mreq.swap_armed && mreq.swap_draining));
+  a_tag_at_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank.tag != bank.active |-> bank.slot_start && mreq.swap_armed);
+  a_swap_flips :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank.slot_start && bank.tag != bank.active |=> bank.active == $past(
+      bank.tag
+  ) && mreq.swap_draining);
+  a_done_after_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mreq.swap_done |-> $past(
+      mreq.swap_draining
+  ) && !mreq.swap_draining);
+
+endmodule
+
+bind ashl_model ashl_model_chk u_model_chk (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .mreq  (mreq),
+    .bank  (bank),
+    .load  (load)
+);
