@@ -1,0 +1,88 @@
+// Assertions for the score accumulator
+module ashl_score_chk
+  import ashl_pkg::*;
+(
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic                                     dp_rst_ni,
+    input logic                                     esum_valid_i,
+    input xing_ctx_t                                esum_ctx_i,
+    input logic                                     score_valid_i,
+    input xing_ctx_t                                score_ctx_i,
+    input logic      [NUM_CLASSES-1:0][SCORE_W-1:0] score_i,
+    input logic      [NUM_CLASSES-1:0][ XSUM_W-1:0] xsum_i,
+    input logic                                     rd_valid_i,
+    input logic      [     PAIR_W-1:0]              rdata_i,
+    input logic      [    CHECK_W-1:0]              rcheck_i
+);
+
+  localparam logic [FLAG_W-1:0] KeptFlags = ~FLAG_W'(1 << FLAG_MODEL);
+
+  function automatic logic [SCORE_W-1:0] saturate(logic [XSUM_W-1:0] sum);
+    if ($signed(sum) > $signed(XSUM_W'(32767))) return SCORE_W'(32767);
+    if ($signed(sum) < -$signed(XSUM_W'(32768))) return SCORE_W'(-32768);
+    return sum[SCORE_W-1:0];
+  endfunction
+
+  // Fixed latency and context
+  a_latency_fixed :
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
+      esum_valid_i |-> ##LAT_SCORE score_valid_i);
+
+  a_no_extra_score :
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) score_valid_i |-> $past(
+      esum_valid_i, LAT_SCORE
+  ));
+
+  a_ctx_kept :
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
+      score_valid_i |-> score_ctx_i.xid == $past(
+      esum_ctx_i.xid, LAT_SCORE
+  ) && score_ctx_i.bank == $past(
+      esum_ctx_i.bank, LAT_SCORE
+  ) && (score_ctx_i.flags & KeptFlags) == ($past(
+      esum_ctx_i.flags, LAT_SCORE
+  ) & KeptFlags));
+
+  a_flags_only_grow :
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) score_valid_i && $past(
+      esum_ctx_i.flags[FLAG_MODEL], LAT_SCORE
+  ) |-> score_ctx_i.flags[FLAG_MODEL]);
+
+  a_sbe_only_grows :
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) score_valid_i && $past(
+      esum_ctx_i.sbe, LAT_SCORE
+  ) |-> score_ctx_i.sbe);
+
+  // One saturation of the exact sum
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+    a_saturated_once :
+    assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
+        score_valid_i |-> score_i[c] == saturate(
+        xsum_i[c]
+    ));
+  end
+
+  // Read-back only in its slot
+  a_readback_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rdata_i != '0 || rcheck_i != '0) |-> $past(
+      rd_valid_i, LOAD_RD_LAT
+  ));
+
+endmodule
+
+bind ashl_score ashl_score_chk u_score_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .dp_rst_ni    (dp_rst_ni),
+    .esum_valid_i (esum.valid),
+    .esum_ctx_i   (esum.ctx),
+    .score_valid_i(score.valid),
+    .score_ctx_i  (score.ctx),
+    .score_i      (score.score),
+    .xsum_i       (score.xsum),
+    .rd_valid_i   (load.rd_valid),
+    .rdata_i      (load.rdata_score),
+    .rcheck_i     (load.rcheck_score)
+);
