@@ -637,8 +637,10 @@ that used at least one word with a corrected error counts once in
 error counts once in ``DBE_COUNT``. Every banked model item is protected,
 and a word counts only when the crossing used it. Every crossing uses all the
 global items and the ``WINDOWS`` and ``ROOT`` words of its bank. A pair or
-leaf word is used only when the traversal reads it. Errors are counted for
-every crossing that reaches the latency controller, flagged or not.
+leaf word is used only when the traversal reads it. A crossing is counted in
+``SBE_COUNT`` or ``DBE_COUNT``, and sets ``MODEL_SBE``, ``MODEL_DBE`` or
+``XFORM``, in cycle ``T0 + L`` when its decision word is presented, flagged or
+not. A crossing discarded by a reset is not counted.
 
 Model store
 -----------
@@ -1133,7 +1135,7 @@ locks it, and frames
 are checked from that crossing's receive window on. Since every lane starts
 unlocked, the first crossings after a soft reset are flagged ``LOCK`` until
 the lanes have locked. ``RELOCK`` holds the datapath in soft reset for one
-cycle and then releases it.
+cycle and then releases it, and has no effect while ``SOFT_RESET`` is 1.
 
 Requests that meet
 ------------------

@@ -11,7 +11,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from ashl_ref import datapath, events, image, models, system  # noqa: E402
+from ashl_ref import batch, events, image, models, system  # noqa: E402
 from ashl_ref.system import Op  # noqa: E402
 
 REGISTERS = {name: getattr(system, name) for name in (
@@ -36,16 +36,6 @@ def register(name):
         if isinstance(name, str) and name.startswith(field) and name[len(field):].isdigit():
             return system.TRIG + 16 * int(name[len(field):]) + 4 * index
     return number(name)
-
-
-class TraceUse(datapath.Use):
-    def __init__(self, view):
-        super().__init__(view)
-        self.addresses = set()
-
-    def __call__(self, address):
-        self.addresses.add(address)
-        return super().__call__(address)
 
 
 class Case:
@@ -89,6 +79,10 @@ class Case:
                 if record.marker_kind == 3:
                     record.marker_xid = record.true_xid ^ number(entry.get("flip", 0x10))
         self.stream = stream
+
+    def stream_words(self):
+        """Object fields of every slot as sent, (slots, 16, 11)."""
+        return np.array([[lane[2] for lane in record.lanes] for record in self.stream], dtype=np.int64)
 
     def check_not_tail(self, k):
         if k >= self.slots - self.tail:
@@ -162,18 +156,15 @@ class Case:
         if not hasattr(self, "_traces"):
             self._traces = {}
         if name not in self._traces:
-            view = datapath.BankView(image.stored(self.models[name]))
-            used = []
-            for record in self.stream:
-                use = TraceUse(view)
-                lanes = [record.lanes[n][2] for n in range(16)]
-                datapath.evaluate(view, lanes, 0xFFFF, use)
-                used.append(use.addresses)
-            self._traces[name] = used
+            decoded = batch.Decoded.from_items(self.models[name])
+            self._traces[name] = batch.used_items(decoded, self.stream_words(), 0xFFFF)
         return self._traces[name]
 
     def pick_injections(self, entry):
         name = entry["model"]
+        if "items" in entry:
+            self.inject_items(entry)
+            return
         used = self.traced(name)
         quiet = set().union(*used[self.slots - self.tail:])
         counts = {}
@@ -200,12 +191,22 @@ class Case:
             raise system.ModelError(f"not enough words to inject into for {entry}")
         chosen = self.rng.choice(len(candidates), size=entry.get("count", 1), replace=False)
         for index in chosen:
-            address = candidates[int(index)]
-            width = image.item_width(address)
-            bits = self.rng.choice(width + 7, size=2 if entry["kind"] == "dbe" else 1, replace=False)
-            flip_data = sum(1 << int(b) for b in bits if b < width)
-            flip_check = sum(1 << int(b - width) for b in bits if b >= width)
-            self.injections[name][address] = (flip_data, flip_check)
+            self.flip(name, candidates[int(index)], entry["kind"])
+
+    def inject_items(self, entry):
+        """Named items that every crossing uses, so they may carry errors into the quiet tail."""
+        for item in entry["items"]:
+            address = image.item_address(item)
+            if address not in self.models[entry["model"]]:
+                raise system.ModelError(f"item {item} is not in model {entry['model']}")
+            self.flip(entry["model"], address, entry["kind"])
+
+    def flip(self, name, address, kind):
+        width = image.item_width(address)
+        bits = self.rng.choice(width + 7, size=2 if kind == "dbe" else 1, replace=False)
+        flip_data = sum(1 << int(b) for b in bits if b < width)
+        flip_check = sum(1 << int(b - width) for b in bits if b >= width)
+        self.injections[name][address] = (flip_data, flip_check)
 
     # Host operations
 
@@ -266,9 +267,8 @@ class Case:
     def quantile(self, entry):
         """Threshold at a quantile of the live model's results on the stream."""
         if not hasattr(self, "_live_results"):
-            view = datapath.BankView(image.stored(self.models[self.spec["live"]]))
-            self._live_results = [datapath.evaluate(view, [r.lanes[n][2] for n in range(16)], 0xFFFF)
-                                  for r in self.stream[:120]]
+            decoded = batch.Decoded.from_items(self.models[self.spec["live"]])
+            self._live_results = batch.evaluate_many(decoded, self.stream_words()[:120], 0xFFFF)
         key = "scores" if entry.get("source", 0) else "outputs"
         values = [result[key][entry.get("class", 0)] for result in self._live_results]
         return int(np.quantile(values, entry["quantile"])) & 0xFFFF
@@ -305,8 +305,8 @@ class Case:
         for action in self.spec.get("actions", []):
             slot = action.get("slot")
             phase = action.get("phase", 10 if action["do"] == "release" else 3)
-            if action["do"] in ("soft_reset", "hrst") and "phase" not in action:
-                phase = self.reset_phase(1 if action["do"] == "soft_reset" else 0)
+            if action["do"] in ("soft_reset", "relock", "hrst") and "phase" not in action:
+                phase = self.reset_phase(0 if action["do"] == "hrst" else 1)
             expect = RESPONSES.get(action.get("expect"))
             timed = dict(slot=slot, phase=phase) if slot is not None else {}
             do = action["do"]
@@ -319,6 +319,8 @@ class Case:
                 self.add("R", register(action["reg"]), **timed)
             elif do == "soft_reset":
                 self.add("W", system.CTRL, 1, expect=0, **timed)
+            elif do == "relock":
+                self.add("W", system.CTRL, 2, expect=0, **timed)
             elif do == "release":
                 self.add("W", system.CTRL, 0, expect=0, **timed)
             elif do == "hrst":

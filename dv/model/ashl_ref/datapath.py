@@ -1,10 +1,13 @@
 """Crossing data path: objects, sorter, features, windows, trees and scores."""
 
-from . import image, secded, xform
+from . import batch, image, secded, xform
 
 
 def sign16(value):
     return xform.sign_extend(value, 16)
+
+
+BLOCK_SLOTS = 512
 
 
 class BankView:
@@ -13,9 +16,25 @@ class BankView:
     def __init__(self, stored):
         self.stored = stored
         self.cache = {}
+        self.batch = None
 
     def invalidate(self, address):
         self.cache.pop(address, None)
+        self.batch = None
+
+    def result(self, words, slot, lane_enable):
+        """evaluate() for one slot of words (slots, 16, 11), computed in blocks."""
+        if self.batch is not None:
+            first, enable, source, results = self.batch
+            if enable == lane_enable and source is words and first <= slot < first + len(results):
+                found = results[slot - first]
+                if found is None:
+                    raise KeyError(f"slot {slot} uses an item never loaded")
+                return found
+        decoded = batch.Decoded.from_stored(self.stored, self.cache)
+        results = batch.evaluate_many(decoded, words[slot:slot + BLOCK_SLOTS], lane_enable)
+        self.batch = (slot, lane_enable, words, results)
+        return self.result(words, slot, lane_enable)
 
     def decoded(self, address):
         if address not in self.cache:

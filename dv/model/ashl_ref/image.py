@@ -53,6 +53,29 @@ def item_width(address):
     return None
 
 
+GLOBAL_NAMES = {"XF_CTRL": XF_CTRL, "LOG_SHAPE": LOG_SHAPE, "EXP_SHAPE": EXP_SHAPE,
+                "GENERATION": GENERATION}
+INDEXED_NAMES = {"FEATDEF_A": (FEATDEF, 2), "FEATDEF_B": (FEATDEF + 1, 2), "OBJ_THRESH": (OBJ_THRESH, 1),
+                 "BASE": (BASE, 1), "LOG_NUM": (LOG_NUM, 1), "LOG_DEN": (LOG_DEN, 1),
+                 "EXP_NUM": (EXP_NUM, 1), "EXP_DEN": (EXP_DEN, 1)}
+
+
+def item_address(name):
+    """Address of a named item: BASE2, FEATDEF_A17, XF_CTRL, WINDOWS5 (engine 5), ROOT5.3."""
+    if name in GLOBAL_NAMES:
+        return GLOBAL_NAMES[name]
+    if name.startswith("WINDOWS"):
+        return engine_base(int(name[7:])) + WINDOWS
+    if name.startswith("ROOT"):
+        engine, slot = name[4:].split(".")
+        return engine_base(int(engine)) + ROOT + int(slot)
+    for prefix in sorted(INDEXED_NAMES, key=len, reverse=True):
+        if name.startswith(prefix) and name[len(prefix):].isdigit():
+            base, stride = INDEXED_NAMES[prefix]
+            return base + stride * int(name[len(prefix):])
+    raise ValueError(f"unknown item {name}")
+
+
 def node_word(leaf, feature, value):
     return (int(leaf) << 22) | ((feature & 0x3F) << 16) | (value & 0xFFFF)
 

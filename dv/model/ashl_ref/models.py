@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from . import datapath, image, xform
+from . import batch, image, xform
 
 
 # Feature definitions
@@ -57,12 +57,25 @@ def global_items(rng, spec):
         log_centre=spec.get("log_centre", xform.LOG_CENTRE), log_range=spec.get("log_range", xform.LOG_RANGE),
         exp_centre=spec.get("exp_centre", xform.EXP_CENTRE), exp_range=spec.get("exp_range", xform.EXP_RANGE),
         coef_order=spec.get("coef_order")))
+    items.update(coefficient_items(spec))
+    return items
+
+
+def coefficient_items(spec):
+    """Hand-set transform coefficients, given in real units (1.0 is code 65536)."""
+    items = {}
+    for name, base in (("log_num", image.LOG_NUM), ("log_den", image.LOG_DEN),
+                       ("exp_num", image.EXP_NUM), ("exp_den", image.EXP_DEN)):
+        if name in spec:
+            values = list(spec[name]) + [0.0] * (xform.TERMS - len(spec[name]))
+            for k, value in enumerate(values):
+                items[base + k] = int(round(value * 65536)) & ((1 << xform.COEF_W) - 1)
     return items
 
 
 def sample_features(items, events):
-    use = items.__getitem__
-    return np.array([datapath.features(use, datapath.unpack(lanes, 0xFFFF)) for _, lanes in events])
+    words = np.array([lanes for _, lanes in events], dtype=np.int64).reshape(len(events), 16, 11)
+    return batch.features(batch.Decoded.from_items(items), words, 0xFFFF)
 
 
 # Windows
@@ -79,11 +92,17 @@ def random_windows(rng, kind):
     if kind == "overlap":
         len_a = int(rng.integers(8, 33))
         return base_a, len_a, (base_a + int(rng.integers(0, len_a))) % 64, int(rng.integers(8, 33))
+    if kind == "overflow":
+        # B starts inside A and the lengths add past 64, so the tail of B is dropped
+        len_a = int(rng.integers(33, 65))
+        return base_a, len_a, (base_a + int(rng.integers(0, len_a))) % 64, int(rng.integers(65 - len_a, 65))
     raise ValueError(kind)
 
 
 def window_kind(spec, engine):
     kind = spec.get("windows", "full")
+    if isinstance(kind, list):
+        return kind[engine % len(kind)]
     if kind == "mixed":
         return ("full", "narrow", "wide", "overlap")[engine % 4]
     return kind

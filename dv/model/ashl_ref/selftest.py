@@ -4,7 +4,7 @@ import sys
 
 import numpy as np
 
-from . import crc, datapath, image, secded, system, xform
+from . import batch, crc, datapath, events, image, models, secded, system, xform
 
 results = []
 
@@ -49,6 +49,15 @@ def test_pade():
             num, den = xform.pade_coefficients(func, order)
             check(f"pade zeros {func} {order}", all(c == 0 for c in num[order + 1:] + den[order + 1:]))
             check(f"pade range {func} {order}", all(abs(c) < 1 << 19 for c in num + den))
+            for centre in range(-4000, 4001, 250):
+                for range_code in (4000, 6000, 8191):
+                    codes = []
+                    for solver in (xform.pade_solve, xform.pade_scipy):
+                        try:
+                            codes.append(xform.pade_coefficients(func, order, centre, range_code, solver))
+                        except OverflowError:
+                            codes.append(None)
+                    check(f"pade codes {func} {order} {centre} {range_code}", codes[0] == codes[1])
 
 
 def test_horner_headroom():
@@ -148,6 +157,27 @@ def test_trees():
               datapath.tree_value(use, 3, 4, entries))
 
 
+def test_batch():
+    rng = np.random.default_rng(5)
+    sample = events.event_mix(rng, 60, {"background": 0.4, "signal": 0.3, "ties": 0.1, "empty": 0.1,
+                                        "full": 0.1})
+    spec = {"kind": "random", "featdefs": "random", "windows": ["narrow", "full", "overflow", "overlap"],
+            "depth": 6, "leaf_prob": 0.1, "classes": 3, "mode": 1, "order": 5}
+    items, _ = models.build_model(spec, 9, sample)
+    inject = {}
+    pairs = sorted(a for a in items if image.item_width(a) == 46)
+    for index, address in enumerate(pairs[::97]):
+        deep = (address - image.ENGINE_BASE) % image.ENGINE_STRIDE >= image.LEVEL[4]
+        inject[address] = (3, 0) if deep and index % 2 == 0 else (1 << (index % 40), 0)
+    view = datapath.BankView(image.stored(items, inject))
+    words = np.array([lanes for _, lanes in sample], dtype=np.int64)
+    for enable in (0xFFFF, 0x7DBE):
+        many = batch.evaluate_many(batch.Decoded.from_stored(view.stored), words, enable)
+        same = all(datapath.evaluate(view, lanes, enable) == result
+                   for (_, lanes), result in zip(sample, many))
+        check(f"batch matches scalar {enable:#06x}", same)
+
+
 def test_lanes():
     def record(faults):
         lanes = [(0, faults.get(n, 0), [0] * 11) for n in range(16)]
@@ -163,7 +193,7 @@ def test_lanes():
 
 def main():
     for test in (test_crc, test_secded, test_pade, test_horner_headroom, test_accuracy,
-                 test_transform, test_datapath, test_trees, test_lanes):
+                 test_transform, test_datapath, test_trees, test_batch, test_lanes):
         test()
     passed = sum(results)
     failed = len(results) - passed

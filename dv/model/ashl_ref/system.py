@@ -2,12 +2,15 @@
 
 import heapq
 
+import numpy as np
+
 from . import datapath, image, secded, xform
 
 SLOT_CYCLES = 11
 L_MIN = 76
 DRAIN_CYCLES = 143
 DECIDE_AFTER_T0 = 72
+COUNT_MARGIN = 3
 
 # Register byte addresses
 ID = 0x0000
@@ -189,6 +192,7 @@ class Block:
         self.stored = [{}, {}]
         self.views = [datapath.BankView(self.stored[0]), datapath.BankView(self.stored[1])]
         self.lane_kinds, self.lane_data = lane_results(stream, rx_offset)
+        self.lane_words = np.array(self.lane_data, dtype=np.int64).reshape(len(stream), 16, 11)
         self.expect = []
         self.events = []
         self.sequence = 0
@@ -324,20 +328,11 @@ class Block:
             self.irq |= 1 << IRQ_LINK_ERROR
 
         # Data path with the crossing's own bank
-        result = datapath.evaluate(self.views[crossing.bank], self.lane_data[k], enable)
-        if result["sbe"]:
-            self.count(SBE_COUNT)
-            self.irq |= 1 << IRQ_MODEL_SBE
-            events = True
+        result = self.views[crossing.bank].result(self.lane_words, k, enable)
         if result["dbe"]:
             flags |= 1 << FLAG_MODEL
-            self.count(DBE_COUNT)
-            self.irq |= 1 << IRQ_MODEL_DBE
-            events = True
         if result["xform"]:
             flags |= 1 << FLAG_XFORM
-            self.irq |= 1 << IRQ_XFORM
-            events = True
         crossing.flags = flags
         crossing.result = result
         crossing.counted = events
@@ -345,6 +340,21 @@ class Block:
         self.in_flight.append(crossing)
         self.push(crossing.decide, "decide", crossing)
         self.push(crossing.release, "release", crossing)
+
+    def model_events(self, crossing):
+        return crossing.result["sbe"] or crossing.result["dbe"] or crossing.result["xform"]
+
+    def count_model_events(self, crossing):
+        """SECDED and transform events count as the decision leaves, so a discarded crossing never counts."""
+        result = crossing.result
+        if result["sbe"]:
+            self.count(SBE_COUNT)
+            self.irq |= 1 << IRQ_MODEL_SBE
+        if result["dbe"]:
+            self.count(DBE_COUNT)
+            self.irq |= 1 << IRQ_MODEL_DBE
+        if result["xform"]:
+            self.irq |= 1 << IRQ_XFORM
 
     def count(self, register):
         self.counters[register] = min(self.counters[register] + 1, 0xFFFF)
@@ -396,6 +406,7 @@ class Block:
             self.in_flight.remove(crossing)
         if crossing.discarded:
             return
+        self.count_model_events(crossing)
         self.expect.append((crossing.slot,) + crossing.word)
         self.recent.append(crossing)
         self.recent = self.recent[-4:]
@@ -410,9 +421,13 @@ class Block:
         for crossing in self.recent:
             if crossing.release < when <= crossing.release + 2:
                 raise ModelError(f"reset at {when} cuts the monitoring beats of slot {crossing.slot}")
+            if self.model_events(crossing) and abs(when - crossing.release) <= COUNT_MARGIN:
+                raise ModelError(f"reset at {when} meets the model error count of slot {crossing.slot}")
         for crossing in list(self.in_flight):
             if crossing.start < when and crossing.counted and when - crossing.start < self.rx + 50:
                 raise ModelError(f"reset at {when} meets counting for slot {crossing.slot}")
+            if self.model_events(crossing) and abs(when - crossing.release) <= COUNT_MARGIN:
+                raise ModelError(f"reset at {when} meets the model error count of slot {crossing.slot}")
             crossing.discarded = True
         self.in_flight = []
 
@@ -426,6 +441,15 @@ class Block:
         self.soft_reset = 1
         self.datapath_reset()
 
+    def relock(self, when, data):
+        """One cycle of soft reset in cycle when, released in when + 1."""
+        if self.soft_reset or data & 1:
+            raise ModelError("RELOCK while SOFT_RESET is set")
+        if not 2 <= when % SLOT_CYCLES <= 9:
+            raise ModelError(f"RELOCK at {when} is too close to a marker")
+        self.enter_soft_reset(when)
+        self.soft_reset = 0
+
     # Host operations
 
     def refuse(self):
@@ -436,12 +460,12 @@ class Block:
     def write(self, addr, data):
         regs = self.regs
         if addr == CTRL:
-            if data & 1 and not self.soft_reset:
+            if data & 2:
+                self.relock(self.now, data)
+            elif data & 1 and not self.soft_reset:
                 self.enter_soft_reset(self.now)
             elif not data & 1 and self.soft_reset:
                 self.soft_reset = 0
-            if data & 2:
-                raise ModelError("RELOCK is not modelled")
             return OKAY
         if addr in (RX_OFFSET, LATENCY, CASCADE_CFG):
             if not self.soft_reset:
@@ -649,7 +673,7 @@ class Block:
             done_low, done_high = low + 2, high + span
 
     def check_stable(self, op, low, high):
-        if op.op == "R" and op.addr in (ID, CONFIG, LMIN, RX_OFFSET, LATENCY, LOCK_CFG, LANE_ENABLE,
+        if op.op == "R" and op.addr in (ID, CONFIG, CTRL, LMIN, RX_OFFSET, LATENCY, LOCK_CFG, LANE_ENABLE,
                                         DEFAULT_DECISION, IRQ_ENABLE):
             return
         if op.op == "W" and op.addr in (MODEL_ADDR, MODEL_WDATA_HI, MODEL_INJECT_LO, MODEL_INJECT_HI):

@@ -18,7 +18,6 @@ import functools
 import math
 
 import numpy as np
-from scipy.interpolate import pade as scipy_pade
 
 ORDER_MIN = 3
 ORDER_MAX = 6
@@ -98,6 +97,8 @@ def taylor(func, centre, terms):
 
 def pade_scipy(series, order):
     """[order/order] approximant through scipy, ascending coefficients."""
+    from scipy.interpolate import pade as scipy_pade
+
     num, den = scipy_pade(series[:2 * order + 1], order, order)
     num = num.coeffs[::-1]
     den = den.coeffs[::-1]
@@ -153,12 +154,11 @@ def _horner_peak(coefficients, u_values):
 
 
 @functools.lru_cache(maxsize=None)
-def pade_coefficients(func, order, centre_code=None, range_code=None):
+def pade_coefficients(func, order, centre_code=None, range_code=None, solver=None):
     """Quantized [order/order] Padé coefficients of 'logistic' or 'exp'.
 
     Returns (num, den), two lists of 7 signed 20-bit integers (LSB 2**-16),
-    index k multiplying s**k. Entries above degree order are zero. The
-    scipy result is checked against an independent linear solve.
+    index k multiplying s**k. Entries above degree order are zero.
     """
     if func == "logistic":
         centre_code = LOG_CENTRE if centre_code is None else centre_code
@@ -167,12 +167,10 @@ def pade_coefficients(func, order, centre_code=None, range_code=None):
         centre_code = EXP_CENTRE if centre_code is None else centre_code
         range_code = EXP_RANGE if range_code is None else range_code
 
+    # The self-test holds this solve to scipy.interpolate.pade, which we keep
+    # out of case generation because importing it costs a second per run.
     series = taylor(func, centre_code / 1024.0, 2 * order + 1)
-    num, den = pade_scipy(series, order)
-    check_num, check_den = pade_solve(series, order)
-    spread = max(np.max(np.abs(num - check_num)), np.max(np.abs(den - check_den)))
-    if spread > 1e-9 * max(np.max(np.abs(num)), np.max(np.abs(den))):
-        raise ArithmeticError(f"Padé cross-check failed for {func} order {order}")
+    num, den = (solver or pade_solve)(series, order)
 
     # Common scale keeps both Horner chains inside Q4.16
     u_values = _input_u(func, centre_code, range_code)
