@@ -635,8 +635,10 @@ increments ``SBE_COUNT``. Both SECDED counters count crossings: a crossing
 that used at least one word with a corrected error counts once in
 ``SBE_COUNT``, and one that used at least one word with an uncorrectable
 error counts once in ``DBE_COUNT``. Every banked model item is protected,
-and a word counts only when the crossing used it. Every crossing uses all the
-global items and the ``WINDOWS`` and ``ROOT`` words of its bank. A pair or
+and a word counts only when the crossing used it. Every crossing uses the ``WINDOWS``
+and ``ROOT`` words and the global items of its bank, except that of the
+transform items it uses only ``XF_CTRL``, the shape item of its mode and the
+numerator and denominator coefficients of its mode up to its order. A pair or
 leaf word is used only when the traversal reads it. A crossing is counted in
 ``SBE_COUNT`` or ``DBE_COUNT``, and sets ``MODEL_SBE``, ``MODEL_DBE`` or
 ``XFORM``, in cycle ``T0 + L`` when its decision word is presented, flagged or

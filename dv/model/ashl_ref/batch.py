@@ -16,7 +16,7 @@ TRANSFORM_ITEMS = [image.XF_CTRL, image.LOG_SHAPE, image.EXP_SHAPE] + [
     base + k for base in (image.LOG_NUM, image.LOG_DEN, image.EXP_NUM, image.EXP_DEN)
     for k in range(7)]
 GLOBAL_ITEMS = ([image.FEATDEF + i for i in range(128)] + [image.OBJ_THRESH + t for t in range(4)]
-                + [image.BASE + c for c in range(4)] + TRANSFORM_ITEMS + [image.GENERATION])
+                + [image.BASE + c for c in range(4)] + [image.GENERATION])
 
 
 class Decoded:
@@ -184,9 +184,10 @@ def trees(decoded, values, trace=None):
 LEVEL_BASE = [0] + [image.LEVEL[level] for level in range(1, 6)]
 
 
-def always_used():
+def always_used(decoded):
     engines = [image.engine_base(e) for e in range(image.NUM_ENGINES)]
-    return GLOBAL_ITEMS + [b + image.WINDOWS for b in engines] + [
+    transform = xform.used_items(decoded.word(image.XF_CTRL))
+    return GLOBAL_ITEMS + transform + [b + image.WINDOWS for b in engines] + [
         b + image.ROOT + j for b in engines for j in range(image.TREES)]
 
 
@@ -194,7 +195,7 @@ def used_items(decoded, words, lane_enable):
     """Set of item addresses each crossing reads."""
     trace = []
     trees(decoded, features(decoded, words, lane_enable), trace)
-    always = set(always_used())
+    always = set(always_used(decoded))
     used = [set(always) for _ in range(words.shape[0])]
     if trace:
         rows = np.concatenate([entry[0] for entry in trace])
@@ -209,7 +210,7 @@ def evaluate_many(decoded, words, lane_enable):
 
     A crossing that used an item never loaded gets None.
     """
-    always = always_used()
+    always = always_used(decoded)
     shared = int(np.bitwise_or.reduce(decoded.status[always]))
     if shared & MISSING:
         return [None] * words.shape[0]

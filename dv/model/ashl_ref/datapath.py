@@ -61,6 +61,12 @@ class Use:
     def dbe(self):
         return bool(self.status & 2)
 
+    def peek(self, address):
+        entry = self.cache.get(address)
+        if entry is None:
+            entry = self.view.decoded(address)
+        return entry[0]
+
     def __call__(self, address):
         entry = self.cache.get(address)
         if entry is None:
@@ -183,10 +189,12 @@ def raw_scores(use, feature_values):
 
 
 def transform_items(use):
+    counted = set(xform.used_items(use(image.XF_CTRL)))
     addresses = [image.XF_CTRL, image.LOG_SHAPE, image.EXP_SHAPE]
     for base in (image.LOG_NUM, image.LOG_DEN, image.EXP_NUM, image.EXP_DEN):
         addresses += [base + k for k in range(7)]
-    return {address: use(address) for address in addresses}
+    return {address: use(address) if address in counted else use.peek(address)
+            for address in addresses}
 
 
 def evaluate(view, lanes, lane_enable, use=None):

@@ -214,6 +214,17 @@ def evaluate(num, den, order, magnitude, range_code, centre_code, sign):
     return ratio(horner(num, s_code, order), horner(den, s_code, order))
 
 
+def used_items(ctrl):
+    """Transform items a crossing reads: XF_CTRL, then its mode's shape and
+    coefficients up to its order. Only these count for SECDED."""
+    order = min(max(ctrl & 0x7, ORDER_MIN), ORDER_MAX)
+    if (ctrl >> 4) & 1:
+        shape, num, den = ITEM_EXP_SHAPE, ITEM_EXP_NUM, ITEM_EXP_DEN
+    else:
+        shape, num, den = ITEM_LOG_SHAPE, ITEM_LOG_NUM, ITEM_LOG_DEN
+    return [ITEM_XF_CTRL, shape] + [base + k for base in (num, den) for k in range(order + 1)]
+
+
 def decode_items(items):
     """Transform settings from a model image (item address -> data)."""
     ctrl = items.get(ITEM_XF_CTRL, 0)

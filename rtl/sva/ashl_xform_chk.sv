@@ -1,0 +1,94 @@
+// Assertions of the output transform, bound into every ashl_xform
+module ashl_xform_chk
+  import ashl_pkg::*;
+  import ashl_xform_pkg::*;
+(
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    dp_rst_ni,
+    input logic                    score_valid,
+    input xing_ctx_t               score_ctx,
+    input logic      [  GEN_W-1:0] score_gen,
+    input logic                    xout_valid,
+    input xing_ctx_t               xout_ctx,
+    input logic      [  GEN_W-1:0] xout_gen,
+    input logic      [  ST_NORM:1] stage_valid,
+    input xf_ctl_t   [  ST_NORM:1] stage_ctl,
+    input logic                    rd_valid,
+    input logic      [ PAIR_W-1:0] rdata,
+    input logic      [CHECK_W-1:0] rcheck
+);
+
+  // Input history; a long $past is slow in simulation
+  logic [LAT_XFORM:1] valid_hist;
+  logic [ST_NORM:1] bank_hist;
+  xing_ctx_t ctx_hist[LAT_XFORM+1];
+  logic [GEN_W-1:0] gen_hist[LAT_XFORM+1];
+
+  always_ff @(posedge clk_i) begin
+    valid_hist  <= {valid_hist[LAT_XFORM-1:1], score_valid};
+    bank_hist   <= {bank_hist[ST_NORM-1:1], score_ctx.bank};
+    ctx_hist[1] <= score_ctx;
+    gen_hist[1] <= score_gen;
+    for (int n = 2; n <= LAT_XFORM; n++) begin
+      ctx_hist[n] <= ctx_hist[n-1];
+      gen_hist[n] <= gen_hist[n-1];
+    end
+  end
+
+  // Fixed latency, one output per crossing
+  a_latency :
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
+    score_valid |-> ##LAT_XFORM xout_valid);
+
+  a_no_extra :
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) xout_valid |-> valid_hist[LAT_XFORM]);
+
+  a_context :
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
+    xout_valid |-> xout_ctx.xid == ctx_hist[LAT_XFORM].xid
+                   && xout_ctx.bank == ctx_hist[LAT_XFORM].bank
+                   && xout_gen == gen_hist[LAT_XFORM]);
+
+  a_flags_kept :
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
+    xout_valid |-> (xout_ctx.flags & ctx_hist[LAT_XFORM].flags) == ctx_hist[LAT_XFORM].flags
+                   && (xout_ctx.sbe || !ctx_hist[LAT_XFORM].sbe));
+
+  // Every stage works for the bank its crossing came in with
+  for (genvar n = 1; n <= ST_NORM; n++) begin : g_stage
+    a_stage_bank :
+    assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
+      stage_valid[n] |-> stage_ctl[n].bank == bank_hist[n]);
+  end
+
+  // A new crossing must find a free side-buffer slot
+  a_slots :
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) score_valid |-> $countones(
+      stage_valid[ST_NORM-1:1]
+  ) < XING_SLOTS);
+
+  // Read-back is zero except exactly LOAD_RD_LAT cycles after a read
+  a_read_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rdata != '0 || rcheck != '0) |-> $past(
+      rd_valid, LOAD_RD_LAT
+  ));
+
+endmodule
+
+bind ashl_xform ashl_xform_chk u_ashl_xform_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .dp_rst_ni  (dp_rst_ni),
+    .score_valid(score.valid),
+    .score_ctx  (score.ctx),
+    .score_gen  (score.gen),
+    .xout_valid (xout.valid),
+    .xout_ctx   (xout.ctx),
+    .xout_gen   (xout.gen),
+    .stage_valid(valid_q),
+    .stage_ctl  (ctl_q),
+    .rd_valid   (load.rd_valid),
+    .rdata      (load.rdata_xform),
+    .rcheck     (load.rcheck_xform)
+);

@@ -1,0 +1,302 @@
+// The output transform evaluates a Pade logistic per class, or a Pade exp
+// with normalization for softmax, over a fixed 34-cycle pipeline. Four class
+// lanes each run a numerator and a denominator Horner chain into a divider. A
+// second divider normalizes the softmax outputs by their sum, and in logistic
+// mode it divides by 2**16 so both modes take the same path. Every chain stage
+// picks its coefficients by the bank tag of the crossing it holds, because two
+// crossings of different banks can sit in the chains at once.
+module ashl_xform
+  import ashl_pkg::*;
+  import ashl_xform_pkg::*;
+(
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              dp_rst_ni,
+          ashl_score_if.snk  score,
+          ashl_load_if.xform load,
+          ashl_xout_if.src   xout
+);
+
+  localparam logic signed [HORNER_S_W-1:0] SMax = {1'b0, {(HORNER_S_W - 1) {1'b1}}};
+  localparam logic signed [HORNER_S_W-1:0] SMin = {1'b1, {(HORNER_S_W - 1) {1'b0}}};
+  localparam int unsigned S_SHIFT = 4;
+  localparam int unsigned S_KEEP = HORNER_S_W - S_SHIFT;
+  localparam logic [DIV_W-1:0] UnitDen = DIV_W'(1) << OUT_W;
+
+  xf_model_t [1:0] model;
+  // Coefficients are picked per stage, never from the entry bank
+  /* verilator lint_off UNUSEDSIGNAL */
+  xf_model_t entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [ST_NORM:1] valid_q;
+  xf_ctl_t [ST_NORM:1] ctl_q;
+  xf_ctl_t ctl_in;
+  xf_ctl_t ctl_sum;
+
+  logic [XING_SLOT_W-1:0] slot_q;
+  xf_side_t side_q[XING_SLOTS];
+  xf_side_t side_in;
+  xf_side_t side_out;
+
+  logic [NUM_CLASSES-1:0][MAG_W-1:0] mag_d;
+  logic [NUM_CLASSES-1:0][OFFSET_W-1:0] offset_d;
+  logic [NUM_CLASSES-1:0][MAG_W-1:0] mag_q;
+  logic [NUM_CLASSES-1:0][OFFSET_W-1:0] offset_q;
+  logic [SHAPE_W-1:0] range_q;
+  logic signed [SHAPE_W-1:0] centre_q;
+  logic signed [OFFSET_W-1:0] range_offset_q;
+
+  logic signed [OFFSET_W-1:0] offset[NUM_CLASSES];
+  logic [NUM_CLASSES-1:0][HORNER_S_W-1:0] s_d;
+  logic [NUM_CLASSES-1:0][HORNER_S_W-1:0] s_q;
+  logic [1:0][COEF_W-1:0] top_q;
+  logic [MAC_STEPS-1:0][1:0][COEF_W-1:0] coef_q;
+
+  logic [NUM_CLASSES-1:0][COEF_W-1:0] num;
+  logic [NUM_CLASSES-1:0][COEF_W-1:0] den;
+  logic [NUM_CLASSES-1:0][OUT_W-1:0] ratio;
+  logic [NUM_CLASSES-1:0] ratio_flag;
+  logic [EXP_SUM_W-1:0] exp_sum;
+  logic [NUM_CLASSES-1:0][DIV_W-1:0] norm_num_d;
+  logic [NUM_CLASSES-1:0][DIV_W-1:0] norm_num_q;
+  logic [DIV_W-1:0] norm_den_q;
+  logic [NUM_CLASSES-1:0][OUT_W-1:0] norm;
+  logic [NUM_CLASSES-1:0] norm_flag;
+
+  logic out_valid_q;
+  xing_ctx_t out_ctx_q;
+  logic [GEN_W-1:0] out_gen_q;
+  logic [NUM_CLASSES-1:0][SCORE_W-1:0] out_score_q;
+  logic [NUM_CLASSES-1:0][OUT_W-1:0] out_q;
+
+  if (ST_OUT != LAT_XFORM) begin : g_budget
+    $error("transform stages do not add up to LAT_XFORM");
+  end
+
+  // Banked items
+  ashl_xform_items u_items (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load   (load),
+      .model_o(model)
+  );
+
+  assign entry = model[score.ctx.bank];
+
+  // Entry control and side buffer
+  always_comb begin
+    ctl_in.bank    = score.ctx.bank;
+    ctl_in.softmax = entry.softmax;
+    ctl_in.active  = entry.active;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      ctl_in.negative[c] = score.score[c][SCORE_W-1];
+    end
+    ctl_in.slot = slot_q;
+    ctl_in.xform = 1'b0;
+
+    side_in.ctx = score.ctx;
+    side_in.ctx.flags[FLAG_MODEL] = score.ctx.flags[FLAG_MODEL] | entry.dbe;
+    side_in.ctx.sbe = score.ctx.sbe | entry.sbe;
+    side_in.gen = score.gen;
+    side_in.score = score.score;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!dp_rst_ni) begin
+      slot_q <= '0;
+    end else if (score.valid) begin
+      slot_q <= slot_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (score.valid) begin
+      side_q[slot_q] <= side_in;
+    end
+  end
+
+  // Stage valids and control
+  always_comb begin
+    ctl_sum = ctl_q[ST_RATIO];
+    ctl_sum.xform = ctl_q[ST_RATIO].xform | (|(ratio_flag & ctl_q[ST_RATIO].active));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!dp_rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[ST_NORM-1:1], score.valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ctl_q[1] <= ctl_in;
+    for (int n = 2; n <= ST_NORM; n++) begin
+      ctl_q[n] <= (n == ST_SUM) ? ctl_sum : ctl_q[n-1];
+    end
+  end
+
+  // Magnitudes, |score| for the logistic and max minus score for softmax
+  always_comb begin
+    logic signed [MAG_W-1:0] diff[NUM_CLASSES][NUM_CLASSES];
+    logic [NUM_CLASSES-1:0] winner;
+
+    for (int i = 0; i < NUM_CLASSES; i++) begin
+      for (int j = 0; j < NUM_CLASSES; j++) begin
+        diff[i][j] = MAG_W'($signed(score.score[i])) - MAG_W'($signed(score.score[j]));
+      end
+    end
+
+    // Lowest class wins a tie
+    for (int i = 0; i < NUM_CLASSES; i++) begin
+      winner[i] = entry.active[i];
+      for (int j = 0; j < NUM_CLASSES; j++) begin
+        if (j < i && entry.active[j] && diff[i][j] <= 0) winner[i] = 1'b0;
+        if (j > i && entry.active[j] && diff[i][j] < 0) winner[i] = 1'b0;
+      end
+    end
+
+    // Softmax keeps m - score for the clamp and score - m as the signed offset
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      mag_d[c] = '0;
+      offset_d[c] = '0;
+      if (entry.active[c] && entry.softmax) begin
+        for (int i = 0; i < NUM_CLASSES; i++) begin
+          if (winner[i]) begin
+            mag_d[c] = diff[i][c];
+            offset_d[c] = OFFSET_W'(diff[c][i]);
+          end
+        end
+      end else if (entry.active[c]) begin
+        if (score.score[c][SCORE_W-1]) begin
+          mag_d[c] = -MAG_W'($signed(score.score[c]));
+        end else begin
+          mag_d[c] = MAG_W'(score.score[c]);
+        end
+        offset_d[c] = OFFSET_W'(mag_d[c]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mag_q <= mag_d;
+    offset_q <= offset_d;
+    range_q <= entry.range;
+    centre_q <= entry.centre;
+    if (entry.softmax) begin
+      range_offset_q <= -OFFSET_W'(entry.range) - OFFSET_W'(entry.centre);
+    end else begin
+      range_offset_q <= OFFSET_W'(entry.range) - OFFSET_W'(entry.centre);
+    end
+  end
+
+  // Clamp to the range, remove the centre, scale by 16 and saturate
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (mag_q[c] > MAG_W'(range_q)) begin
+        offset[c] = range_offset_q;
+      end else begin
+        offset[c] = $signed(offset_q[c]) - OFFSET_W'(centre_q);
+      end
+
+      if (offset[c][OFFSET_W-1:S_KEEP-1] != '0 && offset[c][OFFSET_W-1:S_KEEP-1] != '1) begin
+        s_d[c] = offset[c][OFFSET_W-1] ? SMin : SMax;
+      end else begin
+        s_d[c] = {offset[c][S_KEEP-1:0], S_SHIFT'(0)};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s_q <= s_d;
+  end
+
+  // Coefficients per stage, by the bank of the crossing in that stage
+  always_ff @(posedge clk_i) begin
+    top_q[0] <= model[ctl_q[ST_MAG].bank].num[PADE_TERMS-1];
+    top_q[1] <= model[ctl_q[ST_MAG].bank].den[PADE_TERMS-1];
+    for (int j = 0; j < MAC_STEPS; j++) begin
+      coef_q[j][0] <= model[ctl_q[ST_S+2*j].bank].num[MAC_STEPS-1-j];
+      coef_q[j][1] <= model[ctl_q[ST_S+2*j].bank].den[MAC_STEPS-1-j];
+    end
+  end
+
+  // Class lanes
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_lane
+    ashl_xform_lane u_lane (
+        .clk_i (clk_i),
+        .s_i   (s_q[c]),
+        .top_i (top_q),
+        .coef_i(coef_q),
+        .num_o (num[c]),
+        .den_o (den[c])
+    );
+
+    ashl_xform_div u_ratio (
+        .clk_i (clk_i),
+        .num_i (num[c]),
+        .den_i (den[c]),
+        .quot_o(ratio[c]),
+        .flag_o(ratio_flag[c])
+    );
+
+    ashl_xform_div u_norm (
+        .clk_i (clk_i),
+        .num_i (norm_num_q[c]),
+        .den_i (norm_den_q),
+        .quot_o(norm[c]),
+        .flag_o(norm_flag[c])
+    );
+  end
+
+  // Sum of the exps, or the logistic symmetry
+  always_comb begin
+    exp_sum = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (ctl_q[ST_RATIO].active[c]) exp_sum = exp_sum + EXP_SUM_W'(ratio[c]);
+    end
+
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (!ctl_q[ST_RATIO].softmax && ctl_q[ST_RATIO].negative[c]) begin
+        norm_num_d[c] = {(DIV_W - OUT_W)'(0), ~ratio[c]};
+      end else begin
+        norm_num_d[c] = {(DIV_W - OUT_W)'(0), ratio[c]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    norm_num_q <= norm_num_d;
+    norm_den_q <= ctl_q[ST_RATIO].softmax ? DIV_W'(exp_sum) : UnitDen;
+  end
+
+  // Output
+  assign side_out = side_q[ctl_q[ST_NORM].slot];
+
+  always_ff @(posedge clk_i) begin
+    if (!dp_rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= valid_q[ST_NORM];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_ctx_q <= side_out.ctx;
+    out_ctx_q.flags[FLAG_XFORM] <= side_out.ctx.flags[FLAG_XFORM] | ctl_q[ST_NORM].xform
+        | (|(norm_flag & ctl_q[ST_NORM].active));
+    out_gen_q <= side_out.gen;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      out_score_q[c] <= ctl_q[ST_NORM].active[c] ? side_out.score[c] : '0;
+      out_q[c] <= ctl_q[ST_NORM].active[c] ? norm[c] : '0;
+    end
+  end
+
+  assign xout.valid = out_valid_q;
+  assign xout.ctx   = out_ctx_q;
+  assign xout.gen   = out_gen_q;
+  assign xout.score = out_score_q;
+  assign xout.out   = out_q;
+
+endmodule

@@ -1,0 +1,13 @@
+rtl/common/ashl_pkg.sv
+rtl/common/ashl_score_if.sv
+rtl/common/ashl_xout_if.sv
+rtl/common/ashl_load_if.sv
+rtl/common/ashl_secded_enc.sv
+rtl/common/ashl_secded_dec.sv
+rtl/xform/ashl_xform_pkg.sv
+rtl/xform/ashl_xform_mac.sv
+rtl/xform/ashl_xform_lane.sv
+rtl/xform/ashl_xform_div.sv
+rtl/xform/ashl_xform_items.sv
+rtl/xform/ashl_xform.sv
+syn/xform/ashl_xform_syn.sv
