@@ -10,7 +10,7 @@ module ashl_secded_dec #(
 );
 
   // Hamming position of each data bit, skipping powers of two
-  function automatic int unsigned data_position(int unsigned index);
+  function automatic int unsigned bit_position(int unsigned index);
     int unsigned count;
     int unsigned position;
     count = 0;
@@ -24,7 +24,7 @@ module ashl_secded_dec #(
     return position;
   endfunction
 
-  localparam int unsigned LastPosition = data_position(DATA_W - 1);
+  localparam int unsigned LastPosition = bit_position(DATA_W - 1);
 
   logic [ashl_pkg::CHECK_W-1:0] expected;
   logic [5:0] syndrome;
@@ -45,7 +45,7 @@ module ashl_secded_dec #(
   assign dbe_o = (syndrome != '0) && (!odd || (int'(syndrome) > LastPosition));
 
   for (genvar i = 0; i < DATA_W; i++) begin : g_fix
-    localparam logic [5:0] Position = 6'(data_position(i));
+    localparam logic [5:0] Position = 6'(bit_position(i));
     assign data_o[i] = data_i[i] ^ (odd && (syndrome == Position));
   end
 

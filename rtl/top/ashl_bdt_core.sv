@@ -30,12 +30,12 @@ module ashl_bdt_core
   ashl_bank_if bank ();
   ashl_load_if load ();
   ashl_seq_if seq ();
-  ashl_obj_if obj ();
+  ashl_obj_if unpacked ();
   ashl_sorted_if sorted ();
   ashl_feat_if feat ();
   ashl_ffile_if ffile ();
-  ashl_esum_if esum ();
-  ashl_score_if score ();
+  ashl_esum_if engine_sums ();
+  ashl_score_if class_scores ();
   ashl_xout_if xout ();
   ashl_dec_if decision ();
 
@@ -74,14 +74,14 @@ module ashl_bdt_core
       .csr         (csr),
       .bank        (bank),
       .seq         (seq),
-      .obj         (obj)
+      .obj         (unpacked)
   );
 
   ashl_sort u_sort (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .dp_rst_ni(dp_rst_n),
-      .obj      (obj),
+      .obj      (unpacked),
       .load     (load),
       .sorted   (sorted)
   );
@@ -109,7 +109,7 @@ module ashl_bdt_core
       .dp_rst_ni(dp_rst_n),
       .ffile    (ffile),
       .load     (load),
-      .esum     (esum)
+      .esum     (engine_sums)
   );
 
   // Back end
@@ -117,16 +117,16 @@ module ashl_bdt_core
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .dp_rst_ni(dp_rst_n),
-      .esum     (esum),
+      .esum     (engine_sums),
       .load     (load),
-      .score    (score)
+      .score    (class_scores)
   );
 
   ashl_xform u_xform (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .dp_rst_ni(dp_rst_n),
-      .score    (score),
+      .score    (class_scores),
       .load     (load),
       .xout     (xout)
   );
