@@ -290,10 +290,10 @@ module ashl_model
       load_wdata_q  <= '0;
       load_wcheck_q <= '0;
     end else begin
-      load_wr_q <= write_issue;
-      load_rd_q <= read_issue;
+      load_wr_q   <= write_issue;
+      load_rd_q   <= read_issue;
+      load_bank_q <= !active_q;
       if (write_issue || read_issue) begin
-        load_bank_q <= !active_q;
         load_addr_q <= item_addr_q;
       end
       if (write_issue) begin

@@ -230,6 +230,7 @@ class Block:
 
     def datapath_reset(self):
         self.locked = False
+        self.lock_from = 0
         self.seq_xid = 0
         self.lane_locked = [False] * 16
         self.good_run = [0] * 16
@@ -260,6 +261,8 @@ class Block:
         if not self.running():
             return
         if not self.locked:
+            if self.now < self.lock_from:
+                return
             if record.marker_kind in (MARKER_MISTIMED, MARKER_WRONG_ID):
                 raise ModelError(f"slot {k}: marker fault while the sequencer waits to lock")
             if record.marker_kind == MARKER_MISSING:
@@ -465,7 +468,10 @@ class Block:
             elif data & 1 and not self.soft_reset:
                 self.enter_soft_reset(self.now)
             elif not data & 1 and self.soft_reset:
+                # The clearing write is performed at the end of now, so a
+                # marker in this cycle still finds the datapath in reset
                 self.soft_reset = 0
+                self.lock_from = self.now + 1
             return OKAY
         if addr in (RX_OFFSET, LATENCY, CASCADE_CFG):
             if not self.soft_reset:

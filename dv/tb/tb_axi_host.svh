@@ -1,0 +1,220 @@
+// AXI4-Lite host: runs axi.txt in order, with random backpressure on the response channels
+
+class tb_axi_host;
+  virtual tb_bdt_if vif;
+  tb_case cs;
+  tb_cover coverage;
+  tb_trigger_sink sink;
+  std::mailbox #(longint) reset_events;
+
+  // Last cycle of the previous operation
+  longint done_cycle = -1;
+
+  function new(virtual tb_bdt_if vif, tb_case cs, tb_cover coverage, tb_trigger_sink sink,
+               std::mailbox#(longint) reset_events);
+    this.vif = vif;
+    this.cs = cs;
+    this.coverage = coverage;
+    this.sink = sink;
+    this.reset_events = reset_events;
+  endfunction
+
+  local function void idle_bus();
+    vif.s_axi_awvalid = 0;
+    vif.s_axi_awaddr  = '0;
+    vif.s_axi_awprot  = '0;
+    vif.s_axi_wvalid  = 0;
+    vif.s_axi_wdata   = '0;
+    vif.s_axi_wstrb   = '0;
+    vif.s_axi_bready  = 0;
+    vif.s_axi_arvalid = 0;
+    vif.s_axi_araddr  = '0;
+    vif.s_axi_arprot  = '0;
+    vif.s_axi_rready  = 0;
+  endfunction
+
+  local task wait_until(longint cycle);
+    while (now_cycle < cycle) @(negedge vif.clk_i);
+  endtask
+
+  local function string where(tb_axi_op op);
+    return $sformatf("axi.txt:%0d '%s'", op.line_number, op.text);
+  endfunction
+
+  // rst_ni low from this cycle for the given number of cycles
+  local task hard_reset(int cycles);
+    vif.rst_ni = 0;
+    idle_bus();
+    reset_events.put(now_cycle);
+    repeat (cycles) @(negedge vif.clk_i);
+    done_cycle = now_cycle - 1;
+    vif.rst_ni = 1;
+  endtask
+
+  local task do_write(tb_axi_op op);
+    bit address_done = 0;
+    bit data_done = 0;
+    int delay = $urandom_range(3, 0);
+    int cycles = 0;
+    longint effect_cycle;
+
+    vif.s_axi_awvalid = 1;
+    vif.s_axi_awaddr  = op.addr;
+    vif.s_axi_awprot  = '0;
+    vif.s_axi_wvalid  = 1;
+    vif.s_axi_wdata   = op.data;
+    vif.s_axi_wstrb   = '1;
+    vif.s_axi_bready  = 0;
+
+    forever begin
+      bit address_fire;
+      bit data_fire;
+      #(SETTLE_PS);
+      address_fire = vif.s_axi_awvalid && vif.s_axi_awready;
+      data_fire = vif.s_axi_wvalid && vif.s_axi_wready;
+      if (vif.s_axi_bvalid && !(address_done && data_done))
+        report_error($sformatf("%s: bvalid before address and data were accepted", where(op)));
+      if (vif.s_axi_bvalid && vif.s_axi_bready) break;
+      if (++cycles > AXI_TIMEOUT) begin
+        report_error($sformatf("%s: no write response within %0d cycles", where(op), AXI_TIMEOUT));
+        break;
+      end
+      @(negedge vif.clk_i);
+      if (address_fire) begin
+        vif.s_axi_awvalid = 0;
+        address_done = 1;
+      end
+      if (data_fire) begin
+        vif.s_axi_wvalid = 0;
+        data_done = 1;
+      end
+      if ((address_fire || data_fire) && address_done && data_done) effect_cycle = now_cycle;
+      if (address_done && data_done) begin
+        if (delay == 0) vif.s_axi_bready = 1;
+        else delay--;
+      end
+    end
+
+    if (vif.s_axi_bvalid && vif.s_axi_bready && vif.s_axi_bresp != op.resp)
+      report_error($sformatf("%s: bresp %0d, expected %0d", where(op), vif.s_axi_bresp, op.resp));
+    done_cycle = now_cycle;
+    @(negedge vif.clk_i);
+    idle_bus();
+
+    // Events for coverage and throughput segments
+    if (op.resp == RESP_OKAY && vif.s_axi_bresp == RESP_OKAY) begin
+      if (op.addr == REG_CTRL && op.data[0]) begin
+        coverage.sample_event(EVENT_SOFT_RESET);
+        reset_events.put(effect_cycle);
+      end
+      if (op.addr == REG_CTRL && op.data[1]) begin
+        coverage.sample_event(EVENT_RELOCK);
+        reset_events.put(effect_cycle);
+      end
+      if (op.addr == REG_SWAP_CTRL && (op.data[30] || op.data[31]))
+        coverage.sample_event(EVENT_SWAP);
+    end
+  endtask
+
+  local task do_read(tb_axi_op op);
+    bit address_done = 0;
+    int delay = $urandom_range(3, 0);
+    int cycles = 0;
+    bit answered = 0;
+
+    vif.s_axi_arvalid = 1;
+    vif.s_axi_araddr  = op.addr;
+    vif.s_axi_arprot  = '0;
+    vif.s_axi_rready  = 0;
+
+    forever begin
+      bit address_fire;
+      #(SETTLE_PS);
+      address_fire = vif.s_axi_arvalid && vif.s_axi_arready;
+      if (vif.s_axi_rvalid && !address_done)
+        report_error($sformatf("%s: rvalid before the address was accepted", where(op)));
+      if (vif.s_axi_rvalid && vif.s_axi_rready) begin
+        answered = 1;
+        break;
+      end
+      if (++cycles > AXI_TIMEOUT) begin
+        report_error($sformatf("%s: no read response within %0d cycles", where(op), AXI_TIMEOUT));
+        break;
+      end
+      @(negedge vif.clk_i);
+      if (address_fire) begin
+        vif.s_axi_arvalid = 0;
+        address_done = 1;
+      end
+      if (address_done) begin
+        if (delay == 0) vif.s_axi_rready = 1;
+        else delay--;
+      end
+    end
+
+    if (answered) begin
+      if (vif.s_axi_rresp != op.resp)
+        report_error($sformatf("%s: rresp %0d, expected %0d", where(op), vif.s_axi_rresp, op.resp));
+      else if ((vif.s_axi_rdata & op.mask) != (op.data & op.mask))
+        report_error($sformatf(
+                     "%s: read %08h, expected %08h under mask %08h",
+                     where(
+                         op
+                     ),
+                     vif.s_axi_rdata,
+                     op.data,
+                     op.mask
+                     ));
+    end
+    done_cycle = now_cycle;
+    @(negedge vif.clk_i);
+    idle_bus();
+  endtask
+
+  task run();
+    idle_bus();
+    hard_reset(INITIAL_RESET_CYCLES);
+
+    foreach (cs.ops[i]) begin
+      tb_axi_op op = cs.ops[i];
+
+      // Start cycle
+      if (op.slot >= 0) begin
+        longint start;
+        if (cs.m0 < 0) begin
+          report_error($sformatf("%s: timed operation before SETUP_END", where(op)));
+          continue;
+        end
+        start = cs.marker_cycle(op.slot) + op.phase;
+        if (done_cycle >= start)
+          report_error($sformatf(
+                       "%s: cannot start in cycle %0d, previous operation ran until %0d",
+                       where(
+                           op
+                       ),
+                       start,
+                       done_cycle
+                       ));
+        wait_until(start);
+      end else begin
+        wait_until(done_cycle + 1);
+      end
+
+      case (op.kind)
+        OP_WRITE: do_write(op);
+        OP_READ: do_read(op);
+        OP_HRST: begin
+          coverage.sample_event(EVENT_HARD_RESET);
+          hard_reset(op.cycles);
+        end
+        // The first marker lands a little later at a seed-dependent phase
+        OP_SETUP_END: cs.m0 = now_cycle + 16 + $urandom_range(SLOT_CYCLES - 1, 0);
+        OP_END: begin
+          while (!sink.done) @(negedge vif.clk_i);
+          return;
+        end
+        default: ;
+      endcase
+    end
+  endtask
+endclass

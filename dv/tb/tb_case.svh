@@ -1,0 +1,329 @@
+// Test case as written by the reference model: stream, host operations, expected decisions
+
+class tb_slot;
+  int slot;
+  logic [XID_W-1:0] true_xid;
+  int marker_kind;
+  logic [XID_W-1:0] marker_xid;
+  logic [NUM_VETO-1:0] veto;
+  int skew[NUM_LANES];
+  int fault[NUM_LANES];
+  logic [OBJ_W-1:0] field[NUM_LANES][FRAME_WORDS];
+  bit lane_seen[NUM_LANES];
+endclass
+
+typedef enum int {
+  OP_WRITE,
+  OP_READ,
+  OP_HRST,
+  OP_SETUP_END,
+  OP_END
+} op_kind_e;
+
+localparam int SLOT_SETUP = -1;
+localparam int SLOT_UNTIMED = -2;
+
+class tb_axi_op;
+  int line_number;
+  string text;
+  int slot;
+  int phase;
+  op_kind_e kind;
+  logic [AXI_ADDR_W-1:0] addr;
+  logic [AXI_DATA_W-1:0] data;
+  logic [AXI_DATA_W-1:0] mask;
+  logic [1:0] resp;
+  int cycles;
+endclass
+
+class tb_expect;
+  int slot;
+  logic [DEC_WORD_W-1:0] word;
+  logic [MON_W-1:0] mon[MON_BEATS];
+endclass
+
+class tb_case;
+  string dir;
+  int rx_offset;
+  int latency;
+  int num_slots;
+  tb_slot slots[$];
+  tb_axi_op ops[$];
+  tb_expect expects[$];
+
+  // First marker cycle, chosen by the host at SETUP_END
+  longint m0 = -1;
+
+  function new(string dir);
+    this.dir = dir;
+  endfunction
+
+  function longint marker_cycle(int slot);
+    return m0 + longint'(SLOT_CYCLES) * slot;
+  endfunction
+
+  function longint t0_cycle(int slot);
+    return marker_cycle(slot) + rx_offset + FRAME_WORDS - 1;
+  endfunction
+
+  function longint decision_cycle(int slot);
+    return t0_cycle(slot) + latency;
+  endfunction
+
+  local function void parse_error(string file, int line_number, string message);
+    report_error($sformatf("%s/%s:%0d: %s", dir, file, line_number, message));
+  endfunction
+
+  local function bit open_file(string file, output int fd);
+    fd = $fopen({dir, "/", file}, "r");
+    if (fd == 0) begin
+      report_error($sformatf("cannot open %s/%s", dir, file));
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  function bit load();
+    return load_xings() && load_axi() && load_expect();
+  endfunction
+
+  // xings.txt
+  local function bit load_xings();
+    int fd;
+    string line;
+    string words[$];
+    int line_number = 0;
+    bit header_seen = 0;
+    tb_slot current;
+    int lanes_left = 0;
+    if (!open_file("xings.txt", fd)) return 0;
+
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      line_number++;
+      split_words(line, words);
+      if (words.size() == 0) continue;
+
+      if (!header_seen) begin
+        if (words[0] != "H" || words.size() != 4 || !parse_dec(
+                words[1], rx_offset
+            ) || !parse_dec(
+                words[2], latency
+            ) || !parse_dec(
+                words[3], num_slots
+            )) begin
+          parse_error("xings.txt", line_number, "expected 'H <rx_offset> <latency> <num_slots>'");
+          $fclose(fd);
+          return 0;
+        end
+        if (rx_offset < RX_OFFSET_MIN || rx_offset > RX_OFFSET_MAX)
+          parse_error("xings.txt", line_number, $sformatf("rx_offset %0d out of range", rx_offset));
+        if (latency < L_MIN || latency > L_MAX)
+          parse_error("xings.txt", line_number, $sformatf("latency %0d out of range", latency));
+        header_seen = 1;
+
+      end else if (words[0] == "S") begin
+        logic [63:0] hex;
+        if (lanes_left != 0)
+          parse_error("xings.txt", line_number, "slot record with lane lines missing");
+        if (words.size() != 6) begin
+          parse_error("xings.txt", line_number,
+                      "expected 'S <slot> <true_xid> <kind> <marker_xid> <veto>'");
+          break;
+        end
+        current = new();
+        if (!parse_dec(words[1], current.slot) || current.slot != slots.size())
+          parse_error("xings.txt", line_number, $sformatf("slot %s out of order", words[1]));
+        if (!parse_hex(words[2], hex)) parse_error("xings.txt", line_number, "bad true_xid");
+        current.true_xid = hex[XID_W-1:0];
+        if (!parse_dec(
+                words[3], current.marker_kind
+            ) || current.marker_kind < 0 || current.marker_kind >= int'(NUM_MARKER_KINDS))
+          parse_error("xings.txt", line_number, "bad marker_kind");
+        if (!parse_hex(words[4], hex)) parse_error("xings.txt", line_number, "bad marker_xid");
+        current.marker_xid = hex[XID_W-1:0];
+        if (!parse_hex(words[5], hex)) parse_error("xings.txt", line_number, "bad veto");
+        current.veto = hex[NUM_VETO-1:0];
+        slots.push_back(current);
+        lanes_left = NUM_LANES;
+
+      end else if (words[0] == "L") begin
+        int lane;
+        logic [63:0] hex;
+        if (lanes_left == 0 || words.size() != 4 + FRAME_WORDS) begin
+          parse_error("xings.txt", line_number, "unexpected or malformed lane line");
+          break;
+        end
+        if (!parse_dec(
+                words[1], lane
+            ) || lane < 0 || lane >= int'(NUM_LANES) || current.lane_seen[lane]) begin
+          parse_error("xings.txt", line_number, $sformatf("bad or repeated lane %s", words[1]));
+          break;
+        end
+        current.lane_seen[lane] = 1;
+        if (!parse_dec(
+                words[2], current.skew[lane]
+            ) || current.skew[lane] < 0 || current.skew[lane] > int'(SLIP_MAX))
+          parse_error("xings.txt", line_number, "bad skew");
+        if (!parse_dec(
+                words[3], current.fault[lane]
+            ) || current.fault[lane] < 0 || current.fault[lane] >= int'(NUM_FAULTS))
+          parse_error("xings.txt", line_number, "bad fault");
+        for (int w = 0; w < FRAME_WORDS; w++) begin
+          if (!parse_hex(words[4+w], hex) || hex[63:OBJ_W] != 0)
+            parse_error("xings.txt", line_number, $sformatf("bad word w%0d", w));
+          current.field[lane][w] = hex[OBJ_W-1:0];
+        end
+        lanes_left--;
+
+      end else begin
+        parse_error("xings.txt", line_number, $sformatf("unknown record '%s'", words[0]));
+        break;
+      end
+    end
+    $fclose(fd);
+
+    if (!header_seen) parse_error("xings.txt", line_number, "no header line");
+    if (lanes_left != 0) parse_error("xings.txt", line_number, "last slot has lane lines missing");
+    if (slots.size() != num_slots)
+      parse_error("xings.txt", line_number, $sformatf(
+                  "header says %0d slots, file has %0d", num_slots, slots.size()));
+    return error_count == 0;
+  endfunction
+
+  // axi.txt
+  local function bit load_axi();
+    int fd;
+    string line;
+    string words[$];
+    int line_number = 0;
+    if (!open_file("axi.txt", fd)) return 0;
+
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      tb_axi_op op;
+      logic [63:0] hex;
+      int arguments;
+      line_number++;
+      split_words(line, words);
+      if (words.size() == 0) continue;
+      if (words.size() < 3) begin
+        parse_error("axi.txt", line_number, "expected '<slot> <phase> <op> <args>'");
+        continue;
+      end
+
+      op = new();
+      op.line_number = line_number;
+      op.text = words[0];
+      for (int i = 1; i < words.size(); i++) op.text = {op.text, " ", words[i]};
+      if (words[0] == "*") op.slot = SLOT_UNTIMED;
+      else if (!parse_dec(words[0], op.slot) || op.slot < SLOT_SETUP)
+        parse_error("axi.txt", line_number, "bad slot");
+      if (op.slot >= 0) begin
+        if (!parse_dec(words[1], op.phase) || op.phase < 0 || op.phase >= int'(SLOT_CYCLES))
+          parse_error("axi.txt", line_number, "bad phase");
+      end
+
+      arguments = words.size() - 3;
+      case (words[2])
+        "W": begin
+          op.kind = OP_WRITE;
+          if (arguments != 3) parse_error("axi.txt", line_number, "W takes <addr> <data> <resp>");
+          else begin
+            if (!parse_hex(words[3], hex)) parse_error("axi.txt", line_number, "bad address");
+            op.addr = hex[AXI_ADDR_W-1:0];
+            if (!parse_hex(words[4], hex)) parse_error("axi.txt", line_number, "bad data");
+            op.data = hex[AXI_DATA_W-1:0];
+            if (!parse_hex(words[5], hex)) parse_error("axi.txt", line_number, "bad resp");
+            op.resp = hex[1:0];
+          end
+        end
+        "R": begin
+          op.kind = OP_READ;
+          if (arguments != 4)
+            parse_error("axi.txt", line_number, "R takes <addr> <data> <mask> <resp>");
+          else begin
+            if (!parse_hex(words[3], hex)) parse_error("axi.txt", line_number, "bad address");
+            op.addr = hex[AXI_ADDR_W-1:0];
+            if (!parse_hex(words[4], hex)) parse_error("axi.txt", line_number, "bad data");
+            op.data = hex[AXI_DATA_W-1:0];
+            if (!parse_hex(words[5], hex)) parse_error("axi.txt", line_number, "bad mask");
+            op.mask = hex[AXI_DATA_W-1:0];
+            if (!parse_hex(words[6], hex)) parse_error("axi.txt", line_number, "bad resp");
+            op.resp = hex[1:0];
+          end
+        end
+        "HRST": begin
+          op.kind = OP_HRST;
+          if (arguments != 1 || !parse_dec(words[3], op.cycles) || op.cycles < 1)
+            parse_error("axi.txt", line_number, "HRST takes <cycles>");
+        end
+        "SETUP_END": op.kind = OP_SETUP_END;
+        "END": op.kind = OP_END;
+        default: parse_error("axi.txt", line_number, $sformatf("unknown op '%s'", words[2]));
+      endcase
+      ops.push_back(op);
+    end
+    $fclose(fd);
+
+    if (ops.size() == 0 || ops[ops.size()-1].kind != OP_END)
+      parse_error("axi.txt", line_number, "last operation is not END");
+    return error_count == 0;
+  endfunction
+
+  // expect.txt
+  local function bit load_expect();
+    int fd;
+    string line;
+    string words[$];
+    int line_number = 0;
+    if (!open_file("expect.txt", fd)) return 0;
+
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      tb_expect entry;
+      logic [63:0] hex;
+      line_number++;
+      split_words(line, words);
+      if (words.size() == 0) continue;
+      if (words.size() != 2 + MON_BEATS) begin
+        parse_error("expect.txt", line_number, "expected '<slot> <dec_word> <mon0> <mon1> <mon2>'");
+        continue;
+      end
+      entry = new();
+      if (!parse_dec(words[0], entry.slot) || entry.slot < 0)
+        parse_error("expect.txt", line_number, "bad slot");
+      if (expects.size() > 0 && entry.slot <= expects[expects.size()-1].slot)
+        parse_error("expect.txt", line_number, "slots not in increasing order");
+      if (!parse_hex(words[1], hex) || hex[63:DEC_WORD_W] != 0)
+        parse_error("expect.txt", line_number, "bad decision word");
+      entry.word = hex[DEC_WORD_W-1:0];
+      for (int beat = 0; beat < MON_BEATS; beat++) begin
+        if (!parse_hex(words[2+beat], hex))
+          parse_error("expect.txt", line_number, "bad monitoring beat");
+        entry.mon[beat] = hex;
+      end
+      expects.push_back(entry);
+    end
+    $fclose(fd);
+    return error_count == 0;
+  endfunction
+
+  // Upper bound on the run, generous for every AXI operation
+  function longint cycle_bound();
+    longint bound = 2000;
+    int last_slot = num_slots;
+    foreach (ops[i]) begin
+      bound += 200;
+      if (ops[i].kind == OP_HRST) bound += ops[i].cycles;
+      if (ops[i].slot > last_slot) last_slot = ops[i].slot;
+    end
+    foreach (expects[i]) if (expects[i].slot > last_slot) last_slot = expects[i].slot;
+    bound += longint'(SLOT_CYCLES) * (last_slot + 4) + rx_offset + latency + 64;
+    return bound;
+  endfunction
+
+endclass

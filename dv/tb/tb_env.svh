@@ -1,0 +1,53 @@
+// Builds the testbench parts for one case and runs them
+
+class tb_env;
+  virtual tb_bdt_if vif;
+  tb_case cs;
+  tb_cover coverage;
+  tb_link_source link;
+  tb_marker_driver marker;
+  tb_trigger_sink sink;
+  tb_axi_host host;
+  std::mailbox #(longint) reset_events;
+
+  function new(virtual tb_bdt_if vif, string dir);
+    this.vif = vif;
+    cs = new(dir);
+    coverage = new();
+    reset_events = new();
+  endfunction
+
+  function bit load();
+    if (!cs.load()) return 0;
+    link = new(vif, cs, coverage);
+    link.build();
+    marker = new(vif, cs, coverage);
+    sink   = new(vif, cs, link, reset_events);
+    host   = new(vif, cs, coverage, sink, reset_events);
+    report_info($sformatf(
+                "case %s: R %0d L %0d, %0d slots, %0d operations, %0d decisions expected",
+                case_name,
+                cs.rx_offset,
+                cs.latency,
+                cs.num_slots,
+                cs.ops.size(),
+                cs.expects.size()
+                ));
+    return 1;
+  endfunction
+
+  task run();
+    fork
+      link.run();
+      marker.run();
+      sink.run();
+    join_none
+    host.run();
+  endtask
+
+  function void finish();
+    sink.final_checks();
+    coverage.summary();
+    finish_case();
+  endfunction
+endclass

@@ -1,0 +1,134 @@
+// Link source: per-lane frames with skew and faults, random idle data
+
+class tb_link_source;
+  // Cells kept ahead of M_0, enough for an early frame of slot 0
+  localparam int LEAD = 16;
+
+  virtual tb_bdt_if vif;
+  tb_case cs;
+  tb_cover coverage;
+
+  int length;
+  logic [LANE_W-1:0] cell_word[];
+  bit cell_valid[];
+  bit cell_sof[];
+  int cell_slot[];
+  int cell_index[];
+
+  // Cycle of word 10 relative to M_0 per slot and lane, -1 when never sent
+  longint last_word[];
+
+  function new(virtual tb_bdt_if vif, tb_case cs, tb_cover coverage);
+    this.vif = vif;
+    this.cs = cs;
+    this.coverage = coverage;
+  endfunction
+
+  function int frame_start(int slot, int lane);
+    tb_slot record = cs.slots[slot];
+    int offset;
+    case (record.fault[lane])
+      FAULT_LATE: offset = cs.rx_offset + 1;
+      FAULT_EARLY: offset = cs.rx_offset - 9;
+      default: offset = cs.rx_offset - record.skew[lane];
+    endcase
+    return SLOT_CYCLES * slot + offset;
+  endfunction
+
+  local function void place_frame(int slot, int lane);
+    tb_slot record = cs.slots[slot];
+    logic [LANE_W-1:0] words[FRAME_WORDS];
+    logic [CRC_W-1:0] crc;
+    logic [XID_W-1:0] frame_xid = record.true_xid;
+    int fault = record.fault[lane];
+    int start = frame_start(slot, lane) + LEAD;
+    int base = lane * length;
+
+    if (fault == FAULT_XID) frame_xid ^= XID_W'(1);
+    for (int w = 0; w < FRAME_WORDS; w++) begin
+      logic [CTRL_W-1:0] control = {4'(lane), (w == 0) ? frame_xid : XID_W'(0)};
+      words[w] = {control, record.field[lane][w]};
+    end
+    crc = crc16_frame(words);
+    if (fault == FAULT_CRC) crc[0] = ~crc[0];
+    words[FRAME_WORDS-1][LANE_W-1-:CTRL_W] = crc;
+
+    // A later frame takes the lane from its start on, so cut the earlier one
+    for (int i = start; i < start + FRAME_WORDS + 1; i++) begin
+      if (!cell_valid[base+i]) continue;
+      cell_valid[base+i] = 0;
+      cell_sof[base+i]   = 0;
+      cell_slot[base+i]  = -1;
+    end
+
+    for (int w = 0; w < FRAME_WORDS; w++) begin
+      int index = start + w;
+      if (fault == FAULT_LENGTH && w > 5) index++;
+      cell_word[base+index]  = words[w];
+      cell_valid[base+index] = 1;
+      cell_sof[base+index]   = w == 0;
+      cell_slot[base+index]  = slot;
+      cell_index[base+index] = w;
+    end
+  endfunction
+
+  function void build();
+    length = SLOT_CYCLES * cs.num_slots + cs.rx_offset + FRAME_WORDS + 2 + 2 * LEAD;
+    cell_word = new[NUM_LANES * length];
+    cell_valid = new[NUM_LANES * length];
+    cell_sof = new[NUM_LANES * length];
+    cell_slot = new[NUM_LANES * length];
+    cell_index = new[NUM_LANES * length];
+    last_word = new[NUM_LANES * cs.num_slots];
+    foreach (cell_slot[i]) cell_slot[i] = -1;
+    foreach (last_word[i]) last_word[i] = -1;
+
+    // Frame starts rise with the slot number on every lane, so slot order is start order
+    for (int slot = 0; slot < cs.num_slots; slot++)
+    for (int lane = 0; lane < NUM_LANES; lane++)
+    if (cs.slots[slot].fault[lane] != FAULT_MISSING) place_frame(slot, lane);
+
+    for (int lane = 0; lane < NUM_LANES; lane++)
+    for (int i = 0; i < length; i++) begin
+      int position = lane * length + i;
+      if (cell_valid[position] && cell_index[position] == FRAME_WORDS - 1)
+        last_word[cell_slot[position]*NUM_LANES+lane] = i - LEAD;
+    end
+  endfunction
+
+  task run();
+    forever begin
+      logic [NUM_LANES*LANE_W-1:0] data;
+      logic [NUM_LANES-1:0] valid = '0;
+      logic [NUM_LANES-1:0] sof = '0;
+      longint relative;
+      tb_slot record;
+      int slot;
+      relative = (cs.m0 >= 0) ? now_cycle - cs.m0 : -longint'(LEAD) - 1;
+
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        int index = lane * length + int'(relative) + LEAD;
+        bit in_range = relative >= -longint'(LEAD) && relative < longint'(length - LEAD);
+        data[lane*LANE_W+:LANE_W] = {$urandom, $urandom};
+        if (in_range) begin
+          if (cell_valid[index]) begin
+            data[lane*LANE_W+:LANE_W] = cell_word[index];
+            valid[lane] = 1;
+            sof[lane] = cell_sof[index];
+          end
+        end
+      end
+      vif.link_data_i = data;
+      vif.link_valid_i = valid;
+      vif.link_sof_i = sof;
+
+      slot = int'(relative / SLOT_CYCLES);
+      if (relative >= 0 && relative % SLOT_CYCLES == 0 && slot < cs.num_slots) begin
+        record = cs.slots[slot];
+        for (int lane = 0; lane < NUM_LANES; lane++)
+        coverage.sample_lane(record.fault[lane], record.skew[lane]);
+      end
+      @(negedge vif.clk_i);
+    end
+  endtask
+endclass
