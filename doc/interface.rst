@@ -202,7 +202,8 @@ Crossing marker and sequencer
 -----------------------------
 
 The crossing clock arrives as ``marker_i``, a one-cycle strobe every 11
-cycles, with the crossing's 12-bit ID on ``marker_xid_i``. After either reset
+cycles, with the crossing's 12-bit ID on ``marker_xid_i``, which is ignored
+while ``marker_i`` is low. After either reset
 ends, the crossing sequencer is unlocked and waits for the first marker. The
 cycle in which that marker is seen is phase 0 of the slot of crossing
 ``marker_xid_i``, and the sequencer is locked from then on. Each later slot
@@ -281,8 +282,14 @@ and flags the crossing with ``LINK``.
      - ``XID``
      - word 0 of an in-window frame carries an ID other than the slot's
 
-A frame start while a frame is in progress ends the frame in progress, which
-then has a length error, and begins a new frame. A late frame is charged to
+Word ``j`` of a frame that starts in cycle ``s`` is the word presented in
+cycle ``s + j``. ``link_valid_i`` low in one of those cycles is a length error
+and does not move the later words. A frame start while a frame is in progress
+ends the frame in progress, which then has a length error, and begins a new
+frame. The objects of an in-window frame are used whatever its checks find,
+words not received read as empty, and a later frame start in the same window
+replaces the words it delivers. Frames that start before the receive window
+of the crossing that locked the sequencer are ignored. A late frame is charged to
 the crossing whose window it missed and an early frame to the crossing whose
 window it precedes. Neither is used as data. One slot and lane counts at
 most once per kind. Counting and flags are computed only while the sequencer
@@ -302,7 +309,9 @@ lock raises the ``LOCK_LOST`` interrupt source.
 
 A lane whose ``LANE_ENABLE`` bit is clear is not checked, never flags a
 crossing, and its 11 slots read as empty. ``LANE_ENABLE`` is taken by the
-receiver at the start of each slot.
+receiver in cycle ``M + 1`` of each slot, the cycle in which the bank tag of
+the slot is taken as well. A disabled lane is unlocked with its counts
+cleared, without raising ``LOCK_LOST``.
 
 Crossing data path
 ------------------

@@ -1,0 +1,5 @@
+rtl/rx/ashl_crc16_64.sv
+rtl/rx/ashl_rx_ebuf.sv
+rtl/rx/ashl_rx_lane.sv
+rtl/rx/ashl_rx_seq.sv
+rtl/rx/ashl_rx.sv
