@@ -471,7 +471,7 @@ class Block:
                 # The clearing write is performed at the end of now, so a
                 # marker in this cycle still finds the datapath in reset
                 self.soft_reset = 0
-                self.lock_from = self.now + 1
+                self.lock_from = 0 if self.now is None else self.now + 1
             return OKAY
         if addr in (RX_OFFSET, LATENCY, CASCADE_CFG):
             if not self.soft_reset:
