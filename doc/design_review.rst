@@ -25,21 +25,22 @@ test or run that covers the case. Test cases are the JSON files in
      - One reference. ``T0``, the read point and the release are all fixed
        from the same sequencer slot, and the decision leaves at ``T0 + L``.
      - every top-level case checks each decision at ``T0 + L``;
-       ``latency_lmin``, ``latency_88``, ``latency_176``
+       ``skew_max`` (L = 76), ``trained`` (88), ``random_trees`` (176)
    * - The local feature file had 32 entries. A tree testing features 0, 21,
        42 and 63 fits no pair of windows, so random trees and ordinary models
        could not be loaded.
      - high
      - 64-entry local file, 6-bit node feature index, window lengths adding
        up to 64.
-     - ``random_trees_windows``; tree unit test
+     - ``random_trees``, ``wide_windows_all_engines``; tree unit test
    * - The Horner chains span 12 cycles against an 11-cycle crossing. With one
        coefficient set for the whole unit, the crossings on both sides of a
        swap sat in the chains together and one of them mixed banks.
      - high
      - Every stage selects banked items by the bank tag of the crossing in
        that stage.
-     - ``swap_two_models``; transform unit test (two banks back to back)
+     - ``swap`` (logistic order 4 to softmax order 6), ``softmax``;
+       transform unit test (two banks back to back)
    * - The cascade partial score left only with the decision at ``L``, so the
        pair's latency reached 121 cycles.
      - high
@@ -52,15 +53,15 @@ test or run that covers the case. Test cases are the JSON files in
      - medium
      - ``L_MIN`` at most 80, budget recut to 76 (rank sorter, 32 feature
        units in two beats, carry-save score tree).
-     - ``max_skew`` (latency from every lane's last word reported by the
-       testbench)
+     - ``skew_max`` (the testbench reports the latency from every lane's
+       last word)
    * - A lost marker left its crossing with no start and no release, so its
        frames produced no decision. An early marker made two crossings
        overlap.
      - high
      - Free-running sequencer locked to the marker. A bad marker flags its
        slot's crossing and every slot still yields one decision.
-     - ``marker_errors``; receiver unit test
+     - ``markers``; receiver unit test
    * - The cascade input was checked only for presence and crossing ID. A
        partner on another model, or with a flagged crossing, gave a wrong sum
        without a flag.
@@ -73,13 +74,13 @@ test or run that covers the case. Test cases are the JSON files in
      - A refused shadow write disarms the swap and sets a sticky error. A
        model write is acknowledged only after it lands. The soft reset leaves
        the load path alone.
-     - ``arm_mid_load``, ``soft_reset_after_load``
+     - ``arm_mid_load``, ``soft_reset_swap``
    * - Writing the cascade wait point under traffic moved the path, so a
        crossing reached the adder twice or not at all.
      - medium
      - Path-length registers are written only in soft reset and checked
        against ``L_MIN``.
-     - ``path_length_writes``; register unit test
+     - ``soft_reset``; register unit test
    * - Two compare-exchange levels on a full object exceed the 2.273 ns
        period, and one level per stage makes the sorter too slow for the
        budget.
@@ -98,22 +99,23 @@ test or run that covers the case. Test cases are the JSON files in
        decisions changed and could not be predicted.
      - high
      - A crossing with any error flag leaves every prescaler unchanged.
-     - ``prescale_with_errors``; latency and decision unit test
+     - ``prescale_errors``; latency and decision unit test
    * - Software changing the menu with separate register writes let crossings
        in between see a new mask with an old threshold.
      - high
      - The menu is written to staging registers and a commit copies it whole
        at one crossing boundary.
-     - ``menu_commit``; latency and decision unit test
+     - ``vetoes_menu``; latency and decision unit test
    * - Changing the receive offset under traffic, or relocking to another
        marker phase, made crossings overlap in the lockstep read.
      - high
      - ``RX_OFFSET`` is written only in soft reset, and ``RELOCK`` performs a
        soft datapath reset.
-     - ``path_length_writes``, ``soft_reset_traffic``
+     - ``soft_reset``, ``relock``
    * - Only node and leaf words had SECDED. A flipped bit in a base score,
        coefficient or feature definition gave wrong scores with no flag.
      - high
      - Every banked item is stored with SECDED and checked in the unit that
        uses it.
-     - ``model_errors``; feature, tree and transform unit tests
+     - ``global_item_errors``, ``model_errors``; feature, tree and
+       transform unit tests
