@@ -1,0 +1,3 @@
+rtl/feat/ashl_feat_items.sv
+rtl/feat/ashl_feat_unit.sv
+rtl/feat/ashl_feat.sv

@@ -1,0 +1,4 @@
+rtl/sort/ashl_sort_merge.sv
+rtl/sort/ashl_sort_type.sv
+rtl/sort/ashl_sort_items.sv
+rtl/sort/ashl_sort.sv
