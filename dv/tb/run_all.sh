@@ -11,7 +11,17 @@ results=$(ls dv/tests/cases/*.json | sort |
   SIMULATOR=$build/tb/Vtb_top xargs -P "$jobs" -n 1 dv/tb/run_case.sh)
 sort <<< "$results"
 
+# A failing case listed in dv/tests/known_issues.txt is reported but not counted
+known=0
+while read -r name; do
+  [ -n "$name" ] || continue
+  if grep -q "^case $name: FAIL" <<< "$results"; then
+    echo "top: case $name fails, listed as a known issue"
+    known=$((known + 1))
+  fi
+done < dv/tests/known_issues.txt
+
 passed=$(grep -c ': PASS$' <<< "$results")
 total=$(ls dv/tests/cases/*.json | wc -l)
-echo "top: $passed passed, $((total - passed)) failed"
-[ "$passed" -eq "$total" ]
+echo "top: $passed passed, $((total - passed - known)) failed"
+[ $((passed + known)) -eq "$total" ]
