@@ -57,9 +57,9 @@ mutants:
 
 # Post-synthesis timing of the units timed alone (slow corner)
 synth-units:
-	syn/unit_timing.sh ashl_sort syn/sort.f
-	syn/unit_timing.sh ashl_tree_engine syn/tree_engine.f
-	syn/unit_timing.sh ashl_xform syn/xform.f
+	syn/unit_timing.sh ashl_sort_syn syn/sort/sort.f
+	syn/unit_timing.sh ashl_tree_engine syn/tree/engine.f
+	syn/unit_timing.sh ashl_xform_syn syn/xform/xform.f
 
 clean:
 	rm -rf $(BUILD)
