@@ -35,8 +35,9 @@ report_worst_slack -max -digits 1
 report_tns -digits 1
 TCL
 sta -no_init -exit "$work/sta.tcl" > "$work/sta.log" 2>&1 || { tail -20 "$work/sta.log"; echo "unit_timing: sta failed"; exit 1; }
-cells=$( (grep -m1 -E '^ +[0-9]+ +[0-9.]+ cells$' "$work"/reports/asap7/"$top"/unit/synth_stat.txt || true) | awk '{print $1}')
-area=$( (grep -m1 -E '^ +[0-9]+ +[0-9.]+ cells$' "$work"/reports/asap7/"$top"/unit/synth_stat.txt || true) | awk '{print $2}')
+stat=$work/reports/asap7/$top/unit/synth_stat.txt
+cells=$( (grep -m1 -E '^ +[0-9]+ +[0-9.E+]+ cells$' "$stat" || true) | awk '{print $1}')
+area=$( (grep -m1 "Chip area for module" "$stat" || true) | awk '{printf "%.0f", $NF}')
 slack=$(awk '/^worst slack/ {print $NF}' "$work/sta.log")
 [ -n "$slack" ] || { echo "unit_timing: no slack figure in $work/sta.log"; exit 1; }
 echo "unit_timing: $top cells ${cells:-unknown} area ${area:-unknown} um2 worst setup slack ${slack} ps at 2273 ps (WC, post-synthesis, no wires)"

@@ -1,0 +1,125 @@
+// Feature broadcast. The two beats of a crossing are registered once on entry
+// and then fanned out to every engine, where each of the two windows rotates
+// the beat by its start offset. Local file entry i then always takes lane
+// i mod 32 of one rotated beat, so an engine loads its file with fixed wiring
+// and a write enable per entry.
+module ashl_bcast
+  import ashl_pkg::*;
+#(
+    parameter int unsigned ENGINES = NUM_ENGINES
+) (
+    input logic               clk_i,
+    input logic               dp_rst_ni,
+          ashl_feat_if.snk    feat,
+          ashl_ffile_if.bcast ffile
+);
+
+  localparam int unsigned LANE_IDX_W = $clog2(FEAT_UNITS);
+
+  typedef logic [FEAT_UNITS-1:0][FEAT_W-1:0] beat_t;
+
+  // Lane k of the result is lane k + amount of the beat
+  function automatic beat_t rotate(beat_t lanes, logic [LANE_IDX_W-1:0] amount);
+    beat_t result;
+    for (int unsigned k = 0; k < FEAT_UNITS; k++) begin
+      result[k] = lanes[LANE_IDX_W'(k)+amount];
+    end
+    return result;
+  endfunction
+
+  logic      in_valid;
+  logic      in_beat;
+  xing_ctx_t in_ctx;
+  beat_t     in_feature;
+  logic      copy_q;
+
+  // Entry register
+  always_ff @(posedge clk_i) begin
+    if (!dp_rst_ni) begin
+      in_valid <= 1'b0;
+      in_beat  <= 1'b0;
+    end else begin
+      in_valid <= feat.valid;
+      in_beat  <= feat.beat;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_ctx     <= feat.ctx;
+    in_feature <= feat.feature;
+  end
+
+  // File copy, flips after each crossing
+  always_ff @(posedge clk_i) begin
+    if (!dp_rst_ni) begin
+      copy_q <= 1'b0;
+    end else if (in_valid && in_beat) begin
+      copy_q <= !copy_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!dp_rst_ni) begin
+      ffile.valid <= 1'b0;
+      ffile.beat  <= 1'b0;
+      ffile.copy  <= 1'b0;
+    end else begin
+      ffile.valid <= in_valid;
+      ffile.beat  <= in_beat;
+      ffile.copy  <= copy_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ffile.ctx <= in_ctx;
+  end
+
+  // Window filters
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    windows_t                    window;
+    logic     [  FEAT_IDX_W-1:0] start_b;
+    logic     [     WIN_LEN_W:0] end_b;
+    logic     [NUM_FEATURES-1:0] in_a;
+    logic     [NUM_FEATURES-1:0] in_b;
+    logic     [NUM_FEATURES-1:0] write;
+
+    assign window  = ffile.windows[e][in_ctx.bank];
+    assign start_b = window.base_b - window.len_a[FEAT_IDX_W-1:0];
+    assign end_b   = {1'b0, window.len_a} + {1'b0, window.len_b};
+
+    // Entry i of window A holds feature baseA + i, so its beat is bit 5 of that sum
+    always_comb begin
+      for (int unsigned i = 0; i < NUM_FEATURES; i++) begin
+        logic [FEAT_IDX_W-1:0] source_a;
+        logic [FEAT_IDX_W-1:0] source_b;
+        source_a = window.base_a + FEAT_IDX_W'(i);
+        source_b = start_b + FEAT_IDX_W'(i);
+        in_a[i]  = WIN_LEN_W'(i) < window.len_a;
+        in_b[i]  = !in_a[i] && ((WIN_LEN_W + 1)'(i) < end_b);
+        if (in_a[i]) begin
+          write[i] = source_a[FEAT_IDX_W-1] == in_beat;
+        end else if (in_b[i]) begin
+          write[i] = source_b[FEAT_IDX_W-1] == in_beat;
+        end else begin
+          write[i] = !in_beat;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!dp_rst_ni) begin
+        ffile.wr[e] <= '0;
+      end else begin
+        ffile.wr[e] <= in_valid ? write : '0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      ffile.lane_a[e] <= rotate(in_feature, window.base_a[LANE_IDX_W-1:0]);
+      ffile.lane_b[e] <= rotate(in_feature, start_b[LANE_IDX_W-1:0]);
+      ffile.sel_b[e]  <= in_b;
+      ffile.zero[e]   <= ~(in_a | in_b);
+    end
+  end
+
+endmodule

@@ -1,0 +1,703 @@
+// One tree engine. The 11 tree slots of a crossing enter one per cycle and walk
+// six level stages, each with its own node memory. A node pair is addressed as
+// soon as the compare two levels up is known, so the memory output can be
+// SECDED-corrected and registered before the child select and each level still
+// costs one cycle. Leaf values are summed per class, and SECDED events count
+// only for words the walk used.
+module ashl_tree_engine
+  import ashl_pkg::*;
+#(
+    localparam int unsigned OFFSET_W = 11
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    dp_rst_ni,
+    input  logic                                    file_valid_i,
+    input  logic                                    file_beat_i,
+    input  logic                                    file_copy_i,
+    input  logic                                    file_bank_i,
+    input  logic     [  FEAT_UNITS-1:0][FEAT_W-1:0] file_lane_a_i,
+    input  logic     [  FEAT_UNITS-1:0][FEAT_W-1:0] file_lane_b_i,
+    input  logic     [NUM_FEATURES-1:0]             file_wr_i,
+    input  logic     [NUM_FEATURES-1:0]             file_sel_b_i,
+    input  logic     [NUM_FEATURES-1:0]             file_zero_i,
+    output windows_t [             1:0]             windows_o,
+    input  logic                                    load_wr_i,
+    input  logic                                    load_rd_i,
+    input  logic                                    load_bank_i,
+    input  logic     [    OFFSET_W-1:0]             load_offset_i,
+    input  logic     [      PAIR_W-1:0]             load_wdata_i,
+    input  logic     [     CHECK_W-1:0]             load_wcheck_i,
+    output logic     [      PAIR_W-1:0]             load_rdata_o,
+    output logic     [     CHECK_W-1:0]             load_rcheck_o,
+    output logic                                    sum_valid_o,
+    output logic     [ NUM_CLASSES-1:0][ESUM_W-1:0] sum_o,
+    output logic                                    sum_sbe_o,
+    output logic                                    sum_dbe_o
+);
+
+  localparam int unsigned SLOTS = TREES_PER_ENGINE;
+  localparam logic [TREE_SLOT_W-1:0] LAST_SLOT = TREE_SLOT_W'(SLOTS - 1);
+  localparam int unsigned STAGES = TREE_DEPTH + 1;
+  localparam int unsigned L1_DEPTH = SLOTS;
+  localparam int unsigned L2_DEPTH = 2 * SLOTS;
+  localparam int unsigned L3_DEPTH = 4 * SLOTS;
+  localparam int unsigned L4_DEPTH = 8 * SLOTS;
+  localparam int unsigned L5_DEPTH = 16 * SLOTS;
+  localparam int unsigned LEAF_HALF_DEPTH = 16 * SLOTS;
+  localparam int unsigned LEAF_PAIRS = 32 * SLOTS;
+
+  typedef logic [PAIR_CW_W-1:0] pair_word_t;
+  typedef logic [WORD_CW_W-1:0] item_word_t;
+
+  function automatic node_t pair_element(logic [PAIR_W-1:0] pair, logic element);
+    return element ? node_t'(pair[PAIR_W-1:NODE_W]) : node_t'(pair[NODE_W-1:0]);
+  endfunction
+
+  // Local feature file, two copies
+  logic [FEAT_W-1:0] file_q[2][NUM_FEATURES];
+
+  always_ff @(posedge clk_i) begin
+    if (file_valid_i) begin
+      for (int unsigned i = 0; i < NUM_FEATURES; i++) begin
+        if (file_wr_i[i]) begin
+          if (file_zero_i[i]) begin
+            file_q[file_copy_i][i] <= '0;
+          end else if (file_sel_b_i[i]) begin
+            file_q[file_copy_i][i] <= file_lane_b_i[i%FEAT_UNITS];
+          end else begin
+            file_q[file_copy_i][i] <= file_lane_a_i[i%FEAT_UNITS];
+          end
+        end
+      end
+    end
+  end
+
+  // Load bus, registered per engine
+  logic                      load_wr_q;
+  logic                      load_rd_q;
+  logic                      load_bank_q;
+  logic       [OFFSET_W-1:0] load_offset_q;
+  logic       [  PAIR_W-1:0] load_wdata_q;
+  logic       [ CHECK_W-1:0] load_wcheck_q;
+  pair_word_t                load_pair_word;
+  item_word_t                load_item_word;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      load_wr_q <= 1'b0;
+      load_rd_q <= 1'b0;
+    end else begin
+      load_wr_q <= load_wr_i;
+      load_rd_q <= load_rd_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    load_bank_q   <= load_bank_i;
+    load_offset_q <= load_offset_i;
+    load_wdata_q  <= load_wdata_i;
+    load_wcheck_q <= load_wcheck_i;
+  end
+
+  assign load_pair_word = {load_wcheck_q, load_wdata_q};
+  assign load_item_word = {load_wcheck_q, load_wdata_q[ITEM_W-1:0]};
+
+  // Item decode within the engine
+  logic hit_window;
+  logic hit_root;
+  logic hit_l1;
+  logic hit_l2;
+  logic hit_l3;
+  logic hit_l4;
+  logic hit_l5;
+  logic hit_leaf;
+  logic hit_leaf_even;
+  logic hit_leaf_odd;
+
+  always_comb begin
+    hit_window = load_offset_q == ENG_WINDOWS;
+    hit_root = (load_offset_q[10:4] == 7'(ENG_ROOT >> 4)) && (load_offset_q[3:0] < 4'(SLOTS));
+    hit_l1 = (load_offset_q[10:5] == 6'(ENG_L1 >> 5)) && (load_offset_q[4:0] < 5'(L1_DEPTH));
+    hit_l2 = (load_offset_q[10:6] == 5'(ENG_L2 >> 6)) && (load_offset_q[5:0] < 6'(L2_DEPTH));
+    hit_l3 = (load_offset_q[10:7] == 4'(ENG_L3 >> 7)) && (load_offset_q[6:0] < 7'(L3_DEPTH));
+    hit_l4 = (load_offset_q[10:8] == 3'(ENG_L4 >> 8)) && (load_offset_q[7:0] < 8'(L4_DEPTH));
+    hit_l5 = (load_offset_q[10:9] == 2'(ENG_L5 >> 9)) && (load_offset_q[8:0] < 9'(L5_DEPTH));
+    hit_leaf = load_offset_q[10] && (load_offset_q[9:0] < 10'(LEAF_PAIRS));
+    hit_leaf_even = hit_leaf && !load_offset_q[0];
+    hit_leaf_odd = hit_leaf && load_offset_q[0];
+  end
+
+  // Tree issue, one slot per cycle from the first beat on
+  logic                   start;
+  logic                   issue_valid;
+  logic [TREE_SLOT_W-1:0] issue_slot;
+  logic                   issue_bank;
+  logic                   issue_copy;
+  logic                   issue_busy_q;
+  logic [TREE_SLOT_W-1:0] issue_slot_q;
+  logic                   issue_bank_q;
+  logic                   issue_copy_q;
+
+  assign start = file_valid_i && !file_beat_i;
+  assign issue_valid = start || issue_busy_q;
+  assign issue_slot = start ? '0 : issue_slot_q;
+  assign issue_bank = start ? file_bank_i : issue_bank_q;
+  assign issue_copy = start ? file_copy_i : issue_copy_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!dp_rst_ni) begin
+      issue_busy_q <= 1'b0;
+      issue_slot_q <= '0;
+      issue_bank_q <= 1'b0;
+      issue_copy_q <= 1'b0;
+    end else if (issue_valid) begin
+      issue_busy_q <= issue_slot != LAST_SLOT;
+      issue_slot_q <= issue_slot + 1'b1;
+      issue_bank_q <= issue_bank;
+      issue_copy_q <= issue_copy;
+    end
+  end
+
+  // Root and level 1, read at issue
+  item_word_t                   root_word;
+  item_word_t                   root_load_word;
+  pair_word_t                   l1_word;
+  pair_word_t                   l1_load_word;
+  logic                         decode_valid;
+  logic       [TREE_SLOT_W-1:0] decode_slot;
+  logic                         decode_bank;
+  logic                         decode_copy;
+
+  ashl_tree_ram #(
+      .DEPTH(SLOTS),
+      .WIDTH(WORD_CW_W)
+  ) u_root (
+      .clk_i       (clk_i),
+      .pipe_en_i   (issue_valid),
+      .pipe_bank_i (issue_bank),
+      .pipe_addr_i (issue_slot),
+      .load_wr_i   (load_wr_q && hit_root),
+      .load_rd_i   (load_rd_q && hit_root),
+      .load_bank_i (load_bank_q),
+      .load_addr_i (load_offset_q[3:0]),
+      .load_wdata_i(load_item_word),
+      .pipe_rdata_o(root_word),
+      .load_rdata_o(root_load_word)
+  );
+
+  ashl_tree_ram #(
+      .DEPTH(L1_DEPTH),
+      .WIDTH(PAIR_CW_W)
+  ) u_l1 (
+      .clk_i       (clk_i),
+      .pipe_en_i   (issue_valid),
+      .pipe_bank_i (issue_bank),
+      .pipe_addr_i (issue_slot),
+      .load_wr_i   (load_wr_q && hit_l1),
+      .load_rd_i   (load_rd_q && hit_l1),
+      .load_bank_i (load_bank_q),
+      .load_addr_i (load_offset_q[3:0]),
+      .load_wdata_i(load_pair_word),
+      .pipe_rdata_o(l1_word),
+      .load_rdata_o(l1_load_word)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!dp_rst_ni) begin
+      decode_valid <= 1'b0;
+    end else begin
+      decode_valid <= issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    decode_slot <= issue_slot;
+    decode_bank <= issue_bank;
+    decode_copy <= issue_copy;
+  end
+
+  // Token stages: 0 to 5 are the levels, 6 picks the leaf value
+  logic                    level_valid [      STAGES];
+  logic  [TREE_SLOT_W-1:0] level_slot  [      STAGES];
+  logic                    level_bank  [      STAGES];
+  logic                    level_copy  [      STAGES];
+  logic  [    CLASS_W-1:0] level_class [      STAGES];
+  logic  [ TREE_DEPTH-1:0] level_path  [      STAGES];
+  logic                    level_done  [      STAGES];
+  logic  [     LEAF_W-1:0] level_value [      STAGES];
+  logic                    level_sbe   [      STAGES];
+  logic                    level_dbe   [      STAGES];
+
+  // Corrected pairs, one per level stage 1 to 5
+  logic  [     PAIR_W-1:0] level_pair  [1:TREE_DEPTH];
+  logic                    pair_sbe    [1:TREE_DEPTH];
+  logic                    pair_dbe    [1:TREE_DEPTH];
+
+  // Root correction
+  logic  [     ITEM_W-1:0] root_data;
+  logic                    root_sbe;
+  logic                    root_dbe;
+  node_t                   root_node_q;
+  logic                    root_sbe_q;
+  logic                    root_dbe_q;
+  logic  [     PAIR_W-1:0] l1_data;
+  logic                    l1_sbe;
+  logic                    l1_dbe;
+  logic  [     PAIR_W-1:0] l1_pair_q;
+  logic                    l1_sbe_q;
+  logic                    l1_dbe_q;
+  logic                    unused_root;
+
+  ashl_secded_dec #(
+      .DATA_W(ITEM_W)
+  ) u_root_dec (
+      .data_i (root_word[ITEM_W-1:0]),
+      .check_i(root_word[WORD_CW_W-1:ITEM_W]),
+      .data_o (root_data),
+      .sbe_o  (root_sbe),
+      .dbe_o  (root_dbe)
+  );
+
+  ashl_secded_dec #(
+      .DATA_W(PAIR_W)
+  ) u_l1_dec (
+      .data_i (l1_word[PAIR_W-1:0]),
+      .check_i(l1_word[PAIR_CW_W-1:PAIR_W]),
+      .data_o (l1_data),
+      .sbe_o  (l1_sbe),
+      .dbe_o  (l1_dbe)
+  );
+
+  assign unused_root = ^root_data[ITEM_W-1:NODE_W+CLASS_W];
+
+  always_ff @(posedge clk_i) begin
+    if (!dp_rst_ni) begin
+      level_valid[0] <= 1'b0;
+    end else begin
+      level_valid[0] <= decode_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    level_slot[0]  <= decode_slot;
+    level_bank[0]  <= decode_bank;
+    level_copy[0]  <= decode_copy;
+    level_class[0] <= root_data[NODE_W+:CLASS_W];
+    level_path[0]  <= '0;
+    level_done[0]  <= 1'b0;
+    level_value[0] <= '0;
+    level_sbe[0]   <= 1'b0;
+    level_dbe[0]   <= 1'b0;
+    root_node_q    <= node_t'(root_data[NODE_W-1:0]);
+    root_sbe_q     <= root_sbe;
+    root_dbe_q     <= root_dbe;
+    l1_pair_q      <= l1_data;
+    l1_sbe_q       <= l1_sbe;
+    l1_dbe_q       <= l1_dbe;
+  end
+
+  always_ff @(posedge clk_i) begin
+    level_pair[1] <= l1_pair_q;
+    pair_sbe[1]   <= l1_sbe_q;
+    pair_dbe[1]   <= l1_dbe_q;
+  end
+
+  // Level stages
+  node_t                  node    [TREE_DEPTH];
+  logic  [TREE_DEPTH-1:0] dir;
+  logic  [TREE_DEPTH-2:0] read_on;
+
+  for (genvar k = 0; k < TREE_DEPTH; k++) begin : g_level
+    logic [FEAT_W-1:0] feature;
+    logic              word_sbe;
+    logic              word_dbe;
+
+    if (k == 0) begin : g_root
+      assign node[k]  = root_node_q;
+      assign word_sbe = root_sbe_q;
+      assign word_dbe = root_dbe_q;
+    end else begin : g_pair
+      assign node[k]  = pair_element(level_pair[k], level_path[k][0]);
+      assign word_sbe = pair_sbe[k] && !level_done[k];
+      assign word_dbe = pair_dbe[k] && !level_done[k];
+    end
+
+    assign feature = file_q[level_copy[k]][node[k].feature];
+    assign dir[k]  = $signed(feature) >= $signed(node[k].thresh);
+
+    if (k < TREE_DEPTH - 1) begin : g_read
+      assign read_on[k] = level_valid[k] && !level_done[k];
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!dp_rst_ni) begin
+        level_valid[k+1] <= 1'b0;
+      end else begin
+        level_valid[k+1] <= level_valid[k];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      level_slot[k+1]  <= level_slot[k];
+      level_bank[k+1]  <= level_bank[k];
+      level_copy[k+1]  <= level_copy[k];
+      level_class[k+1] <= level_class[k];
+      level_path[k+1]  <= {level_path[k][TREE_DEPTH-2:0], dir[k]};
+      level_done[k+1]  <= level_done[k] || node[k].leaf;
+      level_value[k+1] <= level_done[k] ? level_value[k] : node[k].thresh;
+      level_sbe[k+1]   <= level_sbe[k] || word_sbe;
+      level_dbe[k+1]   <= level_dbe[k] || word_dbe;
+    end
+  end
+
+  // Levels 2 to 5, each addressed two stages ahead with the fresh direction
+  pair_word_t level_word[2:TREE_DEPTH-1];
+  pair_word_t level_load_word[2:TREE_DEPTH-1];
+
+  ashl_tree_ram #(
+      .DEPTH(L2_DEPTH),
+      .WIDTH(PAIR_CW_W)
+  ) u_l2 (
+      .clk_i       (clk_i),
+      .pipe_en_i   (read_on[0]),
+      .pipe_bank_i (level_bank[0]),
+      .pipe_addr_i ({level_slot[0], dir[0]}),
+      .load_wr_i   (load_wr_q && hit_l2),
+      .load_rd_i   (load_rd_q && hit_l2),
+      .load_bank_i (load_bank_q),
+      .load_addr_i (load_offset_q[4:0]),
+      .load_wdata_i(load_pair_word),
+      .pipe_rdata_o(level_word[2]),
+      .load_rdata_o(level_load_word[2])
+  );
+
+  ashl_tree_ram #(
+      .DEPTH(L3_DEPTH),
+      .WIDTH(PAIR_CW_W)
+  ) u_l3 (
+      .clk_i       (clk_i),
+      .pipe_en_i   (read_on[1]),
+      .pipe_bank_i (level_bank[1]),
+      .pipe_addr_i ({level_slot[1], level_path[1][0], dir[1]}),
+      .load_wr_i   (load_wr_q && hit_l3),
+      .load_rd_i   (load_rd_q && hit_l3),
+      .load_bank_i (load_bank_q),
+      .load_addr_i (load_offset_q[5:0]),
+      .load_wdata_i(load_pair_word),
+      .pipe_rdata_o(level_word[3]),
+      .load_rdata_o(level_load_word[3])
+  );
+
+  ashl_tree_ram #(
+      .DEPTH(L4_DEPTH),
+      .WIDTH(PAIR_CW_W)
+  ) u_l4 (
+      .clk_i       (clk_i),
+      .pipe_en_i   (read_on[2]),
+      .pipe_bank_i (level_bank[2]),
+      .pipe_addr_i ({level_slot[2], level_path[2][1:0], dir[2]}),
+      .load_wr_i   (load_wr_q && hit_l4),
+      .load_rd_i   (load_rd_q && hit_l4),
+      .load_bank_i (load_bank_q),
+      .load_addr_i (load_offset_q[6:0]),
+      .load_wdata_i(load_pair_word),
+      .pipe_rdata_o(level_word[4]),
+      .load_rdata_o(level_load_word[4])
+  );
+
+  ashl_tree_ram #(
+      .DEPTH(L5_DEPTH),
+      .WIDTH(PAIR_CW_W)
+  ) u_l5 (
+      .clk_i       (clk_i),
+      .pipe_en_i   (read_on[3]),
+      .pipe_bank_i (level_bank[3]),
+      .pipe_addr_i ({level_slot[3], level_path[3][2:0], dir[3]}),
+      .load_wr_i   (load_wr_q && hit_l5),
+      .load_rd_i   (load_rd_q && hit_l5),
+      .load_bank_i (load_bank_q),
+      .load_addr_i (load_offset_q[7:0]),
+      .load_wdata_i(load_pair_word),
+      .pipe_rdata_o(level_word[5]),
+      .load_rdata_o(level_load_word[5])
+  );
+
+  for (genvar k = 2; k < TREE_DEPTH; k++) begin : g_pair_dec
+    logic [PAIR_W-1:0] data;
+    logic              sbe;
+    logic              dbe;
+
+    ashl_secded_dec #(
+        .DATA_W(PAIR_W)
+    ) u_dec (
+        .data_i (level_word[k][PAIR_W-1:0]),
+        .check_i(level_word[k][PAIR_CW_W-1:PAIR_W]),
+        .data_o (data),
+        .sbe_o  (sbe),
+        .dbe_o  (dbe)
+    );
+
+    always_ff @(posedge clk_i) begin
+      level_pair[k] <= data;
+      pair_sbe[k]   <= sbe;
+      pair_dbe[k]   <= dbe;
+    end
+  end
+
+  // Leaf pairs, split by the last level-4 direction so that both halves are
+  // read with the registered path and the direction only picks a half
+  item_word_t              leaf_word     [2];
+  item_word_t              leaf_load_word[2];
+  item_word_t              leaf_pick;
+  logic       [ITEM_W-1:0] leaf_data;
+  logic                    leaf_sbe;
+  logic                    leaf_dbe;
+  logic       [ITEM_W-1:0] leaf_q;
+  logic                    leaf_sbe_q;
+  logic                    leaf_dbe_q;
+
+  for (genvar h = 0; h < 2; h++) begin : g_leaf
+    logic hit;
+
+    assign hit = (h == 0) ? hit_leaf_even : hit_leaf_odd;
+
+    ashl_tree_ram #(
+        .DEPTH(LEAF_HALF_DEPTH),
+        .WIDTH(WORD_CW_W)
+    ) u_leaf (
+        .clk_i       (clk_i),
+        .pipe_en_i   (read_on[4]),
+        .pipe_bank_i (level_bank[4]),
+        .pipe_addr_i ({level_slot[4], level_path[4][3:0]}),
+        .load_wr_i   (load_wr_q && hit),
+        .load_rd_i   (load_rd_q && hit),
+        .load_bank_i (load_bank_q),
+        .load_addr_i (load_offset_q[8:1]),
+        .load_wdata_i(load_item_word),
+        .pipe_rdata_o(leaf_word[h]),
+        .load_rdata_o(leaf_load_word[h])
+    );
+  end
+
+  assign leaf_pick = leaf_word[level_path[5][0]];
+
+  ashl_secded_dec #(
+      .DATA_W(ITEM_W)
+  ) u_leaf_dec (
+      .data_i (leaf_pick[ITEM_W-1:0]),
+      .check_i(leaf_pick[WORD_CW_W-1:ITEM_W]),
+      .data_o (leaf_data),
+      .sbe_o  (leaf_sbe),
+      .dbe_o  (leaf_dbe)
+  );
+
+  always_ff @(posedge clk_i) begin
+    leaf_q     <= leaf_data;
+    leaf_sbe_q <= leaf_sbe;
+    leaf_dbe_q <= leaf_dbe;
+  end
+
+  // Tree value
+  localparam int unsigned VALUE_STAGE = TREE_DEPTH;
+
+  logic                   value_valid;
+  logic [TREE_SLOT_W-1:0] value_slot;
+  logic                   value_bank;
+  logic [    CLASS_W-1:0] value_class;
+  logic [     LEAF_W-1:0] value_leaf;
+  logic                   value_sbe;
+  logic                   value_dbe;
+  logic                   leaf_used;
+
+  assign leaf_used = !level_done[VALUE_STAGE];
+
+  always_ff @(posedge clk_i) begin
+    if (!dp_rst_ni) begin
+      value_valid <= 1'b0;
+    end else begin
+      value_valid <= level_valid[VALUE_STAGE];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    value_slot  <= level_slot[VALUE_STAGE];
+    value_bank  <= level_bank[VALUE_STAGE];
+    value_class <= level_class[VALUE_STAGE];
+    if (level_done[VALUE_STAGE]) begin
+      value_leaf <= level_value[VALUE_STAGE];
+    end else begin
+      value_leaf <= level_path[VALUE_STAGE][0] ? leaf_q[ITEM_W-1:LEAF_W] : leaf_q[LEAF_W-1:0];
+    end
+    value_sbe <= level_sbe[VALUE_STAGE] || (leaf_used && leaf_sbe_q);
+    value_dbe <= level_dbe[VALUE_STAGE] || (leaf_used && leaf_dbe_q);
+  end
+
+  // Windows, both banks decoded all the time
+  item_word_t window_word [2];
+  logic       window_sbe_q[2];
+  logic       window_dbe_q[2];
+
+  always_ff @(posedge clk_i) begin
+    if (load_wr_q && hit_window) begin
+      window_word[load_bank_q] <= load_item_word;
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_window
+    logic [ITEM_W-1:0] data;
+    logic              sbe;
+    logic              dbe;
+    logic              unused_data;
+
+    ashl_secded_dec #(
+        .DATA_W(ITEM_W)
+    ) u_dec (
+        .data_i (window_word[b][ITEM_W-1:0]),
+        .check_i(window_word[b][WORD_CW_W-1:ITEM_W]),
+        .data_o (data),
+        .sbe_o  (sbe),
+        .dbe_o  (dbe)
+    );
+
+    assign unused_data = ^{data[31], data[23:22], data[15], data[7:6]};
+
+    always_ff @(posedge clk_i) begin
+      windows_o[b].base_a <= data[5:0];
+      windows_o[b].len_a  <= data[14:8];
+      windows_o[b].base_b <= data[21:16];
+      windows_o[b].len_b  <= data[30:24];
+      window_sbe_q[b]     <= sbe;
+      window_dbe_q[b]     <= dbe;
+    end
+  end
+
+  // Class sums
+  logic                               first;
+  logic                               last;
+  logic [NUM_CLASSES-1:0][ESUM_W-1:0] sum_q;
+  logic [NUM_CLASSES-1:0][ESUM_W-1:0] total;
+  logic                               sum_sbe_q;
+  logic                               sum_dbe_q;
+  logic                               total_sbe;
+  logic                               total_dbe;
+
+  assign first = value_slot == '0;
+  assign last  = value_slot == LAST_SLOT;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      logic [ESUM_W-1:0] addend;
+      addend   = (value_class == CLASS_W'(c)) ? ESUM_W'($signed(value_leaf)) : '0;
+      total[c] = (first ? '0 : sum_q[c]) + addend;
+    end
+  end
+
+  // The windows of the bank count once per crossing, with the first tree
+  assign total_sbe = (first ? window_sbe_q[value_bank] : sum_sbe_q) || value_sbe;
+  assign total_dbe = (first ? window_dbe_q[value_bank] : sum_dbe_q) || value_dbe;
+
+  always_ff @(posedge clk_i) begin
+    if (value_valid) begin
+      sum_q     <= total;
+      sum_sbe_q <= total_sbe;
+      sum_dbe_q <= total_dbe;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!dp_rst_ni) begin
+      sum_valid_o <= 1'b0;
+    end else begin
+      sum_valid_o <= value_valid && last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (value_valid && last) begin
+      sum_o     <= total;
+      sum_sbe_o <= total_sbe;
+      sum_dbe_o <= total_dbe;
+    end
+  end
+
+  // Read-back, the codeword as stored
+  typedef enum logic [3:0] {
+    READ_NONE,
+    READ_WINDOW,
+    READ_ROOT,
+    READ_L1,
+    READ_L2,
+    READ_L3,
+    READ_L4,
+    READ_L5,
+    READ_LEAF_EVEN,
+    READ_LEAF_ODD
+  } read_kind_e;
+
+  read_kind_e read_kind_q;
+  item_word_t read_window_q;
+  pair_word_t read_word;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      read_kind_q <= READ_NONE;
+    end else if (!load_rd_q) begin
+      read_kind_q <= READ_NONE;
+    end else if (hit_window) begin
+      read_kind_q <= READ_WINDOW;
+    end else if (hit_root) begin
+      read_kind_q <= READ_ROOT;
+    end else if (hit_l1) begin
+      read_kind_q <= READ_L1;
+    end else if (hit_l2) begin
+      read_kind_q <= READ_L2;
+    end else if (hit_l3) begin
+      read_kind_q <= READ_L3;
+    end else if (hit_l4) begin
+      read_kind_q <= READ_L4;
+    end else if (hit_l5) begin
+      read_kind_q <= READ_L5;
+    end else if (hit_leaf_even) begin
+      read_kind_q <= READ_LEAF_EVEN;
+    end else if (hit_leaf_odd) begin
+      read_kind_q <= READ_LEAF_ODD;
+    end else begin
+      read_kind_q <= READ_NONE;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    read_window_q <= window_word[load_bank_q];
+  end
+
+  function automatic pair_word_t widen(item_word_t word);
+    return {word[WORD_CW_W-1:ITEM_W], (PAIR_W - ITEM_W)'(0), word[ITEM_W-1:0]};
+  endfunction
+
+  always_comb begin
+    unique case (read_kind_q)
+      READ_WINDOW:    read_word = widen(read_window_q);
+      READ_ROOT:      read_word = widen(root_load_word);
+      READ_L1:        read_word = l1_load_word;
+      READ_L2:        read_word = level_load_word[2];
+      READ_L3:        read_word = level_load_word[3];
+      READ_L4:        read_word = level_load_word[4];
+      READ_L5:        read_word = level_load_word[5];
+      READ_LEAF_EVEN: read_word = widen(leaf_load_word[0]);
+      READ_LEAF_ODD:  read_word = widen(leaf_load_word[1]);
+      default:        read_word = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      load_rdata_o  <= '0;
+      load_rcheck_o <= '0;
+    end else begin
+      load_rdata_o  <= read_word[PAIR_W-1:0];
+      load_rcheck_o <= read_word[PAIR_CW_W-1:PAIR_W];
+    end
+  end
+
+endmodule

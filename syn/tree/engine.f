@@ -1,0 +1,7 @@
+// One tree engine, timed alone
+rtl/common/ashl_pkg.sv
+rtl/common/ashl_ram_sp.sv
+rtl/common/ashl_secded_enc.sv
+rtl/common/ashl_secded_dec.sv
+rtl/tree/ashl_tree_ram.sv
+rtl/tree/ashl_tree_engine.sv
