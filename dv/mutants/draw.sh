@@ -6,14 +6,14 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=$1
 shift
-table=dv/mutants/mutants.tsv
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 pool=$(mktemp)
 
 # Candidate lines: statements with an operator the fault list can change
 for unit in "$@"; do
   for file in rtl/"$unit"/*.sv; do
     grep -nE '(==|!=|<=|>=|&&|\|\||[^<>=!]\s[<>]\s|\+|-|&|\||~|!|1'"'"'b[01])' "$file" \
-      | grep -vE '^[0-9]+:\s*(//|input|output|logic|localparam|parameter|typedef|import|module|\.|assert|cover|assume)' \
+      | grep -vE '^[0-9]+:\s*(//|input|output|logic|localparam|parameter|typedef|import|module|for|\.|assert|cover|assume)' \
       | grep -vE '^[0-9]+:.*\[[^]]*-1:0\]\s+\w+\s*;' \
       | sed "s|^|$unit\t$file\t|" || true
   done
@@ -24,7 +24,7 @@ data=$(grep -vP '\t[0-9]+:.*\b(if|else|case|valid|state|start|armed|lock|count|p
 rm -f "$pool"
 
 [ -f "$table" ] || printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
-next=$(($(tail -n +2 "$table" | wc -l) + 1))
+next=$(($(grep -c "^M" "$table") + 1))
 {
   printf '%s\n' "$control" | sed '/^$/d' | sed 's/^/control\t/'
   printf '%s\n' "$data" | sed '/^$/d' | sed 's/^/data\t/'

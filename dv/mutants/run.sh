@@ -15,7 +15,7 @@ survived=0
 errors=0
 
 while IFS=$'\t' read -r id unit file line kind old new test; do
-  [ "$id" = id ] && continue
+  case $id in id | "#"*) continue ;; esac
   if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then continue; fi
   if [ $# -eq 0 ] && ! grep -qw "$unit" <<< "$ci_units"; then continue; fi
 
