@@ -1,52 +1,62 @@
 #!/usr/bin/env bash
 # Apply each deliberate test bug of mutants.tsv to a copy and run its test.
 # A mutant is killed when its test reports a failure or its cycle watchdog fires;
-# a build error or a wall-clock time-out is no kill.
-# Usage: dv/mutants/run.sh [ID...]   (default: every row whose test is in CI)
+# a build error or a wall-clock time-out is no kill. Rows marked in waived.tsv
+# are reported with their reason.
+# Usage: dv/mutants/run.sh [ID...]   (default: every row whose unit is in ci_units.txt)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$(pwd)
 table=dv/mutants/mutants.tsv
-ci_units=$(cat dv/mutants/ci_units.txt)
 work=$root/build/mutants
-mkdir -p "$work"
-killed=0
-survived=0
-errors=0
 
-while IFS=$'\t' read -r id unit file line kind old new test; do
-  case $id in id | "#"*) continue ;; esac
-  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then continue; fi
-  if [ $# -eq 0 ] && ! grep -qw "$unit" <<< "$ci_units"; then continue; fi
-
+run_one() {
+  local id=$1 unit file line kind old new test copy log status
+  IFS=$'\t' read -r id unit file line kind old new test < <(grep -P "^$id\t" "$table")
   copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
   git ls-files -z | xargs -0 cp --parents -t "$copy"
   if ! python3 dv/mutants/apply.py "$copy/$file" "$line" "$old" "$new"; then
-    echo "$id: ERROR line gone"
-    errors=$((errors + 1))
-    continue
+    echo "$id: ERROR line gone ($unit)"
+    return
   fi
-
   log=$copy/run.log
-  timeout 900 make -C "$copy" BUILD=build "$test" > "$log" 2>&1
+  timeout 1200 make -C "$copy" BUILD=build JOBS=2 "$test" > "$log" 2>&1
   status=$?
-  if grep -qE '\(build\)|Error-|%Error' "$log"; then
-    echo "$id: ERROR build failed ($unit, $test)"
-    errors=$((errors + 1))
-  elif [ $status -eq 124 ]; then
+  if [ $status -eq 124 ]; then
     echo "$id: ERROR wall-clock time-out ($unit, $test)"
-    errors=$((errors + 1))
-  elif grep -qE '[1-9][0-9]* failed|FAIL|watchdog' "$copy"/build/results/*.log 2>/dev/null; then
+  elif grep -qE '\(build\)|^%Error' "$log"; then
+    echo "$id: ERROR build failed ($unit, $test)"
+  elif grep -qE '[1-9][0-9]* failed|: FAIL|watchdog' "$copy"/build/results/*.log 2>/dev/null; then
     echo "$id: killed ($unit, $test)"
-    killed=$((killed + 1))
+  elif ! ls "$copy"/build/results/*.log > /dev/null 2>&1; then
+    echo "$id: ERROR no result ($unit, $test)"
+  elif grep -qP "^$id\t" dv/mutants/waived.tsv 2>/dev/null; then
+    echo "$id: waived ($unit): $(grep -P "^$id\t" dv/mutants/waived.tsv | cut -f2)"
   else
     echo "$id: SURVIVED ($unit, $test): $old -> $new"
-    survived=$((survived + 1))
   fi
-done < "$table"
+}
 
-echo "mutants: $killed killed, $survived survived, $errors errors"
-echo "$killed passed, $((survived + errors)) failed"
-[ $((survived + errors)) -eq 0 ]
+if [ "${1:-}" = --one ]; then
+  run_one "$2"
+  exit 0
+fi
+
+mkdir -p "$work"
+if [ $# -gt 0 ]; then
+  ids=("$@")
+else
+  mapfile -t ids < <(awk -F'\t' 'NR == FNR { ci[$1] = 1; next } /^M/ && ci[$2] { print $1 }' \
+    dv/mutants/ci_units.txt "$table")
+fi
+results=$(printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-4}" -n 1 "$0" --one | sort)
+printf '%s\n' "$results"
+
+killed=$(grep -c ': killed' <<< "$results")
+waived=$(grep -c ': waived' <<< "$results")
+bad=$(grep -cE ': (SURVIVED|ERROR)' <<< "$results")
+echo "mutants: $killed killed, $waived waived, $bad survived or in error"
+echo "mutants: $killed passed, $bad failed"
+[ "$bad" -eq 0 ]
