@@ -10,7 +10,7 @@ SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wn
 	-j $(JOBS) --build-jobs $(JOBS) -O1
 export TMPDIR := /tmp
 
-.PHONY: ci all lint elab test unit-tests top-tests model-selftest mutants synth-units clean
+.PHONY: ci all lint elab test unit-tests tb-build top-tests model-selftest mutants mutant-equiv synth-units clean
 
 all: lint elab test
 
@@ -26,8 +26,10 @@ elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 
-# Unit testbenches, then the top-level cases
-test: model-selftest unit-tests top-tests
+# Unit testbenches, then the top-level cases; the builds run side by side
+test: model-selftest
+	$(MAKE) -j 4 JOBS=2 unit-tests tb-build
+	$(MAKE) top-tests
 	@dv/summary.sh $(BUILD)/results
 
 model-selftest:
@@ -37,23 +39,30 @@ model-selftest:
 unit-tests: $(addprefix unit-,$(UNITS))
 
 unit-%:
-	mkdir -p $(BUILD)/results
-	verilator $(SIM_FLAGS) -Mdir $(BUILD)/unit_$* -f dv/unit/$*/tb.f --top-module tb_$* > $(BUILD)/unit_$*.build.log 2>&1 \
+	@mkdir -p $(BUILD)/results
+	@echo "building unit testbench $*"
+	@verilator $(SIM_FLAGS) -Mdir $(BUILD)/unit_$* -f dv/unit/$*/tb.f --top-module tb_$* > $(BUILD)/unit_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit_$*.build.log; echo "$*: 0 passed, 1 failed (build)" > $(BUILD)/results/unit_$*.log; exit 0; }
 	$(BUILD)/unit_$*/Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 2>&1 | tee $(BUILD)/results/unit_$*.log; true
 
-$(BUILD)/tb/Vtb_top: FORCE
-	mkdir -p $(BUILD)/tb
-	verilator $(SIM_FLAGS) -Mdir $(BUILD)/tb -f $(RTL_F) -f $(SVA_F) $(MACROS) -f dv/tb/tb.f --top-module tb_top > $(BUILD)/tb/build.log 2>&1 \
+tb-build:
+	@mkdir -p $(BUILD)/tb
+	@echo "building top-level testbench"
+	@verilator $(SIM_FLAGS) -Mdir $(BUILD)/tb -f $(RTL_F) -f $(SVA_F) $(MACROS) -f dv/tb/tb.f --top-module tb_top > $(BUILD)/tb/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/tb/build.log; exit 1; }
 
-top-tests: $(BUILD)/tb/Vtb_top
+top-tests:
+	@test -x $(BUILD)/tb/Vtb_top || $(MAKE) tb-build
 	mkdir -p $(BUILD)/results
 	dv/tb/run_all.sh $(BUILD) 2>&1 | tee $(BUILD)/results/top.log; true
 
 # Deliberate test bugs, applied to copies (see dv/mutants/mutants.tsv)
 mutants:
 	dv/mutants/run.sh
+
+# Equivalence proofs of the mutants listed in dv/mutants/equivalent.tsv (outside CI)
+mutant-equiv:
+	dv/mutants/equiv.sh M30 ashl_tree_engine syn/tree/engine.f
 
 # Post-synthesis timing of the units timed alone (slow corner)
 synth-units:
@@ -64,7 +73,6 @@ synth-units:
 clean:
 	rm -rf $(BUILD)
 
-FORCE:
 
 # Everything CI runs, in order
 ci:

@@ -10,90 +10,44 @@ module ashl_score_items
     output logic [1:0][NUM_ITEMS-1:0][WORD_CW_W-1:0] item_cw_o
 );
 
-  localparam int unsigned ItemIdxW = $clog2(NUM_ITEMS);
   localparam int unsigned GenItem = NUM_CLASSES;
-  localparam int unsigned ReadStages = LOAD_RD_LAT - 1;
 
-  // Load bus entry
-  logic                   wr_q;
-  logic                   rd_q;
-  logic                   bank_q;
-  logic [ITEM_ADDR_W-1:0] addr_q;
-  logic [     ITEM_W-1:0] wdata_q;
-  logic [    CHECK_W-1:0] wcheck_q;
+  // BASE[0..3] then GENERATION
+  ashl_item_bank #(
+      .NUM_RANGES(2),
+      .RANGE_BASE({ITEM_GENERATION, ITEM_BASE}),
+      .RANGE_LEN ({ITEM_ADDR_W'(1), ITEM_ADDR_W'(NUM_CLASSES)}),
+      .NUM_ITEMS (NUM_ITEMS)
+  ) u_bank (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .load_wr_i    (load.wr_valid),
+      .load_rd_i    (load.rd_valid),
+      .load_bank_i  (load.bank),
+      .load_addr_i  (load.addr),
+      .load_wdata_i (load.wdata[ITEM_W-1:0]),
+      .load_wcheck_i(load.wcheck),
+      .rdata_o      (load.rdata_score),
+      .rcheck_o     (load.rcheck_score),
+      .cw_o         (item_cw_o)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      wr_q <= 1'b0;
-      rd_q <= 1'b0;
-    end else begin
-      wr_q <= load.wr_valid;
-      rd_q <= load.rd_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    bank_q   <= load.bank;
-    addr_q   <= load.addr;
-    wdata_q  <= load.wdata[ITEM_W-1:0];
-    wcheck_q <= load.wcheck;
-  end
-
-  // Address decode
-  logic                hit;
-  logic [ItemIdxW-1:0] index;
-
-  always_comb begin
-    hit   = 1'b0;
-    index = '0;
-    if (addr_q[ITEM_ADDR_W-1:CLASS_W] == ITEM_BASE[ITEM_ADDR_W-1:CLASS_W]) begin
-      hit   = 1'b1;
-      index = ItemIdxW'(addr_q[CLASS_W-1:0]);
-    end else if (addr_q == ITEM_GENERATION) begin
-      hit   = 1'b1;
-      index = ItemIdxW'(GenItem);
-    end
-  end
-
-  // Storage, both banks
-  logic [1:0][NUM_ITEMS-1:0][WORD_CW_W-1:0] item_cw_q;
-
-  always_ff @(posedge clk_i) begin
-    if (wr_q && hit) begin
-      item_cw_q[bank_q][index] <= {wcheck_q, wdata_q};
-    end
-  end
-
-  assign item_cw_o = item_cw_q;
-
-  // Read-back
-  logic [ReadStages-1:0][WORD_CW_W-1:0] read_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      read_q <= '0;
-    end else begin
-      read_q[0] <= (rd_q && hit) ? item_cw_q[bank_q][index] : '0;
-      for (int unsigned s = 1; s < ReadStages; s++) begin
-        read_q[s] <= read_q[s-1];
-      end
-    end
-  end
-
-  assign load.rdata_score  = PAIR_W'(read_q[ReadStages-1][ITEM_W-1:0]);
-  assign load.rcheck_score = read_q[ReadStages-1][WORD_CW_W-1:ITEM_W];
-
-  // Generation of the active bank
+  // Generation of the active bank, which is the one the load bus does not name
+  logic              shadow_q;
   logic [ITEM_W-1:0] gen_item;
   logic [ GEN_W-1:0] gen_active_q;
+
+  always_ff @(posedge clk_i) begin
+    shadow_q <= load.bank;
+  end
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The error strobes are left open because only crossings count model errors.
   ashl_secded_dec #(
       .DATA_W(ITEM_W)
   ) u_gen_dec (
-      .data_i (item_cw_q[!bank_q][GenItem][ITEM_W-1:0]),
-      .check_i(item_cw_q[!bank_q][GenItem][WORD_CW_W-1:ITEM_W]),
+      .data_i (item_cw_o[!shadow_q][GenItem][ITEM_W-1:0]),
+      .check_i(item_cw_o[!shadow_q][GenItem][WORD_CW_W-1:ITEM_W]),
       .data_o (gen_item),
       .sbe_o  (),
       .dbe_o  ()

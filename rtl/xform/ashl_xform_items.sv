@@ -14,117 +14,39 @@ module ashl_xform_items
     output xf_model_t         [1:0] model_o
 );
 
-  localparam int unsigned RD_PIPE = LOAD_RD_LAT - 2;
-
-  typedef struct packed {
-    logic                  valid;
-    logic                  bank;
-    logic [ITEM_IDX_W-1:0] index;
-  } read_req_t;
-
-  logic                        wr_q;
-  logic                        rd_q;
-  logic                        bank_q;
-  logic      [ITEM_ADDR_W-1:0] addr_q;
-  logic      [     ITEM_W-1:0] wdata_q;
-  logic      [    CHECK_W-1:0] wcheck_q;
-
-  logic                        hit;
-  logic      [ ITEM_IDX_W-1:0] index;
-
-  logic      [  WORD_CW_W-1:0] cw_q     [      2] [ITEM_COUNT];
-  read_req_t                   req_q    [RD_PIPE];
-  logic      [     PAIR_W-1:0] rdata_q;
-  logic      [    CHECK_W-1:0] rcheck_q;
+  logic      [           1:0][ITEM_COUNT-1:0][WORD_CW_W-1:0] cw;
 
   // Coefficients use bits 19:0 and the control item a few fields
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [     ITEM_W-1:0] item_data[      2] [ITEM_COUNT];
+  logic      [    ITEM_W-1:0]                                item_data[2] [ITEM_COUNT];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [ ITEM_COUNT-1:0] item_sbe [      2];
-  logic      [ ITEM_COUNT-1:0] item_dbe [      2];
-  xf_model_t [            1:0] model_d;
-  xf_model_t [            1:0] model_q;
+  logic      [ITEM_COUNT-1:0]                                item_sbe [2];
+  logic      [ITEM_COUNT-1:0]                                item_dbe [2];
+  xf_model_t [           1:0]                                model_d;
+  xf_model_t [           1:0]                                model_q;
 
-  // Load bus entry
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      wr_q <= 1'b0;
-      rd_q <= 1'b0;
-    end else begin
-      wr_q <= load.wr_valid;
-      rd_q <= load.rd_valid;
-    end
-  end
+  // XF_CTRL and the two shapes, then the four coefficient sets
+  ashl_item_bank #(
+      .NUM_RANGES(COEF_SETS + 1),
+      .RANGE_BASE({COEF_BASE, ITEM_XF_CTRL}),
+      .RANGE_LEN ({{COEF_SETS{ITEM_ADDR_W'(PADE_TERMS)}}, ITEM_ADDR_W'(IDX_COEF)}),
+      .NUM_ITEMS (ITEM_COUNT)
+  ) u_bank (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .load_wr_i    (load.wr_valid),
+      .load_rd_i    (load.rd_valid),
+      .load_bank_i  (load.bank),
+      .load_addr_i  (load.addr),
+      .load_wdata_i (load.wdata[ITEM_W-1:0]),
+      .load_wcheck_i(load.wcheck),
+      .rdata_o      (load.rdata_xform),
+      .rcheck_o     (load.rcheck_xform),
+      .cw_o         (cw)
+  );
 
-  always_ff @(posedge clk_i) begin
-    bank_q   <= load.bank;
-    addr_q   <= load.addr;
-    wdata_q  <= load.wdata[ITEM_W-1:0];
-    wcheck_q <= load.wcheck;
-  end
-
-  // Address decode
-  always_comb begin
-    hit   = 1'b0;
-    index = '0;
-    if (addr_q >= ITEM_XF_CTRL && addr_q <= ITEM_EXP_SHAPE) begin
-      hit   = 1'b1;
-      index = ITEM_IDX_W'(addr_q - ITEM_XF_CTRL);
-    end
-    for (int set = 0; set < COEF_SETS; set++) begin
-      if (addr_q >= COEF_BASE[set] && addr_q < COEF_BASE[set] + ITEM_ADDR_W'(PADE_TERMS)) begin
-        hit   = 1'b1;
-        index = ITEM_IDX_W'(IDX_COEF + set * PADE_TERMS) + ITEM_IDX_W'(addr_q - COEF_BASE[set]);
-      end
-    end
-  end
-
-  // Codeword storage
-  always_ff @(posedge clk_i) begin
-    if (wr_q && hit) begin
-      cw_q[bank_q][index] <= {wcheck_q, wdata_q};
-    end
-  end
-
-  // Read-back
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < RD_PIPE; i++) begin
-        req_q[i].valid <= 1'b0;
-      end
-    end else begin
-      req_q[0].valid <= rd_q && hit;
-      for (int i = 1; i < RD_PIPE; i++) begin
-        req_q[i].valid <= req_q[i-1].valid;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    req_q[0].bank  <= bank_q;
-    req_q[0].index <= index;
-    for (int i = 1; i < RD_PIPE; i++) begin
-      req_q[i].bank  <= req_q[i-1].bank;
-      req_q[i].index <= req_q[i-1].index;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      rdata_q  <= '0;
-      rcheck_q <= '0;
-    end else if (req_q[RD_PIPE-1].valid) begin
-      rdata_q  <= PAIR_W'(cw_q[req_q[RD_PIPE-1].bank][req_q[RD_PIPE-1].index][ITEM_W-1:0]);
-      rcheck_q <= cw_q[req_q[RD_PIPE-1].bank][req_q[RD_PIPE-1].index][WORD_CW_W-1:ITEM_W];
-    end else begin
-      rdata_q  <= '0;
-      rcheck_q <= '0;
-    end
-  end
-
-  assign load.rdata_xform  = rdata_q;
-  assign load.rcheck_xform = rcheck_q;
+  logic unused_load;
+  assign unused_load = ^load.wdata[PAIR_W-1:ITEM_W];
 
   // SECDED decode of both banks
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -132,8 +54,8 @@ module ashl_xform_items
       ashl_secded_dec #(
           .DATA_W(ITEM_W)
       ) u_dec (
-          .data_i (cw_q[b][i][ITEM_W-1:0]),
-          .check_i(cw_q[b][i][WORD_CW_W-1:ITEM_W]),
+          .data_i (cw[b][i][ITEM_W-1:0]),
+          .check_i(cw[b][i][WORD_CW_W-1:ITEM_W]),
           .data_o (item_data[b][i]),
           .sbe_o  (item_sbe[b][i]),
           .dbe_o  (item_dbe[b][i])

@@ -5,7 +5,6 @@ package ashl_xform_pkg;
   // Banked items of the transform
   localparam int unsigned COEF_SETS = 4;
   localparam int unsigned ITEM_COUNT = 3 + COEF_SETS * PADE_TERMS;
-  localparam int unsigned ITEM_IDX_W = $clog2(ITEM_COUNT);
   localparam int unsigned IDX_XF_CTRL = 0;
   localparam int unsigned IDX_LOG_SHAPE = 1;
   localparam int unsigned IDX_EXP_SHAPE = 2;

@@ -4,6 +4,7 @@ rtl/common/ashl_xout_if.sv
 rtl/common/ashl_load_if.sv
 rtl/common/ashl_secded_enc.sv
 rtl/common/ashl_secded_dec.sv
+rtl/common/ashl_item_bank.sv
 rtl/xform/ashl_xform_pkg.sv
 rtl/xform/ashl_xform_mac.sv
 rtl/xform/ashl_xform_lane.sv
