@@ -1,12 +1,21 @@
-"""Replace one line of a copied source file with its mutant text."""
+"""Replace one line of a copied source file with its mutant text.
+
+The line is found by its recorded number, or, when edits above it have moved
+it, by its text if that text appears exactly once in the file.
+"""
 import sys
 
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 with open(path) as handle:
     lines = handle.readlines()
-if line > len(lines) or lines[line - 1].strip() != old:
-    sys.exit(1)
-indent = lines[line - 1][: len(lines[line - 1]) - len(lines[line - 1].lstrip())]
-lines[line - 1] = indent + new + "\n"
+if line <= len(lines) and lines[line - 1].strip() == old:
+    index = line - 1
+else:
+    matches = [i for i, text in enumerate(lines) if text.strip() == old]
+    if len(matches) != 1:
+        sys.exit(1)
+    index = matches[0]
+indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+lines[index] = indent + new + "\n"
 with open(path, "w") as handle:
     handle.writelines(lines)

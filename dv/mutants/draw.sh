@@ -19,12 +19,21 @@ for unit in "$@"; do
   done
 done > "$pool"
 
+# Lines already in the table are not drawn again
+if [ -f "$table" ]; then
+  awk -F'\t' '/^M/ { print $3 "\t" $4 }' "$table" > "$pool.taken"
+  awk -F'\t' 'NR == FNR { taken[$0] = 1; next } { split($3, at, ":"); if (!(($2 "\t" at[1]) in taken)) print }' \
+    "$pool.taken" "$pool" > "$pool.free"
+  mv "$pool.free" "$pool"
+  rm -f "$pool.taken"
+fi
+
 control=$(grep -P '\t[0-9]+:.*\b(if|else|case|valid|state|start|armed|lock|count|phase|pending|enable|strobe|sof|eof|rst)' "$pool" | shuf || true)
 data=$(grep -vP '\t[0-9]+:.*\b(if|else|case|valid|state|start|armed|lock|count|phase|pending|enable|strobe|sof|eof|rst)' "$pool" | shuf || true)
 rm -f "$pool"
 
 [ -f "$table" ] || printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
-next=$(($(grep -c "^M" "$table") + 1))
+next=$(($(grep -o "^M[0-9]*" "$table" | tr -d M | sort -n | tail -1 | sed "s/^0*//") + 1))
 {
   printf '%s\n' "$control" | sed '/^$/d' | sed 's/^/control\t/'
   printf '%s\n' "$data" | sed '/^$/d' | sed 's/^/data\t/'

@@ -2,7 +2,8 @@
 # Apply each deliberate test bug of mutants.tsv to a copy and run its test.
 # A mutant is killed when its test reports a failure or its cycle watchdog fires;
 # a build error or a wall-clock time-out is no kill. Rows marked in waived.tsv
-# are reported with their reason.
+# are reported with their reason, and rows in equivalent.tsv were proved equal
+# to the original by dv/mutants/equiv.sh and are not run again.
 # Usage: dv/mutants/run.sh [ID...]   (default: every row whose unit is in ci_units.txt)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
@@ -13,6 +14,10 @@ work=$root/build/mutants
 run_one() {
   local id=$1 unit file line kind old new test copy log status
   IFS=$'\t' read -r id unit file line kind old new test < <(grep -P "^$id\t" "$table")
+  if grep -qP "^$id\t" dv/mutants/equivalent.tsv; then
+    echo "$id: equivalent ($unit): $(grep -P "^$id\t" dv/mutants/equivalent.tsv | cut -f2)"
+    return
+  fi
   copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -26,9 +31,9 @@ run_one() {
   status=$?
   if [ $status -eq 124 ]; then
     echo "$id: ERROR wall-clock time-out ($unit, $test)"
-  elif grep -qE '\(build\)|^%Error' "$log"; then
+  elif grep -qs '(build)' "$copy"/build/results/*.log; then
     echo "$id: ERROR build failed ($unit, $test)"
-  elif grep -qE '[1-9][0-9]* failed|: FAIL|watchdog' "$copy"/build/results/*.log 2>/dev/null; then
+  elif grep -qsE '[1-9][0-9]* failed|: FAIL|watchdog|Assertion failed|%Error|%Fatal' "$copy"/build/results/*.log; then
     echo "$id: killed ($unit, $test)"
   elif ! ls "$copy"/build/results/*.log > /dev/null 2>&1; then
     echo "$id: ERROR no result ($unit, $test)"
@@ -55,8 +60,8 @@ results=$(printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-4}" -n 1 "$0" --o
 printf '%s\n' "$results"
 
 killed=$(grep -c ': killed' <<< "$results")
-waived=$(grep -c ': waived' <<< "$results")
+waived=$(grep -cE ': (waived|equivalent)' <<< "$results")
 bad=$(grep -cE ': (SURVIVED|ERROR)' <<< "$results")
-echo "mutants: $killed killed, $waived waived, $bad survived or in error"
+echo "mutants: $killed killed, $waived waived or proved equivalent, $bad survived or in error"
 echo "mutants: $killed passed, $bad failed"
 [ "$bad" -eq 0 ]
