@@ -62,6 +62,7 @@ mutants:
 
 # Equivalence proofs of the mutants listed in dv/mutants/equivalent.tsv (outside CI)
 mutant-equiv:
+	dv/mutants/equiv.sh M17 ashl_xform_syn syn/xform/xform.f
 	dv/mutants/equiv.sh M30 ashl_tree_engine syn/tree/engine.f
 
 # Post-synthesis timing of the units timed alone (slow corner)
