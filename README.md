@@ -105,10 +105,10 @@ It runs `make lint`, `make elab`, `make test` and `make mutants` in turn, and
 | order-4 logistic error over \|x\| < 8 | within 2^-10 | 1.53e-4 (0.156 of 2^-10), constant outside the range | `make test` (`unit-xform`, model self-test) |
 | scores and trigger bits | bit-exact with the model | bit-exact in every case | `make test` |
 | sorter, worst setup slack (WC, 2273 ps, after synthesis) | 0 or more | +1079.4 ps, 136,974 cells | `make synth-units` |
-| transform, worst setup slack | 0 or more | +466.7 ps, 164,257 cells | `make synth-units` |
+| transform, worst setup slack | 0 or more | +483.0 ps, 164,181 cells | `make synth-units` |
 | one tree engine, worst setup slack | 0 or more | +1087.7 ps, 88,360 cells | `make synth-units` |
 | mutants | every one killed, at most two waived | 27 killed, 2 proved equivalent (`make mutant-equiv`), 1 waived | `make mutants` |
-| CI run | about ten minutes for lint, elab and test | LINT_ELAB_TEST_TIME | `.ci/run` |
+| CI time | about ten minutes for lint, elab and test | 9.5 min on 8 cores (`make lint` 1.0, `make elab` 2.1, `make test` 6.3, run one by one); the whole `.ci/run` with mutants took 16.6 min on a clean clone | `.ci/run` |
 
 The timing figures come from synthesis without wires, with every port given a
 fifth of the period on the far side. They are not sign-off figures.
