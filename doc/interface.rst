@@ -838,6 +838,176 @@ A soft reset disarms an armed swap (``ERR_STICKY.SWAP_CANCELLED`` is set) and
 ends a drain at once, because the pipeline is emptied. A drain ended this way
 sets ``SWAP_DONE`` as well.
 
+Monitor
+-------
+
+The monitor watches the crossings that leave the block and can stand in for
+the links. It never changes a decision, a monitoring beat or a partial
+score, and none of its registers is a path-length register.
+
+Rate counters
+~~~~~~~~~~~~~
+
+The rate counters measure trigger rates over an interval of ``N`` released
+crossings (``RATE_INTERVAL``, 1 to 2**24 - 1, 0 stops counting). Each
+crossing is counted in the cycle ``T0 + L`` in which its decision word is
+presented. For an unflagged crossing, with ``candidate`` and ``trig`` as in
+`Trigger decision`_:
+
+* ``PRE[b]`` counts the crossings with ``candidate`` set for bit ``b``,
+* ``POST[b]`` counts the crossings with ``trig[b]`` set,
+* ``PRE_ACCEPT`` counts the crossings with any candidate,
+* ``POST_ACCEPT`` counts the crossings with accept set.
+
+A flagged crossing counts only in ``FLAGGED``. Every released crossing
+counts towards the interval. When the ``N``-th crossing of an interval has
+been counted, all the counts are copied to the snapshot registers, which
+software reads, the live counts restart from zero with the next crossing,
+``RATE_STATUS`` increments, and the ``RATE_DONE`` interrupt source is set, in
+that crossing's cycle ``T0 + L``. A count can never exceed ``N``, so the
+24-bit counts never saturate. The snapshot registers change only at the end
+of an interval, and software that reads ``RATE_STATUS`` before and after the
+snapshot registers knows whether they form one set.
+
+A write to ``RATE_INTERVAL`` clears the live counts and starts a new interval
+with the crossings released after the write takes effect (cycle ``A + 2`` for
+a write accepted in cycle ``A``). A soft reset does the same. The snapshot
+registers and ``RATE_STATUS`` are kept across a soft reset and cleared by a
+hardware reset. A menu commit does not touch the counts. The rate counters
+exist in the standalone top only.
+
+Spy buffer
+~~~~~~~~~~
+
+The spy buffer records every released crossing while it is armed, and
+freezes a programmed number of crossings after a trigger, so software can
+read what the block saw around an interesting crossing. It holds the 16
+newest records. A record holds the crossing's 64 features as broadcast to
+the engines, its raw scores and outputs, its decision word and its model
+generation, exactly as they leave on the monitoring stream and
+``dec_word_o``, so a flagged crossing has zero scores and outputs. The
+features of a crossing flagged ``MISSING`` are not specified.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - meaning
+   * - idle
+     - nothing recorded, records invalid; the state after a hardware reset
+   * - armed
+     - every released crossing is recorded; waiting for a trigger
+   * - triggered
+     - recording the crossings after the trigger crossing
+   * - frozen
+     - recording stopped, records readable
+
+A write of ``SPY_CTRL`` with ``ARM`` set invalidates every record and arms
+the buffer, from any state. Crossings released in cycle ``A + 2`` or later
+(write accepted in cycle ``A``) are recorded. An armed buffer triggers on the
+first recorded crossing for which any of these holds:
+
+* its decision word's trigger bits AND ``SPY_TRIG.MASK`` are non-zero,
+* ``SPY_TRIG.ERROR`` is set and the crossing has any error flag,
+* ``SPY_TRIG.MATCH`` is set and its crossing ID equals ``SPY_TRIG.XID``,
+* a ``SPY_CTRL.FORCE`` write has taken effect before its release cycle and
+  since the buffer was armed.
+
+The trigger crossing is recorded, then ``SPY_POST`` more crossings (0 to
+15), and the buffer freezes in the release cycle of the last one, setting
+the ``SPY_FROZEN`` interrupt source. ``FORCE`` has no effect unless the buffer
+is armed. ``SPY_CTRL.STOP`` returns the buffer to idle from any state. Writes
+to ``SPY_TRIG`` and ``SPY_POST`` are refused while the buffer is armed or
+triggered.
+
+Record 15 is the newest recorded crossing, and record ``15 - k`` the one
+recorded ``k`` crossings before it. A record that was not written since the
+buffer was armed reads with its valid bit clear. ``SPY_ADDR`` selects a
+record and a word, and each read of ``SPY_DATA`` returns that word and
+increments the word, from word 37 to word 0 of the next record (record 15
+wraps to 0). A read of ``SPY_DATA`` is refused unless the buffer is frozen,
+and a refused read does not increment the address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - contents
+   * - 0 to 31
+     - 15:0, 31:16
+     - features ``2w`` and ``2w + 1``
+   * - 32
+     - 15:0, 31:16
+     - raw scores of classes 0 and 1
+   * - 33
+     - 15:0, 31:16
+     - raw scores of classes 2 and 3
+   * - 34
+     - 15:0, 31:16
+     - outputs of classes 0 and 1
+   * - 35
+     - 15:0, 31:16
+     - outputs of classes 2 and 3
+   * - 36
+     - 31:0
+     - decision word (result word in the cascade top)
+   * - 37
+     - 15:0, 31
+     - model generation, record valid
+
+A soft reset returns an armed or triggered buffer to idle and keeps a frozen
+buffer frozen and readable. A hardware reset returns it to idle.
+
+Playback injector
+~~~~~~~~~~~~~~~~~
+
+For self-test the playback injector replaces all 16 link inputs at the
+receiver, frame starts and valids included, with frames from its own image
+memory, so the whole path runs as it does from the links. The marker still
+comes from ``marker_i``. The image holds 8 frames of 11 words per lane,
+loaded over AXI while playback is off.
+
+Playback is armed with a start crossing ID ``X`` and plays crossings ``X``,
+``X + 1`` and so on. The ``k``-th played crossing (``k`` from 0) uses image
+frame ``k mod F`` (``PB_CFG.FRAMES``, 1 to 8; 0 acts as 1, above 8 as 8).
+On every lane its words are presented in cycles ``M + R - K`` to
+``M + R - K + 10``, where ``M`` is the marker cycle of its slot and ``K`` is
+``PB_CFG.SKEW`` (0 to 8; above 8 acts as 8), with valid high and the frame
+start on word 0. Unless ``PB_CFG.KEEP`` is set, the injector writes the
+slot's crossing ID into bits 59:48 of word 0 and a freshly computed CRC into
+bits 63:48 of word 10, so the stored values of those fields do not matter.
+With ``KEEP`` set every word is sent as stored, which lets a test inject
+errors. Playback ends after ``PB_CFG.COUNT`` crossings, or runs until
+stopped when ``COUNT`` is 0. The ``PB_DONE`` interrupt source is set in the
+last cycle of the last played crossing.
+
+From the first cycle of the first played crossing to the last cycle of the
+last one, the receiver sees only the injector, and outside that span only
+the external links. The receiver treats the switch like any other input, so
+an external frame cut at the start of playback ends with a length error, and
+an external frame whose start falls inside the span is not seen at all (its
+crossing has a missing frame on that lane unless another frame start arrives
+in its window). With ``SKEW`` equal to the external lanes' skew nothing is
+cut.
+
+A write of ``PB_CTRL`` with ``START`` set arms playback at crossing ID
+``XID``, and one with ``STOP`` set ends a running playback before crossing
+``XID``, so ``XID - 1`` is the last played. The ``XID`` of either must be
+ahead of the current slot under the same rule as a swap arm (see `Bank
+swap`_). ``START`` is refused while playback is armed or running and while
+the sequencer is unlocked, ``STOP`` is refused unless playback is running, and
+a write with both set is refused. A write to ``PB_CFG``, ``PB_ADDR``,
+``PB_DATA_LO`` or ``PB_DATA_HI`` is refused while playback is armed or
+running. Either reset disarms and ends playback without setting
+``PB_DONE``.
+
+A write to ``PB_DATA_HI`` stores the 64-bit word ``{PB_DATA_HI, PB_DATA_LO}``
+in the image of lane ``PB_ADDR.LANE`` at word ``PB_ADDR.WORD`` (frame ``f``,
+word ``w`` is at ``11f + w``, 0 to 87), then increments ``PB_ADDR.WORD``,
+wrapping from 87 to 0. A write with ``PB_ADDR.WORD`` above 87 is refused. The
+image is write-only, and it is not cleared by either reset.
+
 Registers
 ---------
 
@@ -891,7 +1061,7 @@ refused. A refused access changes nothing unless stated, and sets
      - ``LMIN``
      - RO
      - 76
-     - 7:0 ``L_MIN``
+     - 7:0 ``L_MIN`` (cascade top: ``78 + CASCADE_CFG.WAIT``)
    * - ``0x001C``
      - ``LANE_ENABLE``
      - RW
@@ -916,7 +1086,7 @@ refused. A refused access changes nothing unless stated, and sets
      - ``CASCADE_CFG``
      - RW, soft reset only
      - 0
-     - cascade top only: 0 ignore input, 7:4 wait point
+     - 0 ``IGNORE``, 7:4 ``WAIT``, see `Cascade variant`_
    * - ``0x0030``
      - ``IRQ_STATUS``
      - W1C
@@ -1033,6 +1203,99 @@ refused. A refused access changes nothing unless stated, and sets
      - RO
      - 0
      - 0 commit pending, 27:16 first crossing of the active menu
+   * - ``0x0300 + 8b``
+     - ``RATE_PRE[b]``
+     - RO
+     - 0
+     - 23:0 candidates of bit ``b`` (0 to 7) in the last interval
+   * - ``0x0304 + 8b``
+     - ``RATE_POST[b]``
+     - RO
+     - 0
+     - 23:0 fired crossings of bit ``b`` in the last interval
+   * - ``0x0340``
+     - ``RATE_PRE_ACCEPT``
+     - RO
+     - 0
+     - 23:0 crossings with any candidate in the last interval
+   * - ``0x0344``
+     - ``RATE_POST_ACCEPT``
+     - RO
+     - 0
+     - 23:0 accepted crossings in the last interval
+   * - ``0x0348``
+     - ``RATE_FLAGGED``
+     - RO
+     - 0
+     - 23:0 flagged crossings in the last interval
+   * - ``0x0350``
+     - ``RATE_INTERVAL``
+     - RW
+     - 0
+     - 23:0 crossings per interval, 0 stops counting
+   * - ``0x0354``
+     - ``RATE_STATUS``
+     - RO
+     - 0
+     - 15:0 number of completed intervals (wraps)
+   * - ``0x0400``
+     - ``SPY_CTRL``
+     - RW
+     - 0
+     - write: 0 ``ARM``, 1 ``FORCE``, 2 ``STOP``; read: 1:0 state (0 idle, 1 armed, 2 triggered, 3 frozen)
+   * - ``0x0404``
+     - ``SPY_TRIG``
+     - RW
+     - 0
+     - 7:0 ``MASK``, 8 ``ERROR``, 9 ``MATCH``, 27:16 ``XID``
+   * - ``0x0408``
+     - ``SPY_POST``
+     - RW
+     - 0
+     - 3:0 crossings recorded after the trigger crossing
+   * - ``0x040C``
+     - ``SPY_STATUS``
+     - RO
+     - 0
+     - 11:0 crossing ID of record 15, 20:16 valid records (0 to 16)
+   * - ``0x0410``
+     - ``SPY_ADDR``
+     - RW
+     - 0
+     - 5:0 word (0 to 37), 11:8 record (0 to 15)
+   * - ``0x0414``
+     - ``SPY_DATA``
+     - RO
+     - 
+     - spy record word, see `Spy buffer`_
+   * - ``0x0500``
+     - ``PB_CTRL``
+     - RW
+     - 0
+     - write: 11:0 ``XID``, 30 ``START``, 31 ``STOP``; read: 0 armed, 1 running
+   * - ``0x0504``
+     - ``PB_CFG``
+     - RW
+     - 0
+     - 3:0 ``FRAMES``, 7:4 ``SKEW``, 8 ``KEEP``, 31:16 ``COUNT``
+   * - ``0x0508``
+     - ``PB_ADDR``
+     - RW
+     - 0
+     - 6:0 ``WORD``, 15:12 ``LANE``
+   * - ``0x050C``
+     - ``PB_DATA_LO``
+     - RW
+     - 0
+     - image word bits 31:0
+   * - ``0x0510``
+     - ``PB_DATA_HI``
+     - WO
+     - 
+     - image word bits 63:32, see `Playback injector`_
+
+The monitor registers (``0x0300`` to ``0x05FF``) are described under
+`Monitor`_. An unlisted address in that range is refused like any other.
 
 Counters marked RC are 16-bit saturating counters. A read returns the value
 and a write of any value clears the counter. A read that meets an increment
@@ -1089,6 +1352,15 @@ same cycle wins and the bit stays set.
    * - 10
      - ``SEQ_LOCKED``
      - the sequencer locked
+   * - 11
+     - ``RATE_DONE``
+     - a rate interval ended
+   * - 12
+     - ``SPY_FROZEN``
+     - the spy buffer froze
+   * - 13
+     - ``PB_DONE``
+     - playback ended
 
 AXI4-Lite behaviour
 ~~~~~~~~~~~~~~~~~~~
@@ -1102,7 +1374,7 @@ response channel, so the register holds the new value from cycle ``A + 2``
 and an event in cycle ``A + 1`` meets the write. A read accepted in cycle
 ``A`` samples its register at the end of cycle ``A + 1``. A write to a
 read-only register is ignored and answered OKAY, and a read of
-``MENU_COMMIT`` returns 0. The write address and write
+``MENU_COMMIT`` or ``PB_DATA_HI`` returns 0. The write address and write
 data may arrive in either order or together. A new transaction is accepted
 only after the previous response has been accepted. When a read and a write
 are both pending in the same cycle, the write is served first. Responses are
@@ -1139,6 +1411,9 @@ model banks, the bank state, the load path and the staged and active menus
 are kept. A load write in flight when the soft reset begins still completes.
 Crossings in flight when the soft reset begins are discarded and produce no
 decision, monitoring beat or partial score.
+The monitor's live rate counts restart, an armed or triggered spy buffer
+returns to idle while a frozen one stays frozen, playback ends, and the
+cascade input buffer is emptied.
 
 After ``SOFT_RESET`` is cleared the sequencer waits for a marker. For a
 clearing write accepted in cycle ``A``, a marker in cycle ``A + 2`` or later
@@ -1223,10 +1498,30 @@ except for ``L_MIN``, which is normative and readable in ``LMIN``.
 Cascade variant
 ---------------
 
-The cascade top is specified here and is not built yet. Two chips receive the
-same links and marker. Each sends its exact class sums (leaf sums plus its
-base score, 26 bits signed per class) on ``casc_out_data_o`` in three beats
-at cycles ``T0 + 37`` to ``T0 + 39``.
+Two cascade chips split a 528-tree ensemble between them. Both receive the
+same links and the same marker, and each evaluates its own 264 trees. Every
+crossing's exact class sums leave each chip on its partial-score output, and
+one chip of the pair adds its partner's sums to its own before the single
+saturation, so its scores and outputs are those of the whole ensemble. The
+other chip sets ``CASCADE_CFG.IGNORE`` and reports its own half. A chip's
+sums include its own ``BASE``, so a pair's model puts the base scores into one
+chip and zeros into the other.
+
+The cascade top has no decision unit. Its result word on ``dec_word_o`` has
+the decision word's layout with the trigger bits and accept always zero, and
+it leaves at ``T0 + L`` like the decision word, with the same score
+monitoring beats. A flagged crossing gets a result word with its flags and
+zero trigger bits, and zero scores and outputs on the monitoring stream.
+
+Partial-score output
+~~~~~~~~~~~~~~~~~~~~
+
+For every crossing that starts while the sequencer is locked, the chip sends
+its exact class sums (leaf values plus its own ``BASE``, 26 bits signed per
+class, unsaturated) on ``casc_out_data_o`` in three beats, in cycles
+``T0 + 37``, ``T0 + 38`` and ``T0 + 39``, with ``casc_out_valid_o`` high.
+This does not depend on ``L`` or ``CASCADE_CFG``. No beat is sent during
+either reset, and crossings discarded by a reset send nothing.
 
 .. list-table::
    :header-rows: 1
@@ -1234,6 +1529,9 @@ at cycles ``T0 + 37`` to ``T0 + 39``.
    * - beat
      - bits
      - field
+   * - 0, 1, 2
+     - 63:62
+     - beat number
    * - 0
      - 11:0
      - crossing ID
@@ -1242,7 +1540,7 @@ at cycles ``T0 + 37`` to ``T0 + 39``.
      - error flags
    * - 0
      - 35:20
-     - model generation
+     - model generation of the bank that scored the crossing
    * - 1
      - 25:0, 51:26
      - sums of classes 0 and 1
@@ -1250,9 +1548,85 @@ at cycles ``T0 + 37`` to ``T0 + 39``.
      - 25:0, 51:26
      - sums of classes 2 and 3
 
-The receiving chip adds the partner's sums before the single saturation, ORs
-in the partner's flags, and flags ``CASCADE`` when the partner's beats are
-missing at the wait point or carry another crossing ID or generation. One
-chip of a pair sets ``CASCADE_CFG`` bit 0 to ignore its input. The result
-word on ``dec_word_o`` has the decision word's layout with the trigger bits
-and accept zero.
+Unused bits are zero. Sums of classes at or above the class count are zero.
+The flags of beat 0 are those the crossing has gathered when its sums are
+formed: ``LINK``, ``LOCK``, ``MARKER``, and ``MODEL`` for uncorrectable
+errors in the words used by the sorter, the feature former, the engines and
+the base scores. ``CASCADE``, ``MISSING`` and ``XFORM`` are always zero there.
+
+Partial-score input
+~~~~~~~~~~~~~~~~~~~
+
+The partner's beats arrive on ``casc_in_valid_i`` and ``casc_in_data_i``.
+A partner word is three beats with valid high in consecutive cycles and beat
+numbers 0, 1 and 2. A beat 0 always starts a new word, and any other beat
+that does not continue a word in progress is dropped along with the word in
+progress. A word is complete in the cycle its beat 2 is presented.
+
+The wait point ``W`` (``CASCADE_CFG.WAIT``, 0 to 15) sets the deadline of
+each crossing: the partner's word for the crossing whose latency reference
+is ``T0`` must be complete by cycle ``T0 + 39 + W``. A partner whose own
+partial-score output reaches this chip through ``d`` register stages needs
+``W >= d``. A word that becomes complete in cycle ``c`` is kept when its
+crossing ID is one of the four crossings whose deadlines are the first at or
+after ``c``, and dropped otherwise. A kept word replaces any earlier word for
+the same crossing. Only crossings that start while the sequencer is locked
+have deadlines, and input is ignored while either reset is active, so a word
+that arrives before the lock or during a reset is dropped. A word is used
+only by its own crossing and is discarded at that crossing's deadline.
+
+At its deadline a crossing takes its kept word, if any. Unless
+``CASCADE_CFG.IGNORE`` is set, the crossing is flagged ``CASCADE`` when:
+
+* no word was kept for it (missing, late, or sent with another crossing ID),
+* the word's model generation differs from the ``GENERATION`` item of the
+  crossing's own bank,
+* the word carries any error flag.
+
+The word's error flags are ORed into the crossing's own. When no flag
+results, the scores are
+
+.. code-block:: text
+
+   score[c] = min(max(own_sum[c] + partner_sum[c], -32768), 32767)
+
+computed exactly, and the transform follows as in the standalone block. With
+``CASCADE_CFG.IGNORE`` set the partner input is not used at all, nothing is
+flagged ``CASCADE``, and the scores are those of the chip alone.
+
+``CASCADE_ERRORS`` counts the crossings flagged ``CASCADE``, and the
+``CASCADE_ERROR`` interrupt source is set, in cycle ``T0 + L`` of the
+crossing, when its result word is presented.
+
+Cascade latency
+~~~~~~~~~~~~~~~
+
+The wait shifts everything after the score accumulator, so the cascade's
+intrinsic latency is ``L_MIN = 78 + W``, which ``LMIN`` reports. With
+``W`` at most 2 it stays within 80, the limit under which every frame's last
+word is within 88 cycles of its result word. ``LATENCY`` and ``CASCADE_CFG``
+are path-length registers: both can be written only in soft reset, a
+``LATENCY`` below ``78 + W`` is refused, and a ``CASCADE_CFG`` whose wait
+would make ``LMIN`` exceed ``LATENCY`` is refused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - output at (cascade)
+   * - score accumulator, after the partner add and saturation
+     - T0 + 42 + W
+   * - output transform
+     - T0 + 76 + W
+   * - latency controller
+     - T0 + 78 + W
+
+Registers of the cascade top
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``CONFIG.variant`` reads 1. The trigger menu (``TRIG_CTRL``,
+``TRIG_THRESH``, ``TRIG_PRESCALE``, ``MENU_COMMIT``, ``MENU_STATUS``),
+``DEFAULT_DECISION`` and the rate counters do not exist in the cascade top,
+and an access to them is refused. In the standalone top ``CASCADE_CFG`` can
+be written in soft reset and reads back, but has no effect, and
+``CASCADE_ERRORS`` stays zero.

@@ -178,6 +178,42 @@ package ashl_pkg;
   localparam logic [AXI_ADDR_W-1:0] REG_MENU_STATUS = 16'h0284;
   localparam logic [31:0] BLOCK_ID = 32'h4153_4244;
 
+  // Monitor register pages
+  localparam logic [AXI_ADDR_W-1:0] REG_MON_FIRST = 16'h0300;
+  localparam logic [AXI_ADDR_W-1:0] REG_MON_LAST = 16'h05FC;
+  localparam logic [AXI_ADDR_W-1:0] REG_RATE_PRE = 16'h0300;
+  localparam logic [AXI_ADDR_W-1:0] REG_RATE_POST = 16'h0304;
+  localparam logic [AXI_ADDR_W-1:0] REG_RATE_PRE_ACCEPT = 16'h0340;
+  localparam logic [AXI_ADDR_W-1:0] REG_RATE_POST_ACCEPT = 16'h0344;
+  localparam logic [AXI_ADDR_W-1:0] REG_RATE_FLAGGED = 16'h0348;
+  localparam logic [AXI_ADDR_W-1:0] REG_RATE_INTERVAL = 16'h0350;
+  localparam logic [AXI_ADDR_W-1:0] REG_RATE_STATUS = 16'h0354;
+  localparam logic [AXI_ADDR_W-1:0] REG_SPY_CTRL = 16'h0400;
+  localparam logic [AXI_ADDR_W-1:0] REG_SPY_TRIG = 16'h0404;
+  localparam logic [AXI_ADDR_W-1:0] REG_SPY_POST = 16'h0408;
+  localparam logic [AXI_ADDR_W-1:0] REG_SPY_STATUS = 16'h040C;
+  localparam logic [AXI_ADDR_W-1:0] REG_SPY_ADDR = 16'h0410;
+  localparam logic [AXI_ADDR_W-1:0] REG_SPY_DATA = 16'h0414;
+  localparam logic [AXI_ADDR_W-1:0] REG_PB_CTRL = 16'h0500;
+  localparam logic [AXI_ADDR_W-1:0] REG_PB_CFG = 16'h0504;
+  localparam logic [AXI_ADDR_W-1:0] REG_PB_ADDR = 16'h0508;
+  localparam logic [AXI_ADDR_W-1:0] REG_PB_DATA_LO = 16'h050C;
+  localparam logic [AXI_ADDR_W-1:0] REG_PB_DATA_HI = 16'h0510;
+
+  // Monitor geometry
+  localparam int unsigned RATE_W = 24;
+  localparam int unsigned SPY_RECORDS = 16;
+  localparam int unsigned SPY_WORDS = 38;
+  localparam int unsigned PB_FRAMES = 8;
+  localparam int unsigned PB_LANE_WORDS = PB_FRAMES * FRAME_WORDS;
+
+  // Cascade
+  localparam int unsigned CASC_BEATS = 3;
+  localparam int unsigned CASC_WAIT_MAX = 15;
+  localparam int unsigned CASC_DEADLINE = 39;
+  localparam int unsigned L_MIN_CASC_BASE = 78;
+  localparam int unsigned CASC_KEEP = 4;
+
   localparam int unsigned NUM_LANE_ERR_KINDS = 4;
   localparam int unsigned LANE_ERR_CRC = 0;
   localparam int unsigned LANE_ERR_LENGTH = 1;
