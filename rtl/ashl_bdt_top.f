@@ -39,6 +39,9 @@ rtl/tree/ashl_tree_engine.sv
 rtl/tree/ashl_tree.sv
 rtl/score/ashl_score_csa.sv
 rtl/score/ashl_score_items.sv
+rtl/score/ashl_score_part.sv
+rtl/score/ashl_score_align.sv
+rtl/score/ashl_score_casc.sv
 rtl/score/ashl_score.sv
 rtl/xform/ashl_xform_mac.sv
 rtl/xform/ashl_xform_lane.sv
@@ -48,5 +51,6 @@ rtl/xform/ashl_xform.sv
 rtl/dec/ashl_dec.sv
 rtl/lat/ashl_lat_fifo.sv
 rtl/lat/ashl_lat.sv
+rtl/top/ashl_casc_result.sv
 rtl/top/ashl_bdt_core.sv
 rtl/top/ashl_bdt_top.sv

@@ -213,6 +213,11 @@ package ashl_pkg;
   localparam int unsigned CASC_DEADLINE = 39;
   localparam int unsigned L_MIN_CASC_BASE = 78;
   localparam int unsigned CASC_KEEP = 4;
+  localparam int unsigned CASC_BEAT_LSB = 62;
+  localparam int unsigned CASC_FLAGS_LSB = 12;
+  localparam int unsigned CASC_GEN_LSB = 20;
+  localparam logic [FLAG_W-1:0] CASC_SENT_FLAGS =
+      FLAG_W'((1 << FLAG_LINK) | (1 << FLAG_LOCK) | (1 << FLAG_MARKER) | (1 << FLAG_MODEL));
 
   localparam int unsigned NUM_LANE_ERR_KINDS = 4;
   localparam int unsigned LANE_ERR_CRC = 0;
@@ -251,6 +256,14 @@ package ashl_pkg;
     logic [FLAG_W-1:0] flags;
     logic              sbe;
   } xing_ctx_t;
+
+  // Partial-score word of one crossing, as assembled from its three beats
+  typedef struct packed {
+    logic [XID_W-1:0]                   xid;
+    logic [FLAG_W-1:0]                  flags;
+    logic [GEN_W-1:0]                   gen;
+    logic [NUM_CLASSES-1:0][XSUM_W-1:0] xsum;
+  } casc_word_t;
 
   // Node as stored in the tree memories
   typedef struct packed {

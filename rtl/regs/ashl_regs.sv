@@ -82,6 +82,7 @@ module ashl_regs
   logic rd_model;
   logic [AXI_DATA_W-1:0] rd_data;
   logic refused_event;
+  logic [LAT_W-1:0] lmin;
 
   logic model_req_q;
   logic model_we_q;
@@ -212,6 +213,9 @@ module ashl_regs
     ar_addr_q <= ar_addr_d;
   end
 
+  // Intrinsic latency, which the wait point lengthens in the cascade build
+  assign lmin = CASCADE ? LAT_W'(L_MIN_CASC_BASE) + LAT_W'(cfg_q.casc_wait) : LAT_W'(L_MIN);
+
   // Write decode
   always_comb begin
     wr_refuse = 1'b0;
@@ -223,22 +227,26 @@ module ashl_regs
     end else if (is_lane_err_addr(aw_addr_q)) begin
       wr_refuse = 1'b0;
     end else if (is_trig_addr(aw_addr_q)) begin
-      wr_refuse = csr.menu_pending;
+      wr_refuse = CASCADE || csr.menu_pending;
     end else begin
       unique case (aw_addr_q)
-        REG_ID, REG_CONFIG, REG_STATUS, REG_LMIN, REG_LANE_LOCKED, REG_MENU_STATUS: ;
-        REG_CTRL, REG_LANE_ENABLE, REG_LOCK_CFG, REG_DEFAULT_DECISION: ;
-        REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERR_STICKY, REG_MENU_COMMIT: ;
+        REG_ID, REG_CONFIG, REG_STATUS, REG_LMIN, REG_LANE_LOCKED: ;
+        REG_CTRL, REG_LANE_ENABLE, REG_LOCK_CFG: ;
+        REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERR_STICKY: ;
+        REG_DEFAULT_DECISION, REG_MENU_COMMIT, REG_MENU_STATUS: wr_refuse = CASCADE;
         REG_SBE_COUNT, REG_DBE_COUNT, REG_MISSING_COUNT, REG_MARKER_ERRORS: ;
         REG_CASCADE_ERRORS: ;
         REG_RX_OFFSET: begin
           wr_refuse = !soft_reset_q || w_data_q[RX_OFFSET_W-1:0] < RX_OFFSET_W'(RX_OFFSET_MIN);
         end
         REG_LATENCY: begin
-          wr_refuse = !soft_reset_q || w_data_q[LAT_W-1:0] < LAT_W'(L_MIN)
+          wr_refuse = !soft_reset_q || w_data_q[LAT_W-1:0] < lmin
                       || w_data_q[LAT_W-1:0] > LAT_W'(L_MAX);
         end
-        REG_CASCADE_CFG: wr_refuse = !soft_reset_q;
+        REG_CASCADE_CFG: begin
+          wr_refuse = !soft_reset_q
+                      || (CASCADE && LAT_W'(L_MIN_CASC_BASE) + LAT_W'(w_data_q[7:4]) > cfg_q.latency);
+        end
         default: wr_refuse = 1'b1;
       endcase
     end
@@ -260,6 +268,7 @@ module ashl_regs
     end else if (is_lane_err_addr(ar_addr_q)) begin
       rd_data = AXI_DATA_W'(lane_count_q[ar_addr_q[7:4]][ar_addr_q[3:2]]);
     end else if (is_trig_addr(ar_addr_q)) begin
+      rd_refuse = CASCADE;
       unique case (ar_addr_q[3:2])
         2'd0: begin
           rd_data[0] = menu_q[ar_addr_q[6:4]].enable;
@@ -281,11 +290,14 @@ module ashl_regs
         REG_CTRL: rd_data[0] = soft_reset_q;
         REG_RX_OFFSET: rd_data[RX_OFFSET_W-1:0] = cfg_q.rx_offset;
         REG_LATENCY: rd_data[LAT_W-1:0] = cfg_q.latency;
-        REG_LMIN: rd_data[LAT_W-1:0] = LAT_W'(L_MIN);
+        REG_LMIN: rd_data[LAT_W-1:0] = lmin;
         REG_LANE_ENABLE: rd_data[NUM_LANES-1:0] = cfg_q.lane_enable;
         REG_LOCK_CFG: rd_data[15:0] = {cfg_q.lock_bad, cfg_q.lock_good};
         REG_LANE_LOCKED: rd_data[NUM_LANES-1:0] = csr.lane_locked;
-        REG_DEFAULT_DECISION: rd_data[NUM_TRIG:0] = {cfg_q.default_accept, cfg_q.default_trig};
+        REG_DEFAULT_DECISION: begin
+          rd_refuse = CASCADE;
+          rd_data[NUM_TRIG:0] = {cfg_q.default_accept, cfg_q.default_trig};
+        end
         REG_CASCADE_CFG: rd_data[7:0] = {cfg_q.casc_wait, 3'b000, cfg_q.casc_ignore};
         REG_IRQ_STATUS: rd_data[NUM_IRQ-1:0] = irq_status_q;
         REG_IRQ_ENABLE: rd_data[NUM_IRQ-1:0] = irq_enable_q;
@@ -295,8 +307,9 @@ module ashl_regs
         REG_MISSING_COUNT: rd_data[COUNTER_W-1:0] = missing_count_q;
         REG_MARKER_ERRORS: rd_data[COUNTER_W-1:0] = marker_count_q;
         REG_CASCADE_ERRORS: rd_data[COUNTER_W-1:0] = cascade_count_q;
-        REG_MENU_COMMIT: ;
+        REG_MENU_COMMIT: rd_refuse = CASCADE;
         REG_MENU_STATUS: begin
+          rd_refuse = CASCADE;
           rd_data[0] = csr.menu_pending;
           rd_data[16+:XID_W] = csr.menu_first_xid;
         end

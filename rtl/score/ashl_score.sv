@@ -3,13 +3,26 @@
 // carry-propagate add, then saturated once to 16 bits. The base scores and the
 // generation are banked items held as SECDED codewords in flops and decoded for
 // the bank of the crossing in the first stage. The three stages are: tree and
-// item decode, base add and carry-propagate add, saturation.
+// item decode, base add and carry-propagate add, saturation. The cascade
+// build sends the exact sums to the partner and replaces the saturation stage
+// by the partner add, which ends at T0 + 42 + W.
 module ashl_score
   import ashl_pkg::*;
-(
+#(
+    parameter bit CASCADE = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic dp_rst_ni,
+    input logic seq_locked_i,
+    input logic marker_i,
+    input logic [XID_W-1:0] marker_xid_i,
+    input logic casc_ignore_i,
+    input logic [3:0] casc_wait_i,
+    input logic casc_in_valid_i,
+    input logic [CASC_W-1:0] casc_in_data_i,
+    output logic casc_out_valid_o,
+    output logic [CASC_W-1:0] casc_out_data_o,
     ashl_esum_if.snk esum,
     ashl_load_if.score load,
     ashl_score_if.src score
@@ -133,28 +146,69 @@ module ashl_score
     end
   end
 
-  // Stage 3, saturation
-  always_ff @(posedge clk_i) begin
-    if (!dp_rst_ni) begin
-      score.valid <= 1'b0;
-    end else begin
-      score.valid <= s2_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    score.ctx  <= s2_ctx;
-    score.gen  <= s2_gen;
-    score.xsum <= s2_xsum;
-    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      if ($signed(s2_xsum[c]) > ScoreMax) begin
-        score.score[c] <= SCORE_W'(ScoreMax);
-      end else if ($signed(s2_xsum[c]) < ScoreMin) begin
-        score.score[c] <= SCORE_W'(ScoreMin);
+  if (CASCADE) begin : g_cascade
+    ashl_score_casc u_casc (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .dp_rst_ni       (dp_rst_ni),
+        .seq_locked_i    (seq_locked_i),
+        .marker_i        (marker_i),
+        .marker_xid_i    (marker_xid_i),
+        .ignore_i        (casc_ignore_i),
+        .wait_i          (casc_wait_i),
+        .load_wr_i       (load.wr_valid),
+        .load_bank_i     (load.bank),
+        .load_addr_i     (load.addr),
+        .load_wdata_i    (load.wdata[ITEM_W-1:0]),
+        .load_wcheck_i   (load.wcheck),
+        .esum_valid_i    (esum.valid),
+        .esum_ctx_i      (esum.ctx),
+        .base_dbe_i      (|item_dbe[NUM_CLASSES-1:0]),
+        .gen_i           (item_data[GenItem][GEN_W-1:0]),
+        .own_valid_i     (s2_valid),
+        .own_ctx_i       (s2_ctx),
+        .own_gen_i       (s2_gen),
+        .own_xsum_i      (s2_xsum),
+        .casc_in_valid_i (casc_in_valid_i),
+        .casc_in_data_i  (casc_in_data_i),
+        .casc_out_valid_o(casc_out_valid_o),
+        .casc_out_data_o (casc_out_data_o),
+        .score           (score)
+    );
+  end else begin : g_standalone
+    // Stage 3, saturation
+    always_ff @(posedge clk_i) begin
+      if (!dp_rst_ni) begin
+        score.valid <= 1'b0;
       end else begin
-        score.score[c] <= s2_xsum[c][SCORE_W-1:0];
+        score.valid <= s2_valid;
       end
     end
+
+    always_ff @(posedge clk_i) begin
+      score.ctx  <= s2_ctx;
+      score.gen  <= s2_gen;
+      score.xsum <= s2_xsum;
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        if ($signed(s2_xsum[c]) > ScoreMax) begin
+          score.score[c] <= SCORE_W'(ScoreMax);
+        end else if ($signed(s2_xsum[c]) < ScoreMin) begin
+          score.score[c] <= SCORE_W'(ScoreMin);
+        end else begin
+          score.score[c] <= s2_xsum[c][SCORE_W-1:0];
+        end
+      end
+    end
+
+    assign casc_out_valid_o = 1'b0;
+    assign casc_out_data_o  = '0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The partner ports and the cascade settings carry nothing here.
+    logic unused_casc;
+    assign unused_casc = ^{seq_locked_i, marker_i, marker_xid_i, casc_ignore_i, casc_wait_i,
+                           casc_in_valid_i, casc_in_data_i};
+    /* verilator lint_on UNUSEDSIGNAL */
   end
 
   /* verilator lint_off UNUSEDSIGNAL */

@@ -4,7 +4,9 @@
 // reset; banked model storage and the load bus stay on the hardware reset.
 module ashl_bdt_core
   import ashl_pkg::*;
-(
+#(
+    parameter bit CASCADE = 1'b0
+) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  logic              [NUM_LANES*LANE_W-1:0] link_data_i,
@@ -19,6 +21,10 @@ module ashl_bdt_core
     output logic                                     mon_valid_o,
     output logic                                     mon_sop_o,
     output logic              [           MON_W-1:0] mon_data_o,
+    input  logic                                     casc_in_valid_i,
+    input  logic              [          CASC_W-1:0] casc_in_data_i,
+    output logic                                     casc_out_valid_o,
+    output logic              [          CASC_W-1:0] casc_out_data_o,
     output logic                                     irq_o
 );
 
@@ -43,7 +49,9 @@ module ashl_bdt_core
   assign dp_rst_n = rst_ni && dp_rst_request_n;
 
   // Control
-  ashl_regs u_regs (
+  ashl_regs #(
+      .CASCADE(CASCADE)
+  ) u_regs (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .axi      (axi),
@@ -113,13 +121,24 @@ module ashl_bdt_core
   );
 
   // Back end
-  ashl_score u_score (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .dp_rst_ni(dp_rst_n),
-      .esum     (engine_sums),
-      .load     (load),
-      .score    (class_scores)
+  ashl_score #(
+      .CASCADE(CASCADE)
+  ) u_score (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .dp_rst_ni       (dp_rst_n),
+      .seq_locked_i    (csr.seq_locked),
+      .marker_i        (marker_i),
+      .marker_xid_i    (marker_xid_i),
+      .casc_ignore_i   (csr.cfg.casc_ignore),
+      .casc_wait_i     (csr.cfg.casc_wait),
+      .casc_in_valid_i (casc_in_valid_i),
+      .casc_in_data_i  (casc_in_data_i),
+      .casc_out_valid_o(casc_out_valid_o),
+      .casc_out_data_o (casc_out_data_o),
+      .esum            (engine_sums),
+      .load            (load),
+      .score           (class_scores)
   );
 
   ashl_xform u_xform (
@@ -131,15 +150,29 @@ module ashl_bdt_core
       .xout     (xout)
   );
 
-  ashl_dec u_dec (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .dp_rst_ni(dp_rst_n),
-      .veto_i   (veto_i),
-      .csr      (csr),
-      .xout     (xout),
-      .dec      (decision)
-  );
+  if (CASCADE) begin : g_result
+    ashl_casc_result u_result (
+        .csr (csr),
+        .xout(xout),
+        .dec (decision)
+    );
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The cascade top has no veto inputs.
+    logic unused_veto;
+    assign unused_veto = ^veto_i;
+    /* verilator lint_on UNUSEDSIGNAL */
+  end else begin : g_decision
+    ashl_dec u_dec (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .dp_rst_ni(dp_rst_n),
+        .veto_i   (veto_i),
+        .csr      (csr),
+        .xout     (xout),
+        .dec      (decision)
+    );
+  end
 
   ashl_lat u_lat (
       .clk_i      (clk_i),

@@ -62,22 +62,31 @@ module ashl_bdt_top
   assign s_axi_rdata = axi.rdata;
   assign s_axi_rresp = axi.rresp;
 
-  ashl_bdt_core u_core (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .link_data_i (link_data_i),
-      .link_valid_i(link_valid_i),
-      .link_sof_i  (link_sof_i),
-      .marker_i    (marker_i),
-      .marker_xid_i(marker_xid_i),
-      .veto_i      (veto_i),
-      .axi         (axi),
-      .dec_valid_o (dec_valid_o),
-      .dec_word_o  (dec_word_o),
-      .mon_valid_o (mon_valid_o),
-      .mon_sop_o   (mon_sop_o),
-      .mon_data_o  (mon_data_o),
-      .irq_o       (irq_o)
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The standalone build has no partial-score ports.
+  ashl_bdt_core #(
+      .CASCADE(1'b0)
+  ) u_core (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .link_data_i     (link_data_i),
+      .link_valid_i    (link_valid_i),
+      .link_sof_i      (link_sof_i),
+      .marker_i        (marker_i),
+      .marker_xid_i    (marker_xid_i),
+      .veto_i          (veto_i),
+      .axi             (axi),
+      .dec_valid_o     (dec_valid_o),
+      .dec_word_o      (dec_word_o),
+      .mon_valid_o     (mon_valid_o),
+      .mon_sop_o       (mon_sop_o),
+      .mon_data_o      (mon_data_o),
+      .casc_in_valid_i (1'b0),
+      .casc_in_data_i  ('0),
+      .casc_out_valid_o(),
+      .casc_out_data_o (),
+      .irq_o           (irq_o)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

@@ -1,0 +1,2 @@
+-f rtl/ashl_bdt_sva.f
+rtl/sva/ashl_casc_chk.sv

@@ -1,0 +1,93 @@
+// Ashland-BDT cascade top: flat ports around the core, with the partial-score
+// ports and no decision unit
+module ashl_bdt_cascade_top
+  import ashl_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic [NUM_LANES*LANE_W-1:0] link_data_i,
+    input  logic [       NUM_LANES-1:0] link_valid_i,
+    input  logic [       NUM_LANES-1:0] link_sof_i,
+    input  logic                        marker_i,
+    input  logic [           XID_W-1:0] marker_xid_i,
+    output logic                        dec_valid_o,
+    output logic [      DEC_WORD_W-1:0] dec_word_o,
+    output logic                        mon_valid_o,
+    output logic                        mon_sop_o,
+    output logic [           MON_W-1:0] mon_data_o,
+    input  logic                        casc_in_valid_i,
+    input  logic [          CASC_W-1:0] casc_in_data_i,
+    output logic                        casc_out_valid_o,
+    output logic [          CASC_W-1:0] casc_out_data_o,
+    input  logic                        s_axi_awvalid,
+    output logic                        s_axi_awready,
+    input  logic [      AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  logic [                 2:0] s_axi_awprot,
+    input  logic                        s_axi_wvalid,
+    output logic                        s_axi_wready,
+    input  logic [      AXI_DATA_W-1:0] s_axi_wdata,
+    input  logic [                 3:0] s_axi_wstrb,
+    output logic                        s_axi_bvalid,
+    input  logic                        s_axi_bready,
+    output logic [                 1:0] s_axi_bresp,
+    input  logic                        s_axi_arvalid,
+    output logic                        s_axi_arready,
+    input  logic [      AXI_ADDR_W-1:0] s_axi_araddr,
+    input  logic [                 2:0] s_axi_arprot,
+    output logic                        s_axi_rvalid,
+    input  logic                        s_axi_rready,
+    output logic [      AXI_DATA_W-1:0] s_axi_rdata,
+    output logic [                 1:0] s_axi_rresp,
+    output logic                        irq_o
+);
+
+  ashl_axil_if axi ();
+
+  // Protection bits carry nothing for this block
+  logic unused_prot;
+  assign unused_prot = ^{s_axi_awprot, s_axi_arprot};
+
+  // AXI4-Lite channels
+  assign axi.awvalid = s_axi_awvalid;
+  assign axi.awaddr = s_axi_awaddr;
+  assign axi.wvalid = s_axi_wvalid;
+  assign axi.wdata = s_axi_wdata;
+  assign axi.wstrb = s_axi_wstrb;
+  assign axi.bready = s_axi_bready;
+  assign axi.arvalid = s_axi_arvalid;
+  assign axi.araddr = s_axi_araddr;
+  assign axi.rready = s_axi_rready;
+  assign s_axi_awready = axi.awready;
+  assign s_axi_wready = axi.wready;
+  assign s_axi_bvalid = axi.bvalid;
+  assign s_axi_bresp = axi.bresp;
+  assign s_axi_arready = axi.arready;
+  assign s_axi_rvalid = axi.rvalid;
+  assign s_axi_rdata = axi.rdata;
+  assign s_axi_rresp = axi.rresp;
+
+  ashl_bdt_core #(
+      .CASCADE(1'b1)
+  ) u_core (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .link_data_i     (link_data_i),
+      .link_valid_i    (link_valid_i),
+      .link_sof_i      (link_sof_i),
+      .marker_i        (marker_i),
+      .marker_xid_i    (marker_xid_i),
+      .veto_i          ('0),
+      .axi             (axi),
+      .dec_valid_o     (dec_valid_o),
+      .dec_word_o      (dec_word_o),
+      .mon_valid_o     (mon_valid_o),
+      .mon_sop_o       (mon_sop_o),
+      .mon_data_o      (mon_data_o),
+      .casc_in_valid_i (casc_in_valid_i),
+      .casc_in_data_i  (casc_in_data_i),
+      .casc_out_valid_o(casc_out_valid_o),
+      .casc_out_data_o (casc_out_data_o),
+      .irq_o           (irq_o)
+  );
+
+endmodule

@@ -1,0 +1,28 @@
+// Result words of the cascade build: the transform's output goes to the latency
+// controller as a decision with no trigger bit, and no menu exists to commit.
+module ashl_casc_result
+  import ashl_pkg::*;
+(
+    ashl_csr_if.dec  csr,
+    ashl_xout_if.snk xout,
+    ashl_dec_if.src  dec
+);
+
+  assign dec.valid = xout.valid;
+  assign dec.ctx = xout.ctx;
+  assign dec.gen = xout.gen;
+  assign dec.score = xout.score;
+  assign dec.out = xout.out;
+  assign dec.trig = '0;
+  assign dec.accept = 1'b0;
+
+  assign csr.menu_pending = 1'b0;
+  assign csr.menu_first_xid = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The menu of the register block is refused in this build.
+  logic unused_menu;
+  assign unused_menu = ^{csr.cfg, csr.menu, csr.menu_commit};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
