@@ -1,10 +1,13 @@
 // Assertions for the score accumulator
 module ashl_score_chk
   import ashl_pkg::*;
-(
+#(
+    parameter bit CASCADE = 1'b0
+) (
     input logic                                     clk_i,
     input logic                                     rst_ni,
     input logic                                     dp_rst_ni,
+    input logic      [            3:0]              wait_i,
     input logic                                     esum_valid_i,
     input xing_ctx_t                                esum_ctx_i,
     input logic                                     score_valid_i,
@@ -24,35 +27,73 @@ module ashl_score_chk
     return sum[SCORE_W-1:0];
   endfunction
 
-  // Fixed latency and context
-  a_latency_fixed :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
-      esum_valid_i |-> ##LAT_SCORE score_valid_i);
+  if (!CASCADE) begin : g_standalone
+    // Fixed latency and context
+    a_latency_fixed :
+    assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
+        esum_valid_i |-> ##LAT_SCORE score_valid_i);
 
-  a_no_extra_score :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) score_valid_i |-> $past(
-      esum_valid_i, LAT_SCORE
-  ));
+    a_no_extra_score :
+    assert property (@(posedge clk_i) disable iff (!dp_rst_ni) score_valid_i |-> $past(
+        esum_valid_i, LAT_SCORE
+    ));
 
-  a_ctx_kept :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
-      score_valid_i |-> score_ctx_i.xid == $past(
-      esum_ctx_i.xid, LAT_SCORE
-  ) && score_ctx_i.bank == $past(
-      esum_ctx_i.bank, LAT_SCORE
-  ) && (score_ctx_i.flags & KeptFlags) == ($past(
-      esum_ctx_i.flags, LAT_SCORE
-  ) & KeptFlags));
+    a_ctx_kept :
+    assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
+        score_valid_i |-> score_ctx_i.xid == $past(
+        esum_ctx_i.xid, LAT_SCORE
+    ) && score_ctx_i.bank == $past(
+        esum_ctx_i.bank, LAT_SCORE
+    ) && (score_ctx_i.flags & KeptFlags) == ($past(
+        esum_ctx_i.flags, LAT_SCORE
+    ) & KeptFlags));
 
-  a_flags_only_grow :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) score_valid_i && $past(
-      esum_ctx_i.flags[FLAG_MODEL], LAT_SCORE
-  ) |-> score_ctx_i.flags[FLAG_MODEL]);
+    a_flags_only_grow :
+    assert property (@(posedge clk_i) disable iff (!dp_rst_ni) score_valid_i && $past(
+        esum_ctx_i.flags[FLAG_MODEL], LAT_SCORE
+    ) |-> score_ctx_i.flags[FLAG_MODEL]);
 
-  a_sbe_only_grows :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) score_valid_i && $past(
-      esum_ctx_i.sbe, LAT_SCORE
-  ) |-> score_ctx_i.sbe);
+    a_sbe_only_grows :
+    assert property (@(posedge clk_i) disable iff (!dp_rst_ni) score_valid_i && $past(
+        esum_ctx_i.sbe, LAT_SCORE
+    ) |-> score_ctx_i.sbe);
+  end else begin : g_cascade
+    // The partner add moves the scores to 4 + W cycles after the standalone
+    // stage, and flags may only be added to the crossing's own.
+    localparam int unsigned HistLen = LAT_SCORE + 4 + CASC_WAIT_MAX;
+
+    logic      [HistLen-1:0] valid_history;
+    xing_ctx_t               ctx_history   [HistLen];
+    logic      [        4:0] back;
+
+    assign back = 5'(LAT_SCORE + 3) + 5'(wait_i);
+
+    always_ff @(posedge clk_i) begin
+      if (!dp_rst_ni) begin
+        valid_history <= '0;
+      end else begin
+        valid_history <= {valid_history[HistLen-2:0], esum_valid_i};
+      end
+      ctx_history[0] <= esum_ctx_i;
+      for (int unsigned i = 1; i < HistLen; i++) begin
+        ctx_history[i] <= ctx_history[i-1];
+      end
+    end
+
+    a_latency_fixed :
+    assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
+        score_valid_i == valid_history[back]);
+
+    a_ctx_kept :
+    assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
+        score_valid_i |-> score_ctx_i.xid == ctx_history[back].xid
+        && score_ctx_i.bank == ctx_history[back].bank
+        && (score_ctx_i.flags & ctx_history[back].flags) == ctx_history[back].flags);
+
+    a_sbe_only_grows :
+    assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
+        score_valid_i && ctx_history[back].sbe |-> score_ctx_i.sbe);
+  end
 
   // One saturation of the exact sum
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
@@ -72,10 +113,13 @@ module ashl_score_chk
 
 endmodule
 
-bind ashl_score ashl_score_chk u_score_chk (
+bind ashl_score ashl_score_chk #(
+    .CASCADE(CASCADE)
+) u_score_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .dp_rst_ni    (dp_rst_ni),
+    .wait_i       (casc_wait_i),
     .esum_valid_i (esum.valid),
     .esum_ctx_i   (esum.ctx),
     .score_valid_i(score.valid),
