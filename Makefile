@@ -4,8 +4,10 @@ JOBS ?= $(shell nproc)
 BUILD := build
 RTL_F := rtl/ashl_bdt_top.f
 SVA_F := rtl/ashl_bdt_sva.f
+CASC_F := rtl/ashl_bdt_cascade_top.f
+CASC_SVA_F := rtl/ashl_bdt_cascade_sva.f
 MACROS := dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv
-UNITS := secded rx sort feat tree xform lat regs
+UNITS := secded rx sort feat tree xform lat regs casc
 SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
 	-j $(JOBS) --build-jobs $(JOBS) -O1
 export TMPDIR := /tmp
@@ -14,14 +16,18 @@ export TMPDIR := /tmp
 
 all: lint elab test
 
-# Verilator -Wall and slang on the shipped build; waivers live in dv/lint/verilator.vlt
+# Verilator -Wall and slang on both shipped tops; waivers live in dv/lint/verilator.vlt
 lint:
 	verilator --lint-only -Wall dv/lint/verilator.vlt -f $(RTL_F) $(MACROS) --top-module ashl_bdt_top
 	verilator --lint-only -Wall dv/lint/verilator.vlt -f $(RTL_F) -f $(SVA_F) $(MACROS) --top-module ashl_bdt_top
 	slang --top ashl_bdt_top -f $(RTL_F) $(MACROS)
 	slang --top ashl_bdt_top -f $(RTL_F) -f $(SVA_F) $(MACROS)
+	verilator --lint-only -Wall dv/lint/verilator.vlt -f $(CASC_F) $(MACROS) --top-module ashl_bdt_cascade_top
+	verilator --lint-only -Wall dv/lint/verilator.vlt -f $(CASC_F) -f $(CASC_SVA_F) $(MACROS) --top-module ashl_bdt_cascade_top
+	slang --top ashl_bdt_cascade_top -f $(CASC_F) $(MACROS)
+	slang --top ashl_bdt_cascade_top -f $(CASC_F) -f $(CASC_SVA_F) $(MACROS)
 
-# Yosys elaboration: no latch, loop, undriven or multiply driven net
+# Yosys elaboration of both tops: no latch, loop, undriven or multiply driven net
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl

@@ -1,17 +1,28 @@
-# Elaborate the whole standalone block and fail on latches, loops and bad drivers
-set files {}
-set list [open rtl/ashl_bdt_top.f]
-foreach line [split [read $list] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} { continue }
-  lappend files $line
+# Elaborate both tops of the block and fail on latches, loops and bad drivers
+proc read_list {path} {
+  set files {}
+  set list [open $path]
+  foreach line [split [read $list] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} { continue }
+    if {[string match "-f *" $line]} {
+      set files [concat $files [read_list [string trim [string range $line 3 end]]]]
+    } else {
+      lappend files $line
+    }
+  }
+  close $list
+  return $files
 }
-close $list
-yosys read_slang --top ashl_bdt_top {*}$files dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv
-yosys hierarchy -check -top ashl_bdt_top
-yosys proc
-yosys flatten
-yosys opt_clean
-yosys select -assert-none {t:$dlatch t:$adlatch t:$dlatchsr}
-yosys check -assert -noinit
-yosys log "elab: no latch, loop, undriven or multiply driven net"
+
+foreach {top list} {ashl_bdt_top rtl/ashl_bdt_top.f ashl_bdt_cascade_top rtl/ashl_bdt_cascade_top.f} {
+  yosys design -reset
+  yosys read_slang --top $top {*}[read_list $list] dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv
+  yosys hierarchy -check -top $top
+  yosys proc
+  yosys flatten
+  yosys opt_clean
+  yosys select -assert-none {t:$dlatch t:$adlatch t:$dlatchsr}
+  yosys check -assert -noinit
+  yosys log "elab: $top: no latch, loop, undriven or multiply driven net"
+}
