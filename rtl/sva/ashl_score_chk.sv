@@ -57,6 +57,12 @@ module ashl_score_chk
     assert property (@(posedge clk_i) disable iff (!dp_rst_ni) score_valid_i && $past(
         esum_ctx_i.sbe, LAT_SCORE
     ) |-> score_ctx_i.sbe);
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The wait point only moves the cascade build.
+    logic unused_wait;
+    assign unused_wait = ^wait_i;
+    /* verilator lint_on UNUSEDSIGNAL */
   end else begin : g_cascade
     // The partner add moves the scores to 4 + W cycles after the standalone
     // stage, and flags may only be added to the crossing's own.

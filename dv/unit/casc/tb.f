@@ -1,10 +1,16 @@
 rtl/common/ashl_pkg.sv
+rtl/common/ashl_axil_if.sv
+rtl/common/ashl_csr_if.sv
+rtl/common/ashl_mreq_if.sv
 rtl/common/ashl_score_if.sv
 rtl/common/ashl_secded_enc.sv
 rtl/common/ashl_secded_dec.sv
 rtl/common/ashl_item_bank.sv
+rtl/regs/ashl_regs.sv
 rtl/score/ashl_score_part.sv
 rtl/score/ashl_score_align.sv
 rtl/score/ashl_score_casc.sv
+rtl/sva/ashl_regs_chk.sv
 rtl/sva/ashl_casc_chk.sv
+dv/unit/casc/tb_casc_regs.sv
 dv/unit/casc/tb_casc.sv

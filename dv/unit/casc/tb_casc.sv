@@ -95,6 +95,18 @@ module tb_casc;
       .score           (score)
   );
 
+  // Registers of the cascade build, checked alongside
+  bit regs_done;
+  int regs_passed;
+  int regs_failed;
+
+  tb_casc_regs u_regs_tb (
+      .clk_i   (clk),
+      .done_o  (regs_done),
+      .passed_o(regs_passed),
+      .failed_o(regs_failed)
+  );
+
   // Check bits of the XF_CTRL loads
   logic [CHECK_W-1:0] ctrl_check;
 
@@ -590,6 +602,9 @@ module tb_casc;
     dp_rst_cmd = 1'b0;
     repeat (2) next_cycle();
     check(result_count > 2000, $sformatf("%0d results compared", result_count));
+    check(regs_done, "register checks finished");
+    passed += regs_passed;
+    failed += regs_failed;
     $display("casc: %0d passed, %0d failed", passed, failed);
     $finish;
   end

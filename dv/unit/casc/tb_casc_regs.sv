@@ -1,0 +1,209 @@
+// Registers of the cascade build, driven over AXI4-Lite and checked against the specification
+module tb_casc_regs
+  import ashl_pkg::*;
+(
+    input  logic clk_i,
+    output bit   done_o,
+    output int   passed_o,
+    output int   failed_o
+);
+
+  localparam logic [1:0] Okay = 2'b00;
+  localparam logic [1:0] SlvErr = 2'b10;
+
+  logic rst_n;
+  logic dp_rst_n;
+  logic irq;
+  logic cascade_event;
+
+  ashl_axil_if axi ();
+  ashl_csr_if csr ();
+  ashl_mreq_if mreq ();
+
+  ashl_regs #(
+      .CASCADE(1'b1)
+  ) u_regs (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .axi      (axi),
+      .csr      (csr),
+      .mreq     (mreq),
+      .dp_rst_no(dp_rst_n),
+      .irq_o    (irq)
+  );
+
+  // Stand-ins for the rest of the core
+  assign csr.lane_crc = '0;
+  assign csr.lane_length = '0;
+  assign csr.lane_timing = '0;
+  assign csr.lane_xid = '0;
+  assign csr.marker_error = 1'b0;
+  assign csr.lock_lost = 1'b0;
+  assign csr.seq_locked_evt = 1'b0;
+  assign csr.seq_locked = 1'b0;
+  assign csr.lane_locked = '0;
+  assign csr.menu_pending = 1'b0;
+  assign csr.menu_first_xid = '0;
+  assign csr.link_flagged = 1'b0;
+  assign csr.model_sbe = 1'b0;
+  assign csr.model_dbe = 1'b0;
+  assign csr.missing = 1'b0;
+  assign csr.xform_flagged = 1'b0;
+  assign csr.cascade_error = cascade_event;
+  assign mreq.ack = 1'b0;
+  assign mreq.err = 1'b0;
+  assign mreq.rdata = '0;
+  assign mreq.swap_armed = 1'b0;
+  assign mreq.swap_draining = 1'b0;
+  assign mreq.swap_done = 1'b0;
+  assign mreq.shadow_write_refused = 1'b0;
+  assign mreq.swap_cancelled = 1'b0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed_o++;
+    end else begin
+      failed_o++;
+      $display("FAIL registers: %s", what);
+    end
+  endfunction
+
+  // One transaction at a time, address and data together. The slave holds its
+  // READY signals high while idle, so a transaction is taken in its first cycle.
+  task automatic write(logic [AXI_ADDR_W-1:0] addr, logic [AXI_DATA_W-1:0] data,
+                       logic [1:0] expected);
+    while (!(axi.awready && axi.wready)) @(negedge clk_i);
+    axi.awvalid = 1'b1;
+    axi.awaddr  = addr;
+    axi.wvalid  = 1'b1;
+    axi.wdata   = data;
+    axi.wstrb   = 4'hF;
+    @(negedge clk_i);
+    axi.awvalid = 1'b0;
+    axi.wvalid  = 1'b0;
+    axi.bready  = 1'b1;
+    while (!axi.bvalid) @(negedge clk_i);
+    check(axi.bresp == expected, $sformatf("write 0x%04h answered %0d", addr, axi.bresp));
+    @(negedge clk_i);
+    axi.bready = 1'b0;
+  endtask
+
+  task automatic read(logic [AXI_ADDR_W-1:0] addr, logic [1:0] expected,
+                      output logic [AXI_DATA_W-1:0] data);
+    while (!axi.arready) @(negedge clk_i);
+    axi.arvalid = 1'b1;
+    axi.araddr  = addr;
+    @(negedge clk_i);
+    axi.arvalid = 1'b0;
+    axi.rready  = 1'b1;
+    while (!axi.rvalid) @(negedge clk_i);
+    check(axi.rresp == expected, $sformatf("read 0x%04h answered %0d", addr, axi.rresp));
+    data = axi.rdata;
+    @(negedge clk_i);
+    axi.rready = 1'b0;
+  endtask
+
+  task automatic expect_read(logic [AXI_ADDR_W-1:0] addr, logic [AXI_DATA_W-1:0] expected);
+    logic [AXI_DATA_W-1:0] data;
+    read(addr, Okay, data);
+    check(data == expected, $sformatf(
+          "read 0x%04h gave 0x%08h, expected 0x%08h", addr, data, expected));
+  endtask
+
+  task automatic expect_refused_read(logic [AXI_ADDR_W-1:0] addr);
+    logic [AXI_DATA_W-1:0] data;
+    read(addr, SlvErr, data);
+    check(data == '0, $sformatf("refused read 0x%04h gave data", addr));
+  endtask
+
+  initial begin
+    logic [AXI_DATA_W-1:0] data;
+    done_o = 1'b0;
+    passed_o = 0;
+    failed_o = 0;
+    rst_n = 1'b0;
+    cascade_event = 1'b0;
+    axi.awvalid = 1'b0;
+    axi.awaddr = '0;
+    axi.wvalid = 1'b0;
+    axi.wdata = '0;
+    axi.wstrb = '0;
+    axi.bready = 1'b0;
+    axi.arvalid = 1'b0;
+    axi.araddr = '0;
+    axi.rready = 1'b0;
+    repeat (3) @(negedge clk_i);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk_i);
+
+    // Identity and the intrinsic latency at W = 0
+    read(REG_CONFIG, Okay, data);
+    check(data[12] == 1'b1, "CONFIG.variant reads 1");
+    expect_read(REG_LMIN, 32'd78);
+    expect_read(REG_LATENCY, 32'd80);
+
+    // Path-length registers in soft reset: LMIN follows the wait point
+    write(REG_CASCADE_CFG, 32'h21, Okay);
+    expect_read(REG_CASCADE_CFG, 32'h21);
+    expect_read(REG_LMIN, 32'd80);
+    check(csr.cfg.casc_wait == 4'd2 && csr.cfg.casc_ignore, "wait point and IGNORE reach the core");
+    write(REG_CASCADE_CFG, 32'h30, SlvErr);
+    expect_read(REG_CASCADE_CFG, 32'h21);
+    write(REG_LATENCY, 32'd79, SlvErr);
+    write(REG_LATENCY, 32'd93, Okay);
+    write(REG_CASCADE_CFG, 32'hF0, Okay);
+    expect_read(REG_LMIN, 32'd93);
+    write(REG_LATENCY, 32'd92, SlvErr);
+    write(REG_LATENCY, 32'd176, Okay);
+    write(REG_LATENCY, 32'd177, SlvErr);
+    write(REG_CASCADE_CFG, 32'h00, Okay);
+    write(REG_LATENCY, 32'd78, Okay);
+    write(REG_LATENCY, 32'd77, SlvErr);
+    expect_read(REG_LATENCY, 32'd78);
+
+    // Not writable once running
+    write(REG_CTRL, 32'h0, Okay);
+    write(REG_CASCADE_CFG, 32'h00, SlvErr);
+    write(REG_LATENCY, 32'd100, SlvErr);
+    expect_read(REG_LATENCY, 32'd78);
+
+    // No trigger menu and no default decision
+    write(REG_ERR_STICKY, 32'h7, Okay);
+    for (int b = 0; b < NUM_TRIG; b += 7) begin
+      for (int k = 0; k < 3; k++) begin
+        write(REG_TRIG + AXI_ADDR_W'(16 * b + 4 * k), 32'h1, SlvErr);
+        expect_refused_read(REG_TRIG + AXI_ADDR_W'(16 * b + 4 * k));
+      end
+    end
+    write(REG_MENU_COMMIT, 32'h1, SlvErr);
+    expect_refused_read(REG_MENU_COMMIT);
+    write(REG_MENU_STATUS, 32'h0, SlvErr);
+    expect_refused_read(REG_MENU_STATUS);
+    write(REG_DEFAULT_DECISION, 32'h1FF, SlvErr);
+    expect_refused_read(REG_DEFAULT_DECISION);
+    check(csr.cfg.default_trig == '0 && !csr.cfg.default_accept, "default decision stays zero");
+    check(csr.menu == '0, "menu stays zero");
+    expect_read(REG_ERR_STICKY, 32'h1);
+
+    // CASCADE_ERRORS counts every flagged crossing and raises its interrupt
+    write(REG_IRQ_STATUS, 32'hFFFF, Okay);
+    write(REG_CASCADE_ERRORS, 32'h0, Okay);
+    for (int i = 0; i < 3; i++) begin
+      cascade_event = 1'b1;
+      @(negedge clk_i);
+      cascade_event = 1'b0;
+      repeat (10) @(negedge clk_i);
+    end
+    expect_read(REG_CASCADE_ERRORS, 32'd3);
+    read(REG_IRQ_STATUS, Okay, data);
+    check(data[IRQ_CASCADE_ERROR], "CASCADE_ERROR interrupt source set");
+
+    done_o = 1'b1;
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_outputs;
+  assign unused_outputs = ^{dp_rst_n, irq, mreq.req, mreq.we, mreq.addr, mreq.wdata};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
