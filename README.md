@@ -61,7 +61,7 @@ The ports, registers and timing are specified in
 
 | folder | contents |
 |---|---|
-| `rtl/` | RTL by unit, with the file lists `ashl_bdt_top.f` and `ashl_bdt_sva.f` (bound checkers) |
+| `rtl/` | RTL by unit, with the file lists `ashl_bdt_top.f`, `ashl_bdt_cascade_top.f` and their bound checkers `ashl_bdt_sva.f`, `ashl_bdt_cascade_sva.f` |
 | `dv/model/` | Python and NumPy reference model and case generator |
 | `dv/tb/` | top-level testbench |
 | `dv/unit/` | unit testbenches |
@@ -87,9 +87,9 @@ It runs `make lint`, `make elab`, `make test` and `make mutants` in turn, and
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the block, with and without the checkers |
-| `make elab` | Yosys elaboration of the whole block; fails on a latch, a loop, or an undriven or multiply driven net |
-| `make test` | model self-test, nine unit testbenches and 23 top-level cases, all on fixed seeds from random initial state with assertions on |
+| `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers |
+| `make elab` | Yosys elaboration of both tops; fails on a latch, a loop, or an undriven or multiply driven net |
+| `make test` | model self-test, ten unit testbenches and 23 top-level cases, all on fixed seeds from random initial state with assertions on |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
 | `make mutant-equiv` | the eqy proof of the mutant listed as equivalent (outside CI) |
 | `make synth-units` | synthesis and slow-corner timing of the sorter, one tree engine and the transform (outside CI) |
@@ -117,7 +117,9 @@ fifth of the period on the far side. They are not sign-off figures.
 
 - The monitor (rate counters, spy buffer, playback injector) is not built, and
   its registers are not in the map yet.
-- The cascade top `ashl_bdt_cascade_top` is specified but not built.
+- The cascade top `ashl_bdt_cascade_top` is checked by the unit testbench of
+  its score path and registers (`unit-casc`) and by its bound checkers only.
+  No top-level case runs it yet.
 - The coverage and formal targets are not written yet. They join CI once every
   unit, the monitor and the cascade port included, runs at the top level.
 - `make pnr` and the full-size `make synth` have not been run. One tree engine
