@@ -76,6 +76,7 @@ synth-units:
 	syn/unit_timing.sh ashl_sort_syn syn/sort/sort.f
 	syn/unit_timing.sh ashl_tree_engine syn/tree/engine.f
 	syn/unit_timing.sh ashl_xform_syn syn/xform/xform.f
+	syn/unit_timing.sh ashl_score_casc_syn syn/score/score_casc.f
 
 clean:
 	rm -rf $(BUILD)
