@@ -1309,9 +1309,13 @@ of range, is refused. They always read back.
 Interrupts
 ~~~~~~~~~~
 
-``irq_o`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. An event
-sets its status bit. Writing 1 to a status bit clears it, but an event in the
-same cycle wins and the bit stays set.
+``irq_o`` is high in every cycle in which ``IRQ_STATUS & IRQ_ENABLE``, as
+held in that cycle, is non-zero. An event in cycle ``E`` sets its status bit
+at the end of ``E``, so the bit reads as set and drives ``irq_o`` from cycle
+``E + 1``. Writing 1 to a status bit clears it, but an event in the same
+cycle wins and the bit stays set. A write of ``IRQ_STATUS`` or
+``IRQ_ENABLE`` accepted in cycle ``A`` changes ``irq_o`` from cycle
+``A + 2``, as for every register.
 
 .. list-table::
    :header-rows: 1
@@ -1361,6 +1365,33 @@ same cycle wins and the bit stays set.
    * - 13
      - ``PB_DONE``
      - playback ended
+
+The event cycle ``E`` of each source is given below. ``M`` is the marker
+cycle of the slot concerned, ``T0`` and ``L`` are those of the crossing
+concerned, and ``A`` is the cycle in which a write was accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - event cycle ``E``
+   * - ``LINK_ERROR``, ``MODEL_SBE``, ``MODEL_DBE``, ``MISSING``,
+       ``CASCADE_ERROR``, ``XFORM``, ``RATE_DONE``, ``SPY_FROZEN``
+     - ``T0 + L`` of the crossing
+   * - ``LOCK_LOST``
+     - ``T0 + 3`` of the crossing whose frame unlocked the lane
+   * - ``MARKER_ERROR``
+     - ``M + 12`` of the slot with the marker error
+   * - ``SEQ_LOCKED``
+     - ``M + 1`` of the locking marker
+   * - ``SWAP_DONE``
+     - ``M + 144`` of the swap slot, or ``A + 3`` when a write of
+       ``CTRL`` that sets ``SOFT_RESET`` or ``RELOCK`` ends the drain
+   * - ``REFUSED``
+     - the cycle before the refused access's response is presented
+       (``s_axi_bvalid`` or ``s_axi_rvalid`` rises)
+   * - ``PB_DONE``
+     - the last cycle of the last played crossing, ``M + R - K + 10``
 
 AXI4-Lite behaviour
 ~~~~~~~~~~~~~~~~~~~
