@@ -995,9 +995,15 @@ A write of ``PB_CTRL`` with ``START`` set arms playback at crossing ID
 ``XID``, and one with ``STOP`` set ends a running playback before crossing
 ``XID``, so ``XID - 1`` is the last played. The ``XID`` of either must be
 ahead of the current slot under the same rule as a swap arm (see `Bank
-swap`_). ``START`` is refused while playback is armed or running and while
-the sequencer is unlocked, ``STOP`` is refused unless playback is running, and
-a write with both set is refused. A write to ``PB_CFG``, ``PB_ADDR``,
+swap`_). Playback is armed from the cycle the ``START`` write takes effect
+until the first cycle of the first played crossing, running from then until
+the last cycle of the last played crossing, and off from the next cycle on.
+``START`` is refused while playback is armed or running and while the
+sequencer is unlocked. ``STOP`` is refused unless playback is running, and
+also after an earlier ``STOP`` of the same run was accepted. A ``STOP`` whose
+crossing comes after the end set by ``COUNT`` is accepted and changes
+nothing. A write with both set is refused, and one with neither has no
+effect. A write to ``PB_CFG``, ``PB_ADDR``,
 ``PB_DATA_LO`` or ``PB_DATA_HI`` is refused while playback is armed or
 running. Either reset disarms and ends playback without setting
 ``PB_DONE``.
