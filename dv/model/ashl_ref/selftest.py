@@ -4,7 +4,7 @@ import sys
 
 import numpy as np
 
-from . import batch, crc, datapath, events, image, models, secded, system, xform
+from . import batch, crc, datapath, events, image, models, playback, secded, system, xform
 
 results = []
 
@@ -191,10 +191,87 @@ def test_lanes():
     check("length", kinds[4][5] == {system.KIND_LENGTH} and kinds[5][5] == set())
 
 
+class StubBlock:
+    """Just enough of the block for the injector's register and view checks."""
+
+    def __init__(self, stream):
+        self.stream = stream
+        self.rx = 8
+        self.now = 100
+        self.refused = 0
+        self.refreshed = 0
+
+    def refuse(self):
+        self.refused += 1
+        return system.SLVERR
+
+    def refresh_lanes(self):
+        self.refreshed += 1
+
+
+def test_playback():
+    rng = np.random.default_rng(12)
+    skews = [0, 8, 3]
+
+    def record(k):
+        lanes = [(skews[n % 3], 0, [int(v) for v in rng.integers(0, 1 << 47, size=11)])
+                 for n in range(16)]
+        return system.SlotRecord((0x7FE + k) % 4096, 0, (0x7FE + k) % 4096, 0, lanes, "background")
+
+    stream = [record(k) for k in range(12)]
+    block = StubBlock(stream)
+    injector = playback.Playback(block)
+
+    # Image through the address and data registers
+    injector.write(playback.PB_ADDR, (5 << 12) | 86)
+    for value in (1, 2, 3):
+        injector.write(playback.PB_DATA_LO, value)
+        injector.write(playback.PB_DATA_HI, value << 8)
+    check("pb image wrap", injector.image[5][86] == 0x100_00000001
+          and injector.image[5][0] == 0x300_00000003
+          and injector.read(playback.PB_ADDR)[0] == (5 << 12) | 1)
+    injector.write(playback.PB_ADDR, 88)
+    check("pb word 88 refused", injector.write(playback.PB_DATA_HI, 0) == system.SLVERR
+          and injector.read(playback.PB_ADDR)[0] == 88 and block.refused == 1)
+
+    # Frames 0 to 3, frame 2 lane 4 with a bad CRC and frame 3 lane 6 with a wrong ID
+    for lane in range(16):
+        for f in range(4):
+            objects = [int(v) for v in rng.integers(0, 1 << 47, size=11)]
+            xid = stream[4 + f].true_xid ^ (0x10 if (lane, f) == (6, 3) else 0)
+            words = crc.frame_words(lane, xid, objects, crc_error=(lane, f) == (4, 2))
+            injector.image[lane][11 * f:11 * f + 11] = words
+
+    def play(cfg):
+        span = playback.Span(4, cfg, [list(lane) for lane in injector.image], 8)
+        injector.spans = [span]
+        return system.lane_results(stream, 8, injector.view)
+
+    kinds, data = play(3 | (3 << 4) | (4 << 16))
+    length, timing = {system.KIND_LENGTH}, {system.KIND_TIMING}
+    check("pb equal skew", all(not kinds[k][2] for k in range(12)), [kinds[k][2] for k in range(12)])
+    check("pb late lane cut at entry",
+          kinds[3][0] == length and all(not kinds[k][0] for k in range(12) if k != 3),
+          [kinds[k][0] for k in range(12)])
+    check("pb early lane cut at entry, missing at exit",
+          kinds[4][1] == length and kinds[8][1] == timing
+          and all(not kinds[k][1] for k in range(12) if k not in (4, 8)), [kinds[k][1] for k in range(12)])
+    check("pb rewrites ID and CRC", not kinds[6][4] and not kinds[7][6])
+    played = [[w & events.MASK48 for w in injector.image[9][11 * (k % 3):11 * (k % 3) + 11]]
+              for k in range(4)]
+    check("pb frame k mod F", all(data[4 + k][9] == played[k] for k in range(4)))
+    kinds, _ = play(4 | (3 << 4) | (1 << 8) | (4 << 16))
+    check("pb keep", kinds[6][4] == {system.KIND_CRC} and kinds[7][6] == {system.KIND_XID}
+          and not kinds[5][4] and not kinds[6][6], (kinds[6][4], kinds[7][6]))
+    kinds, _ = play(4 | (3 << 4) | (1 << 8) | (8 << 16))
+    check("pb keep, IDs of another slot", all(system.KIND_XID in kinds[k][2] for k in range(8, 12)))
+
+
 def main():
     for test in (test_crc, test_secded, test_pade, test_horner_headroom, test_accuracy,
                  test_transform, test_datapath, test_trees, test_batch, test_lanes):
         test()
+    test_playback()
     passed = sum(results)
     failed = len(results) - passed
     print(f"model: {passed} passed, {failed} failed")

@@ -4,7 +4,7 @@ import heapq
 
 import numpy as np
 
-from . import datapath, image, secded, xform
+from . import datapath, image, playback, secded, xform
 
 SLOT_CYCLES = 11
 L_MIN = 76
@@ -57,9 +57,11 @@ SLVERR = 2
 FLAG_LINK, FLAG_LOCK, FLAG_MARKER, FLAG_MODEL, FLAG_CASCADE, FLAG_MISSING, FLAG_XFORM = range(7)
 (IRQ_LINK_ERROR, IRQ_LOCK_LOST, IRQ_MARKER_ERROR, IRQ_MODEL_SBE, IRQ_MODEL_DBE, IRQ_SWAP_DONE,
  IRQ_MISSING, IRQ_CASCADE_ERROR, IRQ_REFUSED, IRQ_XFORM, IRQ_SEQ_LOCKED) = range(11)
+IRQ_PB_DONE = 13
 KIND_CRC, KIND_LENGTH, KIND_TIMING, KIND_XID = range(4)
 
 FAULT_NONE, FAULT_CRC, FAULT_MISSING, FAULT_LATE, FAULT_EARLY, FAULT_XID, FAULT_LENGTH = range(7)
+FAULT_GARBAGE = 7
 MARKER_NORMAL, MARKER_MISSING, MARKER_MISTIMED, MARKER_WRONG_ID = range(4)
 
 # Longest time an operation can take, from its start to the start of the next one
@@ -106,8 +108,12 @@ def slot_marker(slot):
 
 # Lane receive checks
 
-def lane_results(stream, rx_offset):
-    """Per slot and lane: the set of failed checks and the in-window words."""
+def lane_results(stream, rx_offset, view=None):
+    """Per slot and lane: the set of failed checks and the in-window words.
+
+    view(lane, frames) may replace what the receiver sees on a lane. A frame's
+    fault is a fault code or, for frames built by the view, a frozenset of
+    check kinds."""
     count = len(stream)
     kinds = [[set() for _ in range(16)] for _ in range(count)]
     data = [[[0] * 11 for _ in range(16)] for _ in range(count)]
@@ -116,7 +122,7 @@ def lane_results(stream, rx_offset):
         for k, record in enumerate(stream):
             skew, fault, words = record.lanes[lane]
             marker = slot_marker(k)
-            if fault == FAULT_MISSING:
+            if fault in (FAULT_MISSING, FAULT_GARBAGE):
                 continue
             if fault == FAULT_LATE:
                 start = marker + rx_offset + 1
@@ -130,25 +136,29 @@ def lane_results(stream, rx_offset):
                 cycles = [start + i for i in range(11)]
             frames.append([start, k, fault, cycles, words])
         frames.sort(key=lambda frame: frame[0])
+        if view is not None:
+            frames = view(lane, frames)
 
         for index, (start, k, fault, cycles, words) in enumerate(frames):
             cut = frames[index + 1][0] if index + 1 < len(frames) else None
             presented = [c for c in cycles if cut is None or c < cut]
-            full = fault != FAULT_LENGTH and len(presented) == 11
+            full = len(presented) == 11 and presented[-1] == start + 10
+            errors = fault if isinstance(fault, frozenset) else frozenset(
+                {FAULT_CRC: [KIND_CRC], FAULT_XID: [KIND_XID]}.get(fault, []))
             slot = (start - rx_offset + 8) // SLOT_CYCLES
             window_start = slot_marker(slot) + rx_offset - 8
             offset = start - window_start
             if offset <= 8:
                 if not 0 <= slot < count:
                     continue
-                if kinds[slot][lane] & {-1}:
-                    raise ModelError("two frames in one window")
+                if kinds[slot][lane] & {-1} and not full:
+                    raise ModelError("two frames in one window, the later one cut")
                 kinds[slot][lane].add(-1)
                 if not full:
                     kinds[slot][lane].add(KIND_LENGTH)
-                elif fault == FAULT_CRC:
+                elif KIND_CRC in errors:
                     kinds[slot][lane].add(KIND_CRC)
-                if fault == FAULT_XID:
+                if KIND_XID in errors:
                     kinds[slot][lane].add(KIND_XID)
                 data[slot][lane] = list(words)
             elif offset == 9:
@@ -191,8 +201,8 @@ class Block:
         self.latency = latency
         self.stored = [{}, {}]
         self.views = [datapath.BankView(self.stored[0]), datapath.BankView(self.stored[1])]
-        self.lane_kinds, self.lane_data = lane_results(stream, rx_offset)
-        self.lane_words = np.array(self.lane_data, dtype=np.int64).reshape(len(stream), 16, 11)
+        self.playback = playback.Playback(self)
+        self.refresh_lanes()
         self.expect = []
         self.events = []
         self.sequence = 0
@@ -202,6 +212,11 @@ class Block:
         for k in range(len(stream)):
             self.push(slot_marker(k), "slot", k)
         self.hardware_reset()
+
+    def refresh_lanes(self):
+        """Receive checks and words as the receiver sees them, playback included."""
+        self.lane_kinds, self.lane_data = lane_results(self.stream, self.rx, self.playback.view)
+        self.lane_words = np.array(self.lane_data, dtype=np.int64).reshape(len(self.stream), 16, 11)
 
     # Reset state
 
@@ -226,6 +241,7 @@ class Block:
         self.drain_end = None
         self.last_swap = 0
         self.last_swap_known = True
+        self.playback.hardware_reset()
         self.datapath_reset()
 
     def datapath_reset(self):
@@ -249,6 +265,9 @@ class Block:
             time, _, kind, payload = heapq.heappop(self.events)
             self.now = time
             getattr(self, "on_" + kind)(payload)
+
+    def on_playback(self, payload):
+        self.playback.on_event(payload)
 
     def events_between(self, low, high, kinds):
         return [e for e in self.events if low <= e[0] <= high and e[2] in kinds]
@@ -441,6 +460,7 @@ class Block:
         if self.armed:
             self.armed = False
             self.sticky |= 4
+        self.playback.soft_reset()
         self.soft_reset = 1
         self.datapath_reset()
 
@@ -495,7 +515,7 @@ class Block:
         if addr in (LANE_ENABLE, LOCK_CFG, DEFAULT_DECISION, IRQ_ENABLE, MODEL_ADDR,
                     MODEL_WDATA_HI, MODEL_INJECT_LO, MODEL_INJECT_HI):
             width = {LANE_ENABLE: 0xFFFF, LOCK_CFG: 0xFFFF, DEFAULT_DECISION: 0x1FF,
-                     IRQ_ENABLE: 0x7FF, MODEL_ADDR: 0xFFFF, MODEL_WDATA_HI: 0x3FFF,
+                     IRQ_ENABLE: 0x3FFF, MODEL_ADDR: 0xFFFF, MODEL_WDATA_HI: 0x3FFF,
                      MODEL_INJECT_LO: 0xFFFFFFFF, MODEL_INJECT_HI: 0x7F3FFF}[addr]
             regs[addr] = data & width
             return OKAY
@@ -527,6 +547,8 @@ class Block:
             if data & 1:
                 self.commit_pending = True
             return OKAY
+        if addr in playback.REGISTERS:
+            return self.playback.write(addr, data)
         return self.refuse()
 
     def model_write(self, data):
@@ -624,6 +646,8 @@ class Block:
             return self.staged[(addr - TRIG) // 16][(addr & 0xF) // 4], OKAY
         if addr == MENU_STATUS:
             return int(self.commit_pending) | (self.menu_first << 16), OKAY
+        if addr in playback.REGISTERS:
+            return self.playback.read(addr)
         return 0, self.refuse()
 
     # Running a case
@@ -643,6 +667,7 @@ class Block:
                 continue
             if op.op == "END":
                 self.advance(float("inf"))
+                self.playback.finish()
                 continue
             if op.slot == "asap":
                 op.slot = max(0, -(-(done_high + 1 - op.phase) // SLOT_CYCLES))
@@ -679,6 +704,9 @@ class Block:
             done_low, done_high = low + 2, high + span
 
     def check_stable(self, op, low, high):
+        if op.addr in playback.REGISTERS and op.op in ("R", "W"):
+            self.playback.check_stable(op, low, high)
+            return
         if op.op == "R" and op.addr in (ID, CONFIG, CTRL, LMIN, RX_OFFSET, LATENCY, LOCK_CFG, LANE_ENABLE,
                                         DEFAULT_DECISION, IRQ_ENABLE):
             return
