@@ -68,7 +68,16 @@ class tb_cover;
 
   function void summary();
     string missed = "";
-    string fault_names[NUM_FAULTS] = '{"none", "crc", "missing", "late", "early", "xid", "length"};
+    string fault_names[NUM_FAULTS] = '{
+        "none",
+        "crc",
+        "missing",
+        "late",
+        "early",
+        "xid",
+        "length",
+        "garbage"
+    };
     string marker_names[NUM_MARKER_KINDS] = '{"normal", "missing", "mistimed", "wrong_id"};
     string line = "cover: faults";
     foreach (fault_count[i]) begin

@@ -72,6 +72,20 @@ class tb_link_source;
     end
   endfunction
 
+  // Random words, valids and frame starts over the frame's cycles, for playback to hide
+  local function void place_garbage(int slot, int lane);
+    int start = frame_start(slot, lane) + LEAD;
+    int base = lane * length;
+
+    for (int i = start; i < start + FRAME_WORDS; i++) begin
+      cell_word[base+i]  = {$urandom, $urandom};
+      cell_valid[base+i] = 1'($urandom_range(1, 0));
+      cell_sof[base+i]   = cell_valid[base+i] && $urandom_range(3, 0) == 0;
+      cell_slot[base+i]  = -1;
+      cell_index[base+i] = -1;
+    end
+  endfunction
+
   function void build();
     length = SLOT_CYCLES * cs.num_slots + cs.rx_offset + FRAME_WORDS + 2 + 2 * LEAD;
     cell_word = new[NUM_LANES * length];
@@ -86,7 +100,8 @@ class tb_link_source;
     // Frame starts rise with the slot number on every lane, so slot order is start order
     for (int slot = 0; slot < cs.num_slots; slot++)
     for (int lane = 0; lane < NUM_LANES; lane++)
-    if (cs.slots[slot].fault[lane] != FAULT_MISSING) place_frame(slot, lane);
+    if (cs.slots[slot].fault[lane] == FAULT_GARBAGE) place_garbage(slot, lane);
+    else if (cs.slots[slot].fault[lane] != FAULT_MISSING) place_frame(slot, lane);
 
     for (int lane = 0; lane < NUM_LANES; lane++)
     for (int i = 0; i < length; i++) begin

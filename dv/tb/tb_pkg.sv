@@ -24,7 +24,8 @@ package tb_pkg;
   localparam int unsigned FAULT_EARLY = 4;
   localparam int unsigned FAULT_XID = 5;
   localparam int unsigned FAULT_LENGTH = 6;
-  localparam int unsigned NUM_FAULTS = 7;
+  localparam int unsigned FAULT_GARBAGE = 7;
+  localparam int unsigned NUM_FAULTS = 8;
 
   // Marker kinds of xings.txt
   localparam int unsigned MARKER_NORMAL = 0;
