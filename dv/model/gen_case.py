@@ -11,7 +11,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from ashl_ref import batch, events, image, models, system  # noqa: E402
+from ashl_ref import batch, events, image, models, playback, playback_case, system  # noqa: E402
 from ashl_ref.system import Op  # noqa: E402
 
 REGISTERS = {name: getattr(system, name) for name in (
@@ -20,7 +20,9 @@ REGISTERS = {name: getattr(system, name) for name in (
     "MODEL_ADDR", "MODEL_WDATA_HI", "MODEL_DATA", "MODEL_RDATA_HI", "MODEL_INJECT_LO",
     "MODEL_INJECT_HI", "SWAP_CTRL", "SWAP_STATUS", "GEN_ACTIVE", "SBE_COUNT", "DBE_COUNT",
     "MISSING_COUNT", "MARKER_ERRORS", "CASCADE_ERRORS", "MENU_COMMIT", "MENU_STATUS")}
+REGISTERS.update(playback.REGISTER_NAMES)
 FAULTS = {"none": 0, "crc": 1, "missing": 2, "late": 3, "early": 4, "xid": 5, "length": 6}
+FAULTS["garbage"] = system.FAULT_GARBAGE
 MARKERS = {"normal": 0, "missing": 1, "mistimed": 2, "wrong": 3}
 RESPONSES = {"OKAY": 0, "SLVERR": 2}
 
@@ -78,6 +80,7 @@ class Case:
                 record.marker_kind = MARKERS[entry["kind"]]
                 if record.marker_kind == 3:
                     record.marker_xid = record.true_xid ^ number(entry.get("flip", 0x10))
+        playback_case.apply_links(self, stream)
         self.stream = stream
 
     def stream_words(self):
@@ -93,6 +96,8 @@ class Case:
         rng = self.rng
         if mode == "zero":
             return [[0] * 16 for _ in range(self.slots)]
+        if isinstance(mode, int):
+            return [[mode] * 16 for _ in range(self.slots)]
         if mode == "max":
             return [[8] * 16 for _ in range(self.slots)]
         if mode == "split":
@@ -298,6 +303,7 @@ class Case:
                 self.add("R", system.MODEL_RDATA_HI, setup=True)
         self.menu_ops(True)
         self.add("W", system.MENU_COMMIT, 1, setup=True, expect=0)
+        playback_case.setup_ops(self)
         self.add("W", system.CTRL, 0, setup=True, expect=0)
         self.add("SETUP_END", setup=False)
 
@@ -351,6 +357,8 @@ class Case:
                 for _ in range(action.get("count", 1)):
                     self.add("R", system.MODEL_DATA)
                     self.add("R", system.MODEL_RDATA_HI)
+            elif do.startswith("pb_"):
+                playback_case.action_ops(self, action, timed, expect)
             else:
                 raise ValueError(do)
 
@@ -371,6 +379,7 @@ class Case:
             self.add("R", REGISTERS[name])
         for address in range(system.LANE_ERR, system.LANE_ERR + 0x100, 4):
             self.add("R", address)
+        playback_case.final_ops(self)
         self.add("END")
 
     # Output
