@@ -28,18 +28,20 @@ def build_image(case, name):
     frames = spec.get("frames", playback.IMAGE_FRAMES)
     kinds = events.event_mix(rng, frames, mix)
     image = [[None] * playback.IMAGE_WORDS for _ in range(16)]
-    faults = {(entry["frame"], entry["lane"]): entry["fault"] for entry in spec.get("faults", [])}
-    if any(fault not in ("crc", "xid") for fault in faults.values()):
-        raise ValueError(f"image {name}: faults are crc or xid")
+    faults = {}
+    for entry in spec.get("faults", []):
+        if entry["fault"] not in ("crc", "xid"):
+            raise ValueError(f"image {name}: faults are crc or xid")
+        faults.setdefault((entry["frame"], entry["lane"]), set()).add(entry["fault"])
     for f in range(frames):
         _, lanes = kinds[f]
         for lane in range(16):
             if "xid_slot" in spec:
                 # A wrong ID still gets a good CRC, so only the ID check fails
                 xid = case.stream[spec["xid_slot"] + f].true_xid
-                fault = faults.get((f, lane))
-                words = crc.frame_words(lane, xid ^ (0x5 if fault == "xid" else 0), lanes[lane],
-                                        crc_error=fault == "crc")
+                fault = faults.get((f, lane), set())
+                words = crc.frame_words(lane, xid ^ (0x5 if "xid" in fault else 0), lanes[lane],
+                                        crc_error="crc" in fault)
             else:
                 # Random control bits, which the injector must replace or ignore
                 words = [(int(rng.integers(0, 1 << 16)) << 48) | (lanes[lane][w] & events.MASK48)
@@ -96,8 +98,8 @@ def action_ops(case, action, timed, expect):
     elif do == "pb_cfg":
         case.add("W", playback.PB_CFG, cfg_value(action), expect=expect, **timed)
     elif do in ("pb_start", "pb_stop"):
-        xid = (case.stream[action["slot"]].true_xid + action["ahead"]) % 4096
-        bits = action.get("bits", 1 << 30 if do == "pb_start" else 1 << 31)
+        xid = (case.stream[action.get("xid_of", action.get("slot"))].true_xid + action["ahead"]) % 4096
+        bits = int(str(action.get("bits", 1 << 30 if do == "pb_start" else 1 << 31)), 0)
         case.add("W", playback.PB_CTRL, bits | xid, expect=expect, note=do, **timed)
     else:
         raise ValueError(do)
