@@ -200,6 +200,10 @@ class StubBlock:
         self.now = 100
         self.refused = 0
         self.refreshed = 0
+        self.locked = True
+        self.soft_reset = 0
+        self.irq = 0
+        self.events = []
 
     def refuse(self):
         self.refused += 1
@@ -207,6 +211,9 @@ class StubBlock:
 
     def refresh_lanes(self):
         self.refreshed += 1
+
+    def push(self, time, kind, payload):
+        self.events.append((time, kind, payload))
 
 
 def test_playback():
@@ -265,6 +272,35 @@ def test_playback():
           and not kinds[5][4] and not kinds[6][6], (kinds[6][4], kinds[7][6]))
     kinds, _ = play(4 | (3 << 4) | (1 << 8) | (8 << 16))
     check("pb keep, IDs of another slot", all(system.KIND_XID in kinds[k][2] for k in range(8, 12)))
+
+    # Arm and stop from slot 1 phase 3, then from slot 6 phase 4
+    injector.spans = []
+    block.now = 14
+
+    def control(bits, ahead):
+        xid = stream[block.now // 11].true_xid + ahead
+        return injector.write(playback.PB_CTRL, bits | (xid % 4096))
+
+    start, stop = 1 << 30, 1 << 31
+    outcomes = [control(start, 3), control(start, 2048), control(stop, 6), control(start | stop, 6),
+                control(start, 2047)]
+    check("pb start refusals", outcomes == [2, 2, 2, 2, 0], outcomes)
+    injector.current = None
+    injector.spans = []
+    injector.cfg = 4 | (3 << 4)
+    outcomes = [control(start, 4), control(start, 6), control(stop, 6), injector.read(playback.PB_CTRL)[0],
+                injector.write(playback.PB_CFG, 0)]
+    check("pb armed refusals", outcomes == [0, 2, 2, 1, 2], outcomes)
+    span = injector.current
+    check("pb span", span.first_slot == 5 and span.first == 60 and span.end is None)
+    block.now = 6 * 11 + 4
+    outcomes = [injector.read(playback.PB_CTRL)[0], control(stop, 3), control(stop, 5), control(stop, 7)]
+    check("pb stop", outcomes == [2, 2, 0, 0] and span.last_slot == 10 and span.end == 125
+          and block.events[-1][0] == 125, (outcomes, span.last_slot, span.end))
+    injector.on_event((span, span.end))
+    block.now = span.end + 3
+    check("pb done", block.irq == 1 << playback.IRQ_PB_DONE
+          and injector.read(playback.PB_CTRL)[0] == 0 and injector.write(playback.PB_CFG, 1) == 0)
 
 
 def main():
