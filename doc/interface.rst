@@ -818,7 +818,8 @@ swap. The arm is refused (SLVERR) when:
 
 After the swap the old bank is locked while crossings tagged with it remain
 in the pipeline. The drain ends 13 slots (143 cycles) after the swap slot
-starts. Then
+starts, and 15 slots (165 cycles) in the cascade top, whose pipeline is
+longer by up to 19 cycles. Then
 ``SWAP_STATUS.DRAINING`` clears and the ``SWAP_DONE`` interrupt source is
 set.
 
@@ -916,9 +917,14 @@ first recorded crossing for which any of these holds:
 The trigger crossing is recorded, then ``SPY_POST`` more crossings (0 to
 15), and the buffer freezes in the release cycle of the last one, setting
 the ``SPY_FROZEN`` interrupt source. ``FORCE`` has no effect unless the buffer
-is armed. ``SPY_CTRL.STOP`` returns the buffer to idle from any state. Writes
-to ``SPY_TRIG`` and ``SPY_POST`` are refused while the buffer is armed or
-triggered.
+is armed. ``SPY_CTRL.STOP`` returns the buffer to idle from any state. A
+write of ``SPY_CTRL`` with more than one of ``ARM``, ``FORCE`` and ``STOP``
+set is refused, and one with none of them has no effect. Writes to
+``SPY_TRIG`` and ``SPY_POST`` are refused while the buffer is armed or
+triggered. A freeze in the cycle in which a write or a soft reset takes
+effect happens first, so a soft reset then keeps the buffer frozen, and
+``ARM`` or ``STOP`` then discards the capture. ``SPY_FROZEN`` stays set in
+either case until software clears it.
 
 Record 15 is the newest recorded crossing, and record ``15 - k`` the one
 recorded ``k`` crossings before it. A record that was not written since the
@@ -926,7 +932,9 @@ buffer was armed reads with its valid bit clear. ``SPY_ADDR`` selects a
 record and a word, and each read of ``SPY_DATA`` returns that word and
 increments the word, from word 37 to word 0 of the next record (record 15
 wraps to 0). A read of ``SPY_DATA`` is refused unless the buffer is frozen,
-and a refused read does not increment the address.
+and a refused read does not increment the address. A write of ``SPY_ADDR``
+with a word above 37 is refused. Every word of an invalid record reads as
+zero, and ``SPY_STATUS`` bits 11:0 read as zero while no record is valid.
 
 .. list-table::
    :header-rows: 1
@@ -957,7 +965,10 @@ and a refused read does not increment the address.
      - model generation, record valid
 
 A soft reset returns an armed or triggered buffer to idle and keeps a frozen
-buffer frozen and readable. A hardware reset returns it to idle.
+buffer frozen and readable. It acts on the spy buffer when it begins (the
+write that sets ``SOFT_RESET``, or ``RELOCK``), so a buffer armed while the
+soft reset is held stays armed and records the first crossings after it. A
+hardware reset returns the buffer to idle.
 
 Playback injector
 ~~~~~~~~~~~~~~~~~
@@ -988,8 +999,10 @@ the external links. The receiver treats the switch like any other input, so
 an external frame cut at the start of playback ends with a length error, and
 an external frame whose start falls inside the span is not seen at all (its
 crossing has a missing frame on that lane unless another frame start arrives
-in its window). With ``SKEW`` equal to the external lanes' skew nothing is
-cut.
+in its window). With ``SKEW`` equal to the largest external lane skew the
+played crossings and the return to the links are clean, and only the
+crossing before the first played one can be cut, on lanes with less skew.
+When every lane has that skew nothing is cut.
 
 A write of ``PB_CTRL`` with ``START`` set arms playback at crossing ID
 ``XID``, and one with ``STOP`` set ends a running playback before crossing
@@ -1011,7 +1024,8 @@ running. Either reset disarms and ends playback without setting
 A write to ``PB_DATA_HI`` stores the 64-bit word ``{PB_DATA_HI, PB_DATA_LO}``
 in the image of lane ``PB_ADDR.LANE`` at word ``PB_ADDR.WORD`` (frame ``f``,
 word ``w`` is at ``11f + w``, 0 to 87), then increments ``PB_ADDR.WORD``,
-wrapping from 87 to 0. A write with ``PB_ADDR.WORD`` above 87 is refused. The
+wrapping from 87 to 0. A ``PB_DATA_HI`` write while ``PB_ADDR.WORD`` is
+above 87 is refused, and ``PB_ADDR`` itself takes any value. The
 image is write-only, and it is not cleared by either reset.
 
 Registers
@@ -1066,7 +1080,7 @@ refused. A refused access changes nothing unless stated, and sets
    * - ``0x0018``
      - ``LMIN``
      - RO
-     - 76
+     - 76 (cascade 78)
      - 7:0 ``L_MIN`` (cascade top: ``78 + CASCADE_CFG.WAIT``)
    * - ``0x001C``
      - ``LANE_ENABLE``
@@ -1391,7 +1405,7 @@ concerned, and ``A`` is the cycle in which a write was accepted.
    * - ``SEQ_LOCKED``
      - ``M + 1`` of the locking marker
    * - ``SWAP_DONE``
-     - ``M + 144`` of the swap slot, or ``A + 3`` when a write of
+     - ``M + 144`` of the swap slot (cascade top ``M + 166``), or ``A + 3`` when a write of
        ``CTRL`` that sets ``SOFT_RESET`` or ``RELOCK`` ends the drain
    * - ``REFUSED``
      - the cycle before the refused access's response is presented
@@ -1558,7 +1572,9 @@ its exact class sums (leaf values plus its own ``BASE``, 26 bits signed per
 class, unsaturated) on ``casc_out_data_o`` in three beats, in cycles
 ``T0 + 37``, ``T0 + 38`` and ``T0 + 39``, with ``casc_out_valid_o`` high.
 This does not depend on ``L`` or ``CASCADE_CFG``. No beat is sent during
-either reset, and crossings discarded by a reset send nothing.
+either reset, and crossings discarded by a reset send nothing, except that a
+reset beginning after beat 0 of a word cuts the word, which the partner then
+drops as incomplete.
 
 .. list-table::
    :header-rows: 1
@@ -1585,8 +1601,8 @@ either reset, and crossings discarded by a reset send nothing.
      - 25:0, 51:26
      - sums of classes 2 and 3
 
-Unused bits are zero. Sums of classes at or above the class count are zero.
-The flags of beat 0 are those the crossing has gathered when its sums are
+Unused bits are zero. All four class sums are sent whatever the class count,
+because the summing chip applies its own ``XF_CTRL``. The flags of beat 0 are those the crossing has gathered when its sums are
 formed: ``LINK``, ``LOCK``, ``MARKER``, and ``MODEL`` for uncorrectable
 errors in the words used by the sorter, the feature former, the engines and
 the base scores. ``CASCADE``, ``MISSING`` and ``XFORM`` are always zero there.
@@ -1604,7 +1620,8 @@ The wait point ``W`` (``CASCADE_CFG.WAIT``, 0 to 15) sets the deadline of
 each crossing: the partner's word for the crossing whose latency reference
 is ``T0`` must be complete by cycle ``T0 + 39 + W``. A partner whose own
 partial-score output reaches this chip through ``d`` register stages needs
-``W >= d``. A word that becomes complete in cycle ``c`` is kept when its
+``W >= d``, and a partner whose ``T0`` is ``D`` cycles later than this
+chip's (a marker seen later with the same ``R``) needs ``W >= d + D``. A word that becomes complete in cycle ``c`` is kept when its
 crossing ID is one of the four crossings whose deadlines are the first at or
 after ``c``, and dropped otherwise. A kept word replaces any earlier word for
 the same crossing. Only crossings that start while the sequencer is locked
@@ -1620,8 +1637,11 @@ At its deadline a crossing takes its kept word, if any. Unless
   crossing's own bank,
 * the word carries any error flag.
 
-The word's error flags are ORed into the crossing's own. When no flag
-results, the scores are
+The word's error flags are ORed into the crossing's own and act like them
+in cycle ``T0 + L``: a partner's ``LINK`` sets ``LINK_ERROR``, and a
+partner's ``MODEL`` counts in ``DBE_COUNT`` and sets ``MODEL_DBE``. They move
+no lane counter, ``MARKER_ERRORS`` or ``LANE_LOCKED``. When no flag results,
+the scores are
 
 .. code-block:: text
 
@@ -1665,5 +1685,5 @@ Registers of the cascade top
 ``TRIG_THRESH``, ``TRIG_PRESCALE``, ``MENU_COMMIT``, ``MENU_STATUS``),
 ``DEFAULT_DECISION`` and the rate counters do not exist in the cascade top,
 and an access to them is refused. In the standalone top ``CASCADE_CFG`` can
-be written in soft reset and reads back, but has no effect, and
-``CASCADE_ERRORS`` stays zero.
+be written in soft reset and reads back, but has no effect (``LATENCY`` is
+checked against 76 alone), and ``CASCADE_ERRORS`` stays zero.
