@@ -149,18 +149,12 @@ module ashl_score
   if (CASCADE) begin : g_cascade
     ashl_score_casc u_casc (
         .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
         .dp_rst_ni       (dp_rst_ni),
         .seq_locked_i    (seq_locked_i),
         .marker_i        (marker_i),
         .marker_xid_i    (marker_xid_i),
         .ignore_i        (casc_ignore_i),
         .wait_i          (casc_wait_i),
-        .load_wr_i       (load.wr_valid),
-        .load_bank_i     (load.bank),
-        .load_addr_i     (load.addr),
-        .load_wdata_i    (load.wdata[ITEM_W-1:0]),
-        .load_wcheck_i   (load.wcheck),
         .esum_valid_i    (esum.valid),
         .esum_ctx_i      (esum.ctx),
         .base_dbe_i      (|item_dbe[NUM_CLASSES-1:0]),

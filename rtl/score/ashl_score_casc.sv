@@ -7,18 +7,12 @@ module ashl_score_casc
   import ashl_pkg::*;
 (
     input  logic                                           clk_i,
-    input  logic                                           rst_ni,
     input  logic                                           dp_rst_ni,
     input  logic                                           seq_locked_i,
     input  logic                                           marker_i,
     input  logic             [      XID_W-1:0]             marker_xid_i,
     input  logic                                           ignore_i,
     input  logic             [            3:0]             wait_i,
-    input  logic                                           load_wr_i,
-    input  logic                                           load_bank_i,
-    input  logic             [ITEM_ADDR_W-1:0]             load_addr_i,
-    input  logic             [     ITEM_W-1:0]             load_wdata_i,
-    input  logic             [    CHECK_W-1:0]             load_wcheck_i,
     input  logic                                           esum_valid_i,
     input  xing_ctx_t                                      esum_ctx_i,
     input  logic                                           base_dbe_i,
@@ -49,13 +43,7 @@ module ashl_score_casc
   // Partial scores to the partner
   ashl_score_part u_part (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
       .dp_rst_ni       (dp_rst_ni),
-      .load_wr_i       (load_wr_i),
-      .load_bank_i     (load_bank_i),
-      .load_addr_i     (load_addr_i),
-      .load_wdata_i    (load_wdata_i),
-      .load_wcheck_i   (load_wcheck_i),
       .esum_valid_i    (esum_valid_i),
       .esum_ctx_i      (esum_ctx_i),
       .base_dbe_i      (base_dbe_i),

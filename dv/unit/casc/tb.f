@@ -3,9 +3,6 @@ rtl/common/ashl_axil_if.sv
 rtl/common/ashl_csr_if.sv
 rtl/common/ashl_mreq_if.sv
 rtl/common/ashl_score_if.sv
-rtl/common/ashl_secded_enc.sv
-rtl/common/ashl_secded_dec.sv
-rtl/common/ashl_item_bank.sv
 rtl/regs/ashl_regs.sv
 rtl/score/ashl_score_part.sv
 rtl/score/ashl_score_align.sv

@@ -46,11 +46,6 @@ module tb_casc;
   logic      [      XID_W-1:0]             marker_xid;
   logic                                    ignore;
   logic      [            3:0]             wait_cycles;
-  logic                                    load_wr;
-  logic                                    load_bank;
-  logic      [ITEM_ADDR_W-1:0]             load_addr;
-  logic      [     ITEM_W-1:0]             load_wdata;
-  logic      [    CHECK_W-1:0]             load_wcheck;
   logic                                    esum_valid;
   xing_ctx_t                               esum_ctx;
   logic                                    base_dbe;
@@ -68,18 +63,12 @@ module tb_casc;
 
   ashl_score_casc u_dut (
       .clk_i           (clk),
-      .rst_ni          (rst_n),
       .dp_rst_ni       (dp_rst_n),
       .seq_locked_i    (seq_locked),
       .marker_i        (marker),
       .marker_xid_i    (marker_xid),
       .ignore_i        (ignore),
       .wait_i          (wait_cycles),
-      .load_wr_i       (load_wr),
-      .load_bank_i     (load_bank),
-      .load_addr_i     (load_addr),
-      .load_wdata_i    (load_wdata),
-      .load_wcheck_i   (load_wcheck),
       .esum_valid_i    (esum_valid),
       .esum_ctx_i      (esum_ctx),
       .base_dbe_i      (base_dbe),
@@ -107,18 +96,6 @@ module tb_casc;
       .failed_o(regs_failed)
   );
 
-  // Check bits of the XF_CTRL loads
-  logic [CHECK_W-1:0] ctrl_check;
-
-  ashl_secded_enc #(
-      .DATA_W(ITEM_W)
-  ) u_enc (
-      .data_i (load_wdata),
-      .check_o(ctrl_check)
-  );
-
-  assign load_wcheck = ctrl_check;
-
   // Testbench state
   int                   cyc;
   int                   passed;
@@ -134,7 +111,6 @@ module tb_casc;
   int                   p_junk;
   int                   p_bad_gen;
   int                   p_flag;
-  logic    [       2:0] class_count   [2];
 
   // Reference sequencer
   bit                   ref_locked;
@@ -351,11 +327,10 @@ module tb_casc;
     beat[CASC_GEN_LSB+:GEN_W] = own.gen;
     beat_at[t0+OwnAt] = beat;
     for (int b = 1; b < CASC_BEATS; b++) begin
-      int count = (class_count[own.bank] == 0) ? 1 : int'(class_count[own.bank]);
       beat = '0;
       beat[CASC_BEAT_LSB+:2] = 2'(b);
-      if (2 * b - 2 < count) beat[XSUM_W-1:0] = own.xsum[2*b-2];
-      if (2 * b - 1 < count) beat[2*XSUM_W-1:XSUM_W] = own.xsum[2*b-1];
+      beat[XSUM_W-1:0] = own.xsum[2*b-2];
+      beat[2*XSUM_W-1:XSUM_W] = own.xsum[2*b-1];
       beat_at[t0+OwnAt+b] = beat;
     end
   endfunction
@@ -471,17 +446,6 @@ module tb_casc;
     cyc++;
   endtask
 
-  task automatic load_ctrl(bit bank, logic [2:0] count);
-    @(negedge clk);
-    load_wr = 1'b1;
-    load_bank = bank;
-    load_addr = ITEM_XF_CTRL;
-    load_wdata = {21'd0, count, 8'h04};
-    @(negedge clk);
-    load_wr   = 1'b0;
-    load_addr = '0;
-  endtask
-
   // Hold the datapath in reset, then run one configuration for a number of crossings
   task automatic run(int crossings, int mode, int delay, int wait_value, bit ignore_value,
                      int reset_after = -1);
@@ -500,13 +464,9 @@ module tb_casc;
     rx_offset = $urandom_range(RX_OFFSET_MIN, RX_OFFSET_MAX);
     wait_cycles = 4'(wait_value);
     ignore = ignore_value;
-    class_count[0] = 3'($urandom);
-    class_count[1] = 3'($urandom);
-    load_ctrl(1'b0, class_count[0]);
-    load_ctrl(1'b1, class_count[1]);
     marker_next = cyc + 2 + $urandom_range(3);
-    marker_id   = XID_W'($urandom);
-    markers_on  = 1'b1;
+    marker_id = XID_W'($urandom);
+    markers_on = 1'b1;
     // Partner beats before the lock are dropped, and a word that starts in
     // the marker's cycle counts
     if (mode != 0) begin
@@ -537,10 +497,6 @@ module tb_casc;
     marker_xid = '0;
     ignore = 1'b0;
     wait_cycles = '0;
-    load_wr = 1'b0;
-    load_bank = 1'b0;
-    load_addr = '0;
-    load_wdata = '0;
     esum_valid = 1'b0;
     esum_ctx = '0;
     base_dbe = 1'b0;
