@@ -213,6 +213,7 @@ package ashl_pkg;
   localparam int unsigned CASC_DEADLINE = 39;
   localparam int unsigned L_MIN_CASC_BASE = 78;
   localparam int unsigned CASC_KEEP = 4;
+  localparam int unsigned DRAIN_CYCLES_CASC = 15 * SLOT_CYCLES;
   localparam int unsigned CASC_BEAT_LSB = 62;
   localparam int unsigned CASC_FLAGS_LSB = 12;
   localparam int unsigned CASC_GEN_LSB = 20;

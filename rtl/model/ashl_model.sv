@@ -1,10 +1,13 @@
 // Model store. We serve the model window one request at a time, add the SECDED
 // code to every load and send it over the load bus to the shadow bank, and read
 // the shadow bank back at the fixed bus latency. An armed swap flips the active
-// bank at the slot whose sequencer ID matches, then the old bank drains.
+// bank at the slot whose sequencer ID matches, then the old bank drains. The
+// drain is two slots longer in the cascade build, whose pipeline is longer.
 module ashl_model
   import ashl_pkg::*;
-(
+#(
+    parameter bit CASCADE = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
     ashl_csr_if.unit csr,
@@ -14,7 +17,8 @@ module ashl_model
 );
 
   localparam int unsigned WaitW = $clog2(LOAD_RD_LAT + 1);
-  localparam int unsigned DrainW = $clog2(DRAIN_CYCLES);
+  localparam int unsigned DrainCycles = CASCADE ? DRAIN_CYCLES_CASC : DRAIN_CYCLES;
+  localparam int unsigned DrainW = $clog2(DrainCycles);
   localparam int unsigned HiW = PAIR_W - ITEM_W;
   localparam logic [4:0] LastEnginePage = 5'(32'(ITEM_ENGINE_BASE[15:11]) + NUM_ENGINES - 1);
 
@@ -359,7 +363,7 @@ module ashl_model
         armed_q         <= 1'b0;
         draining_q      <= 1'b1;
         last_swap_xid_q <= bank.slot_xid;
-        drain_count_q   <= DrainW'(DRAIN_CYCLES - 2);
+        drain_count_q   <= DrainW'(DrainCycles - 2);
       end else if (draining_q) begin
         drain_count_q <= drain_count_q - 1'b1;
         if (drain_count_q == '0) begin

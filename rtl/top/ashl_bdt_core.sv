@@ -61,7 +61,9 @@ module ashl_bdt_core
       .irq_o    (irq_o)
   );
 
-  ashl_model u_model (
+  ashl_model #(
+      .CASCADE(CASCADE)
+  ) u_model (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .csr   (csr),
