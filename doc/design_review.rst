@@ -46,7 +46,8 @@ test or run that covers the case. Test cases are the JSON files in
      - high
      - The partial score leaves from the score accumulator at ``T0 + 37``,
        independent of ``L``.
-     - not built yet (cascade variant)
+     - cascade unit test (beats at ``T0 + 37`` to ``T0 + 39`` for every wait
+       point)
    * - With 8 cycles of skew the earliest lane's frame ended 8 cycles before
        ``T0``, so at ``L_MIN = 83`` its decision came 91 cycles after its last
        word.
@@ -67,7 +68,7 @@ test or run that covers the case. Test cases are the JSON files in
        without a flag.
      - high
      - The partial score carries the partner's flags and model generation.
-     - not built yet (cascade variant)
+     - cascade unit test (flagged partner words and other generations)
    * - A swap armed in the middle of a 500-word load fired with the bank half
        loaded. A soft reset could also drop a load write in flight.
      - high
@@ -80,7 +81,8 @@ test or run that covers the case. Test cases are the JSON files in
      - medium
      - Path-length registers are written only in soft reset and checked
        against ``L_MIN``.
-     - ``soft_reset``; register unit test
+     - ``soft_reset``; register unit test; cascade unit test (``LATENCY`` and
+       ``CASCADE_CFG`` against ``78 + W``)
    * - Two compare-exchange levels on a full object exceed the 2.273 ns
        period, and one level per stage makes the sorter too slow for the
        budget.
