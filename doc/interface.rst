@@ -1635,9 +1635,10 @@ At its deadline a crossing takes its kept word, if any. Unless
 * no word was kept for it (missing, late, or sent with another crossing ID),
 * the word's model generation differs from the ``GENERATION`` item of the
   crossing's own bank,
-* the word carries any error flag.
+* the word carries any of ``LINK``, ``LOCK``, ``MARKER`` and ``MODEL``.
 
-The word's error flags are ORed into the crossing's own and act like them
+The word's other flag bits are ignored. Its ``LINK``, ``LOCK``, ``MARKER``
+and ``MODEL`` flags are ORed into the crossing's own and act like them
 in cycle ``T0 + L``: a partner's ``LINK`` sets ``LINK_ERROR``, and a
 partner's ``MODEL`` counts in ``DBE_COUNT`` and sets ``MODEL_DBE``. They move
 no lane counter, ``MARKER_ERRORS`` or ``LANE_LOCKED``. When no flag results,

@@ -97,8 +97,8 @@ module ashl_score_casc
   assign own = own_q[take_xid[0]];
   assign use_partner = take_present && !ignore_i;
   assign casc_error = !ignore_i
-      && (!take_present || take_word.gen != own.gen || take_word.flags != '0);
-  assign partner_flags = use_partner ? take_word.flags : '0;
+      && (!take_present || take_word.gen != own.gen || (take_word.flags & CASC_SENT_FLAGS) != '0);
+  assign partner_flags = use_partner ? take_word.flags & CASC_SENT_FLAGS : '0;
 
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin

@@ -294,13 +294,14 @@ module tb_casc;
       word_t word;
       if (present) word = kept[k];
       kept.delete(k);
-      casc_error = !run_ignore && (!present || word.gen != own.gen || word.flags != '0);
+      casc_error = !run_ignore
+          && (!present || word.gen != own.gen || (word.flags & CASC_SENT_FLAGS) != '0);
       result.xid = own.xid;
       result.bank = own.bank;
       result.sbe = own.sbe;
       result.gen = own.gen;
       result.flags = own.flags | (own.base_dbe ? FLAG_W'(1 << FLAG_MODEL) : '0)
-          | (use_partner ? word.flags : '0) | (casc_error ? FLAG_W'(1 << FLAG_CASCADE) : '0);
+          | (use_partner ? word.flags & CASC_SENT_FLAGS : '0) | (casc_error ? FLAG_W'(1 << FLAG_CASCADE) : '0);
       for (int cl = 0; cl < NUM_CLASSES; cl++) begin
         longint total = longint'($signed(own.xsum[cl]));
         if (use_partner) total += longint'($signed(word.xsum[cl]));
