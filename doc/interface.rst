@@ -872,7 +872,9 @@ snapshot registers knows whether they form one set.
 
 A write to ``RATE_INTERVAL`` clears the live counts and starts a new interval
 with the crossings released after the write takes effect (cycle ``A + 2`` for
-a write accepted in cycle ``A``). A soft reset does the same. The snapshot
+a write accepted in cycle ``A``). A crossing released in cycle ``A + 1`` still
+counts in the old interval, and if it ends that interval the snapshot is
+taken as usual. A soft reset does the same. The snapshot
 registers and ``RATE_STATUS`` are kept across a soft reset and cleared by a
 hardware reset. A menu commit does not touch the counts. The rate counters
 exist in the standalone top only.
@@ -912,7 +914,8 @@ first recorded crossing for which any of these holds:
 * ``SPY_TRIG.ERROR`` is set and the crossing has any error flag,
 * ``SPY_TRIG.MATCH`` is set and its crossing ID equals ``SPY_TRIG.XID``,
 * a ``SPY_CTRL.FORCE`` write has taken effect before its release cycle and
-  since the buffer was armed.
+  since the buffer was armed (a ``FORCE`` accepted in cycle ``A`` counts for
+  crossings released in ``A + 2`` or later).
 
 The trigger crossing is recorded, then ``SPY_POST`` more crossings (0 to
 15), and the buffer freezes in the release cycle of the last one, setting
@@ -933,7 +936,7 @@ record and a word, and each read of ``SPY_DATA`` returns that word and
 increments the word, from word 37 to word 0 of the next record (record 15
 wraps to 0). A read of ``SPY_DATA`` is refused unless the buffer is frozen,
 and a refused read does not increment the address. A write of ``SPY_ADDR``
-with a word above 37 is refused. Every word of an invalid record reads as
+with a word above 37 is refused, and ``ARM`` leaves ``SPY_ADDR`` unchanged. Every word of an invalid record reads as
 zero, and ``SPY_STATUS`` bits 11:0 read as zero while no record is valid.
 
 .. list-table::
@@ -1035,7 +1038,8 @@ All registers are 32 bits at 4-byte aligned addresses. Unlisted bits read as
 zero and are ignored on write. An access to an unlisted address is refused
 (SLVERR, read data 0). A write with ``s_axi_wstrb`` other than ``0xF`` is
 refused. A refused access changes nothing unless stated, and sets
-``ERR_STICKY.REFUSED`` and the ``REFUSED`` interrupt source.
+``ERR_STICKY.REFUSED`` and the ``REFUSED`` interrupt source. A refused read
+returns zero.
 
 .. list-table::
    :header-rows: 1
