@@ -4,7 +4,7 @@ import heapq
 
 import numpy as np
 
-from . import datapath, image, secded, xform
+from . import datapath, image, monitor, secded, xform
 
 SLOT_CYCLES = 11
 L_MIN = 76
@@ -226,6 +226,7 @@ class Block:
         self.drain_end = None
         self.last_swap = 0
         self.last_swap_known = True
+        self.monitor = monitor.Monitor(self)
         self.datapath_reset()
 
     def datapath_reset(self):
@@ -340,6 +341,7 @@ class Block:
         crossing.result = result
         crossing.counted = events
         crossing.veto = record.veto
+        self.monitor.start(crossing)
         self.in_flight.append(crossing)
         self.push(crossing.decide, "decide", crossing)
         self.push(crossing.release, "release", crossing)
@@ -375,6 +377,7 @@ class Block:
     def decision(self, crossing):
         flags = crossing.flags
         result = crossing.result
+        crossing.candidates = 0
         if flags:
             default = self.regs[DEFAULT_DECISION]
             trig, accept = default & 0xFF, (default >> 8) & 1
@@ -387,6 +390,7 @@ class Block:
                 else:
                     value, limit = result["outputs"][klass], thresh & 0xFFFF
                 candidate = (ctrl & 1) and value >= limit
+                crossing.candidates |= int(bool(candidate)) << bit
                 passed = candidate and ((ctrl >> 8) & 0xF & crossing.veto) == 0
                 if passed:
                     self.accumulators[bit] += 256
@@ -411,6 +415,7 @@ class Block:
             return
         self.count_model_events(crossing)
         self.expect.append((crossing.slot,) + crossing.word)
+        self.monitor.release(crossing)
         self.recent.append(crossing)
         self.recent = self.recent[-4:]
 
@@ -442,6 +447,7 @@ class Block:
             self.armed = False
             self.sticky |= 4
         self.soft_reset = 1
+        self.monitor.soft_reset()
         self.datapath_reset()
 
     def relock(self, when, data):
@@ -462,6 +468,8 @@ class Block:
 
     def write(self, addr, data):
         regs = self.regs
+        if self.monitor.owns(addr):
+            return self.monitor.write(addr, data)
         if addr == CTRL:
             if data & 2:
                 self.relock(self.now, data)
@@ -495,7 +503,7 @@ class Block:
         if addr in (LANE_ENABLE, LOCK_CFG, DEFAULT_DECISION, IRQ_ENABLE, MODEL_ADDR,
                     MODEL_WDATA_HI, MODEL_INJECT_LO, MODEL_INJECT_HI):
             width = {LANE_ENABLE: 0xFFFF, LOCK_CFG: 0xFFFF, DEFAULT_DECISION: 0x1FF,
-                     IRQ_ENABLE: 0x7FF, MODEL_ADDR: 0xFFFF, MODEL_WDATA_HI: 0x3FFF,
+                     IRQ_ENABLE: 0x3FFF, MODEL_ADDR: 0xFFFF, MODEL_WDATA_HI: 0x3FFF,
                      MODEL_INJECT_LO: 0xFFFFFFFF, MODEL_INJECT_HI: 0x7F3FFF}[addr]
             regs[addr] = data & width
             return OKAY
@@ -583,6 +591,8 @@ class Block:
         simple = {ID: BLOCK_ID, CONFIG: CONFIG_VALUE, LMIN: L_MIN}
         if addr in simple:
             return simple[addr], OKAY
+        if self.monitor.owns(addr):
+            return self.monitor.read(addr)
         if addr in regs:
             return regs[addr], OKAY
         if addr == CTRL:
@@ -679,6 +689,9 @@ class Block:
             done_low, done_high = low + 2, high + span
 
     def check_stable(self, op, low, high):
+        if self.monitor.owns(op.addr):
+            self.monitor.check_stable(op, low, high)
+            return
         if op.op == "R" and op.addr in (ID, CONFIG, CTRL, LMIN, RX_OFFSET, LATENCY, LOCK_CFG, LANE_ENABLE,
                                         DEFAULT_DECISION, IRQ_ENABLE):
             return
@@ -704,5 +717,7 @@ class Block:
                                  f"case expects {op.expect}")
         elif op.op == "R":
             op.read, op.resp = self.read(op.addr)
+            if self.monitor.owns(op.addr):
+                op.mask &= self.monitor.last_mask
             if op.addr == SWAP_STATUS and not self.last_swap_known:
                 op.mask &= ~0x0FFF0000

@@ -1,0 +1,355 @@
+"""Monitor model: rate counters and spy buffer, fed by released crossings."""
+
+import numpy as np
+
+from . import datapath
+
+RATE_PRE = 0x0300
+RATE_POST = 0x0304
+RATE_PRE_ACCEPT = 0x0340
+RATE_POST_ACCEPT = 0x0344
+RATE_FLAGGED = 0x0348
+RATE_INTERVAL = 0x0350
+RATE_STATUS = 0x0354
+SPY_CTRL = 0x0400
+SPY_TRIG = 0x0404
+SPY_POST = 0x0408
+SPY_STATUS = 0x040C
+SPY_ADDR = 0x0410
+SPY_DATA = 0x0414
+PAGES_END = 0x0500
+
+REGISTERS = {"RATE_PRE_ACCEPT": RATE_PRE_ACCEPT, "RATE_POST_ACCEPT": RATE_POST_ACCEPT,
+             "RATE_FLAGGED": RATE_FLAGGED, "RATE_INTERVAL": RATE_INTERVAL,
+             "RATE_STATUS": RATE_STATUS, "SPY_CTRL": SPY_CTRL, "SPY_TRIG": SPY_TRIG,
+             "SPY_POST": SPY_POST, "SPY_STATUS": SPY_STATUS, "SPY_ADDR": SPY_ADDR,
+             "SPY_DATA": SPY_DATA}
+REGISTERS.update({f"RATE_PRE{b}": RATE_PRE + 8 * b for b in range(8)})
+REGISTERS.update({f"RATE_POST{b}": RATE_POST + 8 * b for b in range(8)})
+
+# Snapshot registers in read order
+SNAPSHOTS = ([RATE_PRE + 8 * b for b in range(8)] + [RATE_POST + 8 * b for b in range(8)]
+             + [RATE_PRE_ACCEPT, RATE_POST_ACCEPT, RATE_FLAGGED])
+
+IRQ_RATE_DONE = 11
+IRQ_SPY_FROZEN = 12
+FLAG_MISSING = 5
+
+IDLE, ARMED, TRIGGERED, FROZEN = range(4)
+ARM, FORCE, STOP = 1, 2, 4
+
+RECORDS = 16
+WORDS = 38
+COUNT_MASK = 0xFFFFFF
+TRIG_MASK = 0x0FFF03FF
+ADDR_MASK = 0xF3F
+FULL = 0xFFFFFFFF
+VALID = 1 << 31
+
+# Longest untimed window in which every crossing released is already in flight
+KNOWN_AHEAD = 80
+
+
+LANE_ENABLE = 0x001C
+FAULT_MISSING, FAULT_LATE, FAULT_EARLY, FAULT_LENGTH = 2, 3, 4, 6
+
+
+def refuse_case(message):
+    from .system import ModelError
+    raise ModelError(message)
+
+
+def received_words(block):
+    """Object fields as the receiver takes them, (slots, 16, 11).
+
+    The block's lane data keeps a frame's words whole. We clear the words the
+    receiver never sees: the gap of a length fault shifts the later words back
+    by one, and a frame start cuts the frame in progress.
+    """
+    words = block.lane_words.copy()
+    stream = block.stream
+    rx = block.rx
+    for lane in range(16):
+        starts = []
+        for k, record in enumerate(stream):
+            skew, fault, _ = record.lanes[lane]
+            marker = 11 * k
+            if fault == FAULT_MISSING:
+                continue
+            start = {FAULT_LATE: marker + rx + 1, FAULT_EARLY: marker + rx - 9}.get(
+                fault, marker + rx - skew)
+            starts.append((start, k, fault))
+        starts.sort()
+        for index, (start, k, fault) in enumerate(starts):
+            if fault in (FAULT_LATE, FAULT_EARLY):
+                continue
+            cut = starts[index + 1][0] if index + 1 < len(starts) else None
+            frame = list(words[k, lane])
+            sent = frame[:6] + [0] + frame[6:10] if fault == FAULT_LENGTH else frame
+            kept = [sent[j] if cut is None or start + j < cut else 0 for j in range(11)]
+            words[k, lane] = kept
+    return words
+
+
+class Monitor:
+    def __init__(self, block):
+        self.block = block
+        self.pending = []
+
+        # Rate counters
+        self.interval = 0
+        self.seen = 0
+        self.live = self.zero_counts()
+        self.snapshot = self.zero_counts()
+        self.intervals = 0
+        self.last_end = None
+
+        # Spy buffer
+        self.state = IDLE
+        self.trig = 0
+        self.post = 0
+        self.addr = 0
+        self.records = []
+        self.post_left = 0
+        self.force_from = None
+        self.last_mask = FULL
+
+    @staticmethod
+    def zero_counts():
+        return {"pre": [0] * 8, "post": [0] * 8, "pre_accept": 0, "post_accept": 0, "flagged": 0}
+
+    def owns(self, addr):
+        return RATE_PRE <= addr < PAGES_END
+
+    def listed(self, addr):
+        return (addr in SNAPSHOTS or addr in (RATE_INTERVAL, RATE_STATUS)
+                or SPY_CTRL <= addr <= SPY_DATA)
+
+    # Crossings
+
+    def start(self, crossing):
+        """Keep the features the crossing broadcasts, from the words as received."""
+        block = self.block
+        if not hasattr(block, "received"):
+            block.received = received_words(block)
+        k = crossing.slot
+        if np.array_equal(block.received[k], block.lane_words[k]):
+            crossing.spy_features = list(crossing.result["features"])
+            return
+        view = block.views[crossing.bank]
+        types = datapath.unpack(block.received[k].tolist(), block.regs[LANE_ENABLE])
+        crossing.spy_features = datapath.features(datapath.Use(view), types)
+
+    def release(self, crossing):
+        now = self.block.now
+        self.flush(now)
+        self.count(crossing)
+        self.record(crossing, now)
+
+    def count(self, crossing):
+        if not self.interval:
+            return
+        live = self.live
+        word = crossing.word[0]
+        if crossing.flags:
+            live["flagged"] += 1
+        else:
+            candidates = crossing.candidates
+            for bit in range(8):
+                live["pre"][bit] += candidates >> bit & 1
+                live["post"][bit] += word >> bit & 1
+            live["pre_accept"] += int(candidates != 0)
+            live["post_accept"] += word >> 8 & 1
+        self.seen += 1
+        if self.seen == self.interval:
+            self.snapshot = live
+            self.live = self.zero_counts()
+            self.seen = 0
+            self.intervals = (self.intervals + 1) & 0xFFFF
+            self.last_end = self.block.now
+            self.block.irq |= 1 << IRQ_RATE_DONE
+
+    def record(self, crossing, now):
+        if self.state not in (ARMED, TRIGGERED):
+            return
+        word, mon0, mon1, mon2 = crossing.word
+        self.records.append((crossing, self.record_words(crossing)))
+        self.records = self.records[-RECORDS:]
+
+        if self.state == ARMED:
+            if self.force_from is not None and self.force_from == now:
+                refuse_case(f"FORCE takes effect in the release cycle {now} of slot {crossing.slot}")
+            forced = self.force_from is not None and self.force_from < now
+            hit = ((word & self.trig & 0xFF) != 0
+                   or (self.trig >> 8 & 1 and crossing.flags != 0)
+                   or (self.trig >> 9 & 1 and crossing.xid == (self.trig >> 16) & 0xFFF)
+                   or forced)
+            if not hit:
+                return
+            self.state = TRIGGERED
+            self.post_left = self.post
+            self.force_from = None
+        else:
+            self.post_left -= 1
+        if self.post_left == 0:
+            self.state = FROZEN
+            self.block.irq |= 1 << IRQ_SPY_FROZEN
+
+    def record_words(self, crossing):
+        word, mon0, mon1, mon2 = crossing.word
+        features = crossing.spy_features
+        values = [(features[2 * w] & 0xFFFF) | ((features[2 * w + 1] & 0xFFFF) << 16)
+                  for w in range(32)]
+        values += [mon1 & FULL, mon1 >> 32, mon2 & FULL, mon2 >> 32, word,
+                   ((mon0 >> 32) & 0xFFFF) | VALID]
+        masks = [FULL] * WORDS
+        if crossing.flags >> FLAG_MISSING & 1:
+            masks[:32] = [0] * 32
+        return values, masks
+
+    # Resets
+
+    def soft_reset(self):
+        self.flush(self.block.now)
+        self.live = self.zero_counts()
+        self.seen = 0
+        if self.state in (ARMED, TRIGGERED):
+            self.to_idle()
+
+    def to_idle(self):
+        self.state = IDLE
+        self.records = []
+        self.force_from = None
+
+    # Host writes take effect for crossings released from the cycle after
+    # the model's write cycle, which is A + 2 for a write accepted in A
+
+    def flush(self, now):
+        due = [entry for entry in self.pending if entry[0] <= now]
+        self.pending = [entry for entry in self.pending if entry[0] > now]
+        for when, addr, data in due:
+            self.perform(when, addr, data)
+
+    def write(self, addr, data):
+        block = self.block
+        self.flush(block.now)
+        if not self.listed(addr):
+            return block.refuse()
+        if addr in (SPY_TRIG, SPY_POST):
+            if self.state in (ARMED, TRIGGERED):
+                return block.refuse()
+            if addr == SPY_TRIG:
+                self.trig = data & TRIG_MASK
+            else:
+                self.post = data & 0xF
+            return 0
+        if addr == SPY_ADDR:
+            if data & 0x3F >= WORDS:
+                refuse_case(f"SPY_ADDR word {data & 0x3F} is out of range")
+            self.addr = data & ADDR_MASK
+            return 0
+        if addr == SPY_CTRL:
+            command = data & 7
+            if command not in (0, ARM, FORCE, STOP):
+                refuse_case(f"SPY_CTRL write {data:#x} sets more than one command")
+            if command:
+                self.pending.append((block.now + 1, addr, command))
+            return 0
+        if addr == RATE_INTERVAL:
+            self.pending.append((block.now + 1, addr, data & COUNT_MASK))
+            return 0
+        return 0
+
+    def perform(self, when, addr, data):
+        if addr == RATE_INTERVAL:
+            if self.last_end == when - 1:
+                refuse_case(f"RATE_INTERVAL write meets the end of an interval in cycle {when - 1}")
+            self.interval = data
+            self.live = self.zero_counts()
+            self.seen = 0
+        elif data == ARM:
+            self.to_idle()
+            self.state = ARMED
+        elif data == STOP:
+            self.to_idle()
+        elif data == FORCE and self.state == ARMED:
+            self.force_from = when
+
+    def read(self, addr):
+        self.flush(self.block.now)
+        self.last_mask = FULL
+        if addr in SNAPSHOTS:
+            index = SNAPSHOTS.index(addr)
+            snapshot = self.snapshot
+            values = snapshot["pre"] + snapshot["post"] + [
+                snapshot["pre_accept"], snapshot["post_accept"], snapshot["flagged"]]
+            return values[index], 0
+        if addr == RATE_INTERVAL:
+            return self.interval, 0
+        if addr == RATE_STATUS:
+            return self.intervals, 0
+        if addr == SPY_CTRL:
+            return self.state, 0
+        if addr == SPY_TRIG:
+            return self.trig, 0
+        if addr == SPY_POST:
+            return self.post, 0
+        if addr == SPY_ADDR:
+            return self.addr, 0
+        if addr == SPY_STATUS:
+            count = len(self.records)
+            if not count:
+                # The ID of record 15 is not specified while it is invalid
+                self.last_mask = ~0xFFF & FULL
+                return 0, 0
+            return self.records[-1][0].xid | (count << 16), 0
+        if addr == SPY_DATA:
+            if self.state != FROZEN:
+                self.last_mask = 0
+                return 0, self.block.refuse()
+            record, word = self.addr >> 8, self.addr & 0x3F
+            value, mask = self.record_word(record, word)
+            self.last_mask = mask
+            word += 1
+            if word == WORDS:
+                word, record = 0, (record + 1) % RECORDS
+            self.addr = (record << 8) | word
+            return value, 0
+        return 0, self.block.refuse()
+
+    def record_word(self, record, word):
+        index = record - (RECORDS - len(self.records))
+        if index < 0:
+            return (0, VALID) if word == WORDS - 1 else (0, 0)
+        values, masks = self.records[index][1]
+        return values[word], masks[word]
+
+    # Untimed accesses
+
+    def check_stable(self, op, low, high):
+        """Raise when an untimed access could see or change a different state within [low, high]."""
+        self.flush(low - 1)
+        if not self.listed(op.addr):
+            return
+        if op.addr in (SPY_TRIG, SPY_POST, SPY_ADDR, RATE_INTERVAL) and op.op == "R":
+            return
+        if op.addr == SPY_ADDR:
+            return
+        releases = [event[3] for event in self.block.events_between(low, high + 1, ("release",))
+                    if not event[3].discarded]
+        depends = True
+        if op.addr in SNAPSHOTS or op.addr == RATE_STATUS:
+            if op.op == "W":
+                return
+            depends = self.interval != 0 and self.seen + len(releases) >= self.interval
+        elif op.addr == RATE_INTERVAL:
+            depends = bool(releases)
+        elif self.state in (IDLE, FROZEN):
+            depends = op.op == "W" and op.addr == SPY_CTRL and op.data & ARM
+        elif op.op == "W" and op.addr == SPY_CTRL and op.data & 7 == FORCE and self.state == TRIGGERED:
+            depends = False
+        if not depends:
+            return
+        if releases or high + 1 - low > KNOWN_AHEAD:
+            refuse_case(f"untimed {op.op} {op.addr:#06x} may meet a release in cycles "
+                               f"{low} to {high + 1}")
