@@ -11,7 +11,8 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from ashl_ref import batch, events, image, models, system  # noqa: E402
+import gen_monitor  # noqa: E402
+from ashl_ref import batch, events, image, models, monitor, system  # noqa: E402
 from ashl_ref.system import Op  # noqa: E402
 
 REGISTERS = {name: getattr(system, name) for name in (
@@ -20,6 +21,7 @@ REGISTERS = {name: getattr(system, name) for name in (
     "MODEL_ADDR", "MODEL_WDATA_HI", "MODEL_DATA", "MODEL_RDATA_HI", "MODEL_INJECT_LO",
     "MODEL_INJECT_HI", "SWAP_CTRL", "SWAP_STATUS", "GEN_ACTIVE", "SBE_COUNT", "DBE_COUNT",
     "MISSING_COUNT", "MARKER_ERRORS", "CASCADE_ERRORS", "MENU_COMMIT", "MENU_STATUS")}
+REGISTERS.update(monitor.REGISTERS)
 FAULTS = {"none": 0, "crc": 1, "missing": 2, "late": 3, "early": 4, "xid": 5, "length": 6}
 MARKERS = {"normal": 0, "missing": 1, "mistimed": 2, "wrong": 3}
 RESPONSES = {"OKAY": 0, "SLVERR": 2}
@@ -351,6 +353,8 @@ class Case:
                 for _ in range(action.get("count", 1)):
                     self.add("R", system.MODEL_DATA)
                     self.add("R", system.MODEL_RDATA_HI)
+            elif do in gen_monitor.ACTIONS:
+                gen_monitor.add(self, action, timed, expect)
             else:
                 raise ValueError(do)
 
@@ -399,6 +403,10 @@ class Case:
                     out.write(f"{slot} {phase} HRST {op.cycles}\n")
                 else:
                     out.write(f"{slot} {phase} {op.op}\n")
+        with open(folder / "notes.txt", "w") as out:
+            for line, op in enumerate(self.ops, 1):
+                if op.note:
+                    out.write(f"axi.txt:{line} {op.note}\n")
         with open(folder / "expect.txt", "w") as out:
             for slot, word, mon0, mon1, mon2 in self.block.expect:
                 out.write(f"{slot} {word:08x} {mon0:016x} {mon1:016x} {mon2:016x}\n")
