@@ -4,7 +4,7 @@ import sys
 
 import numpy as np
 
-from . import batch, crc, datapath, events, image, models, secded, system, xform
+from . import batch, crc, datapath, events, image, models, monitor, secded, system, xform
 
 results = []
 
@@ -191,9 +191,158 @@ def test_lanes():
     check("length", kinds[4][5] == {system.KIND_LENGTH} and kinds[5][5] == set())
 
 
+class MonitorHost:
+    """Just enough of a block for the monitor: a clock, interrupts and refusals."""
+
+    def __init__(self):
+        self.now = 0
+        self.irq = 0
+        self.refused = 0
+
+    def refuse(self):
+        self.refused += 1
+        return system.SLVERR
+
+
+class Released:
+    def __init__(self, xid, flags=0, candidates=0, trig=0):
+        self.slot = xid
+        self.xid = xid
+        self.flags = flags
+        self.candidates = candidates
+        accept = int(trig != 0) if not flags else 1
+        word = (xid << 20) | (flags << 12) | (accept << 8) | trig
+        mon0 = xid | (flags << 16) | ((0x5000 + xid) << 32)
+        mon1 = 0 if flags else (xid << 48) | 0x0001_0002_0003_0004
+        mon2 = 0 if flags else 0x7FFF_0000_1234_0000 | xid
+        self.word = (word, mon0, mon1, mon2)
+        self.spy_features = [(xid * 64 + f) - 2048 for f in range(64)]
+        self.discarded = False
+
+
+def test_monitor():
+    host = MonitorHost()
+    unit = monitor.Monitor(host)
+
+    def release(crossing):
+        host.now += 11
+        unit.release(crossing)
+
+    def write(addr, data):
+        host.now += 5
+        return unit.write(addr, data)
+
+    def read(addr):
+        host.now += 5
+        return unit.read(addr)
+
+    # Three intervals of 4, the second with a flagged crossing
+    write(monitor.RATE_INTERVAL, 4)
+    pattern = [Released(1, candidates=0b11, trig=0b01), Released(2, candidates=0b10),
+               Released(3), Released(4, candidates=0b100, trig=0b100)]
+    for crossing in pattern:
+        release(crossing)
+    check("rate snapshot", [read(monitor.RATE_PRE + 8 * b)[0] for b in range(3)] == [1, 2, 1]
+          and [read(monitor.RATE_POST + 8 * b)[0] for b in range(3)] == [1, 0, 1]
+          and read(monitor.RATE_PRE_ACCEPT)[0] == 3 and read(monitor.RATE_POST_ACCEPT)[0] == 2
+          and read(monitor.RATE_STATUS)[0] == 1 and host.irq == 1 << monitor.IRQ_RATE_DONE)
+    release(Released(5, flags=1, trig=0xA5))
+    for crossing in pattern[:3]:
+        release(crossing)
+    check("rate flagged", read(monitor.RATE_FLAGGED)[0] == 1 and read(monitor.RATE_PRE)[0] == 1
+          and read(monitor.RATE_POST_ACCEPT)[0] == 1 and read(monitor.RATE_STATUS)[0] == 2)
+    release(pattern[0])
+    write(monitor.RATE_INTERVAL, 2)
+    release(pattern[1])
+    check("rate restart", read(monitor.RATE_STATUS)[0] == 2)
+    release(pattern[2])
+    check("rate new interval", read(monitor.RATE_STATUS)[0] == 3 and read(monitor.RATE_PRE_ACCEPT)[0] == 1)
+
+    # Trigger on bit 2 with two crossings after it
+    check("spy refused idle", read(monitor.SPY_DATA)[1] == system.SLVERR and host.refused == 1)
+    write(monitor.SPY_POST, 2)
+    write(monitor.SPY_TRIG, 0x04)
+    write(monitor.SPY_CTRL, monitor.ARM)
+    check("spy trig refused armed", write(monitor.SPY_TRIG, 0) == system.SLVERR
+          and read(monitor.SPY_TRIG)[0] == 0x04)
+    for xid in range(10, 30):
+        release(Released(xid))
+    release(Released(30, candidates=4, trig=4))
+    check("spy triggered", read(monitor.SPY_CTRL)[0] == monitor.TRIGGERED)
+    release(Released(31, flags=4))
+    release(Released(32))
+    check("spy frozen", read(monitor.SPY_CTRL)[0] == monitor.FROZEN
+          and read(monitor.SPY_STATUS)[0] == 32 | (16 << 16)
+          and host.irq >> monitor.IRQ_SPY_FROZEN & 1)
+    release(Released(33))
+    write(monitor.SPY_ADDR, (13 << 8) | 30)
+    words = [read(monitor.SPY_DATA)[0] for _ in range(8)]
+    features = Released(30).spy_features
+    check("spy record words", words[:2] == [
+        (features[60] & 0xFFFF) | (features[61] & 0xFFFF) << 16,
+        (features[62] & 0xFFFF) | (features[63] & 0xFFFF) << 16]
+        and words[2:7] == [0x00030004, 0x001F0002, 0x12340000 | 30, 0x7FFF0000, Released(30, trig=4).word[0]]
+        and words[7] == 0x8000_0000 | (0x5000 + 30), [hex(w) for w in words])
+    check("spy address", read(monitor.SPY_ADDR)[0] == 14 << 8)
+    write(monitor.SPY_ADDR, (14 << 8) | 32)
+    flagged = [read(monitor.SPY_DATA)[0] for _ in range(5)]
+    check("spy flagged", flagged[:4] == [0, 0, 0, 0] and flagged[4] >> 12 & 0xFF == 4, flagged)
+    write(monitor.SPY_ADDR, (15 << 8) | 37)
+    check("spy wrap", read(monitor.SPY_DATA)[0] == 0x8000_0000 | (0x5000 + 32)
+          and read(monitor.SPY_ADDR)[0] == 0)
+
+    # Fewer records than the buffer holds, then a soft reset keeps the frozen buffer
+    write(monitor.SPY_POST, 0)
+    write(monitor.SPY_TRIG, 1 << 8)
+    write(monitor.SPY_CTRL, monitor.ARM)
+    release(Released(40))
+    release(Released(41, flags=1))
+    unit.soft_reset()
+    write(monitor.SPY_ADDR, (13 << 8) | 37)
+    tail = [read(monitor.SPY_DATA) for _ in range(3)]
+    check("spy short capture", read(monitor.SPY_CTRL)[0] == monitor.FROZEN
+          and tail[0][0] == 0 and unit.last_mask == monitor.FULL
+          and read(monitor.SPY_STATUS)[0] == 41 | (2 << 16))
+    write(monitor.SPY_CTRL, monitor.ARM)
+    release(Released(42))
+    unit.soft_reset()
+    refused = host.refused
+    check("spy soft reset armed", read(monitor.SPY_CTRL)[0] == monitor.IDLE
+          and read(monitor.SPY_DATA)[1] == system.SLVERR and host.refused == refused + 1
+          and read(monitor.SPY_ADDR)[0] == (14 << 8) | 2)
+
+    # Force: a crossing released as the write is performed is not the trigger
+    write(monitor.SPY_CTRL, monitor.ARM)
+    host.now += 11
+    unit.release(Released(50))
+    host.now += 6
+    unit.write(monitor.SPY_CTRL, monitor.FORCE)
+    unit.release(Released(51))
+    check("spy force waits", unit.state == monitor.ARMED)
+    host.now += 11
+    unit.release(Released(52))
+    check("spy force", unit.state == monitor.FROZEN and unit.records[-1][0].xid == 52)
+
+    # Receiver words: a length gap shifts the later words, an early frame cuts the one before
+    def record(k, faults, skew):
+        lanes = [(skew, faults.get(n, 0), [(1 << 47) | (100 * k + w) for w in range(11)])
+                 for n in range(16)]
+        return system.SlotRecord(k, 0, k, 0, lanes, "background")
+
+    stream = [record(0, {}, 5), record(1, {2: system.FAULT_LENGTH}, 5), record(2, {}, 5),
+              record(3, {7: system.FAULT_EARLY}, 5), record(4, {}, 5)]
+    block = system.Block(stream, 8, 80)
+    words = monitor.received_words(block)
+    field = [(1 << 47) | (100 + w) for w in range(11)]
+    check("received length gap", words[1][2].tolist() == field[:6] + [0] + field[6:10])
+    check("received cut", words[2][7].tolist()[:7] == [(1 << 47) | (200 + w) for w in range(7)]
+          and words[2][7].tolist()[7:] == [0] * 4 and not words[3][7].any()
+          and words[2][6].tolist() == [(1 << 47) | (200 + w) for w in range(11)])
+
+
 def main():
     for test in (test_crc, test_secded, test_pade, test_horner_headroom, test_accuracy,
-                 test_transform, test_datapath, test_trees, test_batch, test_lanes):
+                 test_transform, test_datapath, test_trees, test_batch, test_lanes, test_monitor):
         test()
     passed = sum(results)
     failed = len(results) - passed
