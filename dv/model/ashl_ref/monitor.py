@@ -31,9 +31,11 @@ REGISTERS.update({f"RATE_POST{b}": RATE_POST + 8 * b for b in range(8)})
 SNAPSHOTS = ([RATE_PRE + 8 * b for b in range(8)] + [RATE_POST + 8 * b for b in range(8)]
              + [RATE_PRE_ACCEPT, RATE_POST_ACCEPT, RATE_FLAGGED])
 
+LANE_ENABLE = 0x001C
 IRQ_RATE_DONE = 11
 IRQ_SPY_FROZEN = 12
 FLAG_MISSING = 5
+FAULT_MISSING, FAULT_LATE, FAULT_EARLY, FAULT_LENGTH = 2, 3, 4, 6
 
 IDLE, ARMED, TRIGGERED, FROZEN = range(4)
 ARM, FORCE, STOP = 1, 2, 4
@@ -45,13 +47,6 @@ TRIG_MASK = 0x0FFF03FF
 ADDR_MASK = 0xF3F
 FULL = 0xFFFFFFFF
 VALID = 1 << 31
-
-# Longest untimed window in which every crossing released is already in flight
-KNOWN_AHEAD = 80
-
-
-LANE_ENABLE = 0x001C
-FAULT_MISSING, FAULT_LATE, FAULT_EARLY, FAULT_LENGTH = 2, 3, 4, 6
 
 
 def refuse_case(message):
@@ -172,7 +167,7 @@ class Monitor:
     def record(self, crossing, now):
         if self.state not in (ARMED, TRIGGERED):
             return
-        word, mon0, mon1, mon2 = crossing.word
+        word = crossing.word[0]
         self.records.append((crossing, self.record_words(crossing)))
         self.records = self.records[-RECORDS:]
 
@@ -328,20 +323,17 @@ class Monitor:
 
     def check_stable(self, op, low, high):
         """Raise when an untimed access could see or change a different state within [low, high]."""
-        self.flush(low - 1)
+        self.flush(low)
         if not self.listed(op.addr):
             return
-        if op.addr in (SPY_TRIG, SPY_POST, SPY_ADDR, RATE_INTERVAL) and op.op == "R":
+        if op.addr == SPY_ADDR or (op.addr in (SPY_TRIG, SPY_POST, RATE_INTERVAL) and op.op == "R"):
             return
-        if op.addr == SPY_ADDR:
-            return
-        releases = [event[3] for event in self.block.events_between(low, high + 1, ("release",))
-                    if not event[3].discarded]
+        releases = self.releases_between(low, high + 1)
         depends = True
         if op.addr in SNAPSHOTS or op.addr == RATE_STATUS:
             if op.op == "W":
                 return
-            depends = self.interval != 0 and self.seen + len(releases) >= self.interval
+            depends = self.interval != 0 and self.seen + releases >= self.interval
         elif op.addr == RATE_INTERVAL:
             depends = bool(releases)
         elif self.state in (IDLE, FROZEN):
@@ -350,6 +342,14 @@ class Monitor:
             depends = False
         if not depends:
             return
-        if releases or high + 1 - low > KNOWN_AHEAD:
+        if releases:
             refuse_case(f"untimed {op.op} {op.addr:#06x} may meet a release in cycles "
-                               f"{low} to {high + 1}")
+                        f"{low} to {high + 1}")
+
+    def releases_between(self, low, high):
+        """Crossings that may be released in [low, high], counting slots not started yet."""
+        block = self.block
+        after = block.rx + 10 + block.latency
+        started = sum(1 for event in block.events_between(low, high, ("release",))
+                      if not event[3].discarded)
+        return started + len(block.events_between(low - after, high - after, ("slot",)))
