@@ -35,7 +35,6 @@ LANE_ENABLE = 0x001C
 IRQ_RATE_DONE = 11
 IRQ_SPY_FROZEN = 12
 FLAG_MISSING = 5
-FAULT_MISSING, FAULT_LATE, FAULT_EARLY, FAULT_LENGTH = 2, 3, 4, 6
 
 IDLE, ARMED, TRIGGERED, FROZEN = range(4)
 ARM, FORCE, STOP = 1, 2, 4
@@ -57,32 +56,34 @@ def refuse_case(message):
 def received_words(block):
     """Object fields as the receiver takes them, (slots, 16, 11).
 
-    The block's lane data keeps a frame's words whole. We clear the words the
-    receiver never sees: the gap of a length fault shifts the later words back
-    by one, and a frame start cuts the frame in progress.
+    The block's lane data keeps a frame's words whole. Word j of a frame that
+    starts in cycle s is what is presented in s + j, so the gap of a length
+    fault shifts the later words back by one, and a frame start cuts the frame
+    in progress. We rebuild the words from the same frames the receive checks
+    see, playback included.
     """
-    words = block.lane_words.copy()
-    stream = block.stream
-    rx = block.rx
-    for lane in range(16):
-        starts = []
-        for k, record in enumerate(stream):
-            skew, fault, _ = record.lanes[lane]
-            marker = 11 * k
-            if fault == FAULT_MISSING:
+    from .system import SLOT_CYCLES, lane_results
+
+    frames_by_lane = {}
+
+    def capture(lane, frames):
+        view = getattr(getattr(block, "playback", None), "view", None)
+        if view is not None:
+            frames = view(lane, frames)
+        frames_by_lane[lane] = frames
+        return frames
+
+    lane_results(block.stream, block.rx, capture)
+    words = np.zeros_like(block.lane_words)
+    slots = len(block.stream)
+    for lane, frames in frames_by_lane.items():
+        for index, (start, _, _, cycles, sent) in enumerate(frames):
+            slot = (start - block.rx + 8) // SLOT_CYCLES
+            if start - (SLOT_CYCLES * slot + block.rx - 8) > 8 or not 0 <= slot < slots:
                 continue
-            start = {FAULT_LATE: marker + rx + 1, FAULT_EARLY: marker + rx - 9}.get(
-                fault, marker + rx - skew)
-            starts.append((start, k, fault))
-        starts.sort()
-        for index, (start, k, fault) in enumerate(starts):
-            if fault in (FAULT_LATE, FAULT_EARLY):
-                continue
-            cut = starts[index + 1][0] if index + 1 < len(starts) else None
-            frame = list(words[k, lane])
-            sent = frame[:6] + [0] + frame[6:10] if fault == FAULT_LENGTH else frame
-            kept = [sent[j] if cut is None or start + j < cut else 0 for j in range(11)]
-            words[k, lane] = kept
+            cut = frames[index + 1][0] if index + 1 < len(frames) else None
+            at = {cycle: word for cycle, word in zip(cycles, sent) if cut is None or cycle < cut}
+            words[slot, lane] = [at.get(start + j, 0) for j in range(11)]
     return words
 
 
@@ -125,8 +126,9 @@ class Monitor:
     def start(self, crossing):
         """Keep the features the crossing broadcasts, from the words as received."""
         block = self.block
-        if not hasattr(block, "received"):
+        if getattr(block, "received_from", None) is not block.lane_words:
             block.received = received_words(block)
+            block.received_from = block.lane_words
         k = crossing.slot
         if np.array_equal(block.received[k], block.lane_words[k]):
             crossing.spy_features = list(crossing.result["features"])
