@@ -242,13 +242,13 @@ class Monitor:
             return 0
         if addr == SPY_ADDR:
             if data & 0x3F >= WORDS:
-                refuse_case(f"SPY_ADDR word {data & 0x3F} is out of range")
+                return block.refuse()
             self.addr = data & ADDR_MASK
             return 0
         if addr == SPY_CTRL:
             command = data & 7
             if command not in (0, ARM, FORCE, STOP):
-                refuse_case(f"SPY_CTRL write {data:#x} sets more than one command")
+                return block.refuse()
             if command:
                 self.pending.append((block.now + 1, addr, command))
             return 0
@@ -296,8 +296,6 @@ class Monitor:
         if addr == SPY_STATUS:
             count = len(self.records)
             if not count:
-                # The ID of record 15 is not specified while it is invalid
-                self.last_mask = ~0xFFF & FULL
                 return 0, 0
             return self.records[-1][0].xid | (count << 16), 0
         if addr == SPY_DATA:
@@ -317,7 +315,7 @@ class Monitor:
     def record_word(self, record, word):
         index = record - (RECORDS - len(self.records))
         if index < 0:
-            return (0, VALID) if word == WORDS - 1 else (0, 0)
+            return 0, FULL
         values, masks = self.records[index][1]
         return values[word], masks[word]
 
