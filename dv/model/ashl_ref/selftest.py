@@ -372,6 +372,10 @@ def test_monitor():
 
     # Trigger on bit 2 with two crossings after it
     check("spy refused idle", read(monitor.SPY_DATA)[1] == system.SLVERR and host.refused == 1)
+    check("spy two commands", write(monitor.SPY_CTRL, monitor.ARM | monitor.STOP) == system.SLVERR
+          and write(monitor.SPY_ADDR, 38) == system.SLVERR and read(monitor.SPY_ADDR)[0] == 0
+          and read(monitor.SPY_STATUS)[0] == 0)
+    host.refused = 1
     write(monitor.SPY_POST, 2)
     write(monitor.SPY_TRIG, 0x04)
     write(monitor.SPY_CTRL, monitor.ARM)
@@ -413,7 +417,7 @@ def test_monitor():
     write(monitor.SPY_ADDR, (13 << 8) | 37)
     tail = [read(monitor.SPY_DATA) for _ in range(3)]
     check("spy short capture", read(monitor.SPY_CTRL)[0] == monitor.FROZEN
-          and tail[0][0] == 0 and unit.last_mask == monitor.FULL
+          and tail[0] == (0, 0) and tail[1][0] == 512 | 513 << 16 and unit.last_mask == monitor.FULL
           and read(monitor.SPY_STATUS)[0] == 41 | (2 << 16))
     write(monitor.SPY_CTRL, monitor.ARM)
     release(Released(42))
