@@ -29,7 +29,7 @@ def add(case, action, timed, expect):
     elif do == "spy_trig":
         value = action.get("mask", 0) | (action.get("error", 0) << 8)
         if "match_slot" in action:
-            xid = (case.stream[action["match_slot"]].true_xid + action.get("xid_offset", 0)) % 4096
+            xid = case.stream[action["match_slot"]].true_xid
             value |= (1 << 9) | (xid << 16)
         case.add("W", monitor.SPY_TRIG, value, expect=expect, **timed)
     else:
