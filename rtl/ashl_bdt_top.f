@@ -14,6 +14,7 @@ rtl/common/ashl_seq_if.sv
 rtl/common/ashl_sorted_if.sv
 rtl/common/ashl_xout_if.sv
 rtl/common/ashl_rreq_if.sv
+rtl/common/ashl_rel_if.sv
 rtl/bcast/ashl_ffile_if.sv
 rtl/common/ashl_ram_sp.sv
 rtl/common/ashl_secded_enc.sv

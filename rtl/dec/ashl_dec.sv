@@ -156,12 +156,13 @@ module ashl_dec
   end
 
   always_ff @(posedge clk_i) begin
-    dec.ctx    <= s1_ctx;
-    dec.gen    <= s1_gen;
-    dec.score  <= s1_score;
-    dec.out    <= s1_out;
-    dec.trig   <= trig;
-    dec.accept <= |trig;
+    dec.ctx       <= s1_ctx;
+    dec.gen       <= s1_gen;
+    dec.score     <= s1_score;
+    dec.out       <= s1_out;
+    dec.trig      <= trig;
+    dec.accept    <= |trig;
+    dec.candidate <= s1_candidate;
   end
 
 endmodule

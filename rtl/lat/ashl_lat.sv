@@ -16,7 +16,8 @@ module ashl_lat
     output logic [DEC_WORD_W-1:0] dec_word_o,
     output logic mon_valid_o,
     output logic mon_sop_o,
-    output logic [MON_W-1:0] mon_data_o
+    output logic [MON_W-1:0] mon_data_o,
+    ashl_rel_if.src rel
 );
 
   // With one T0 every 11 cycles, at most 16 slots wait at L = 176, and at
@@ -34,6 +35,7 @@ module ashl_lat
     logic [GEN_W-1:0]                    gen;
     logic [NUM_TRIG-1:0]                 trig;
     logic                                accept;
+    logic [NUM_TRIG-1:0]                 candidate;
     logic [NUM_CLASSES-1:0][SCORE_W-1:0] score;
     logic [NUM_CLASSES-1:0][OUT_W-1:0]   out;
   } decision_t;
@@ -88,6 +90,7 @@ module ashl_lat
   assign dec_in.gen = dec.gen;
   assign dec_in.trig = dec.trig;
   assign dec_in.accept = dec.accept;
+  assign dec_in.candidate = dec.candidate;
   assign dec_in.score = dec.score;
   assign dec_in.out = dec.out;
   assign dec_push = dec.valid;
@@ -125,6 +128,7 @@ module ashl_lat
   logic [      GEN_W-1:0]              gen;
   logic [   NUM_TRIG-1:0]              trig;
   logic                                accept;
+  logic [   NUM_TRIG-1:0]              candidate;
   logic [NUM_CLASSES-1:0][SCORE_W-1:0] score;
   logic [NUM_CLASSES-1:0][  OUT_W-1:0] out;
   logic [ DEC_WORD_W-1:0]              word;
@@ -138,6 +142,7 @@ module ashl_lat
     gen    = dec_head.gen;
     trig   = dec_head.trig;
     accept = dec_head.accept;
+    candidate = dec_head.candidate;
     score  = dec_head.score;
     out    = dec_head.out;
     if (!matched) begin
@@ -148,6 +153,7 @@ module ashl_lat
     if (!matched || flagged) begin
       trig   = csr.cfg.default_trig;
       accept = csr.cfg.default_accept;
+      candidate = '0;
       score  = '0;
       out    = '0;
     end
@@ -157,8 +163,9 @@ module ashl_lat
   assign beat_head = {16'h0000, gen, 8'h00, flags, 3'b000, bank, slot_head.xid};
 
   // Outputs
-  logic [1:0][MON_W-1:0] beat_rest_q;
-  logic [1:0]            beat_left_q;
+  logic [         1:0][MON_W-1:0] beat_rest_q;
+  logic [         1:0]            beat_left_q;
+  logic [NUM_TRIG-1:0]            rel_candidate_q;
 
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
@@ -193,15 +200,24 @@ module ashl_lat
 
   always_ff @(posedge clk_i) begin
     if (slot_pop) begin
-      dec_word_o     <= word;
-      mon_data_o     <= beat_head;
-      beat_rest_q[0] <= score;
-      beat_rest_q[1] <= out;
+      rel_candidate_q <= candidate;
+      dec_word_o      <= word;
+      mon_data_o      <= beat_head;
+      beat_rest_q[0]  <= score;
+      beat_rest_q[1]  <= out;
     end else begin
       mon_data_o     <= beat_rest_q[0];
       beat_rest_q[0] <= beat_rest_q[1];
       beat_rest_q[1] <= '0;
     end
   end
+
+  // Released crossing for the monitor, taken from the port registers in T0 + L
+  assign rel.valid     = dec_valid_o;
+  assign rel.word      = dec_word_o;
+  assign rel.gen       = mon_data_o[32+:GEN_W];
+  assign rel.candidate = rel_candidate_q;
+  assign rel.score     = beat_rest_q[0];
+  assign rel.out       = beat_rest_q[1];
 
 endmodule

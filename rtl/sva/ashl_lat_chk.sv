@@ -14,6 +14,7 @@ module ashl_lat_chk
     input logic             slot_pop_i,
     input logic             slot_empty_i,
     input logic             dec_push_i,
+    input logic [XID_W-1:0] dec_push_xid_i,
     input logic             dec_pop_i,
     input logic             dec_empty_i,
     input logic             dec_valid_i,
@@ -73,6 +74,35 @@ module ashl_lat_chk
   a_dec_empty_flag :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) dec_empty_i == (dec_count == 0));
 
+  // Queued decisions never run ahead of their slots. The decision unit
+  // carries the sequencer's ID through a fixed pipeline, so a decision pushed
+  // in cycle c belongs to the T0 of cycle c - PushAt (later in the cascade
+  // build, where the push is W + 2 cycles later). An entry is thus either the
+  // due slot's, or older and dropped at the head as stale, which leaves the
+  // entries behind it untouched. A newer ID would hold the head back and
+  // release every crossing behind it as missing, and this is what we rule out.
+  localparam int unsigned PushAt = L_MIN - LAT_LAT;
+
+  logic             ref_valid;
+  logic [XID_W-1:0] ref_xid;
+  logic [XID_W-1:0] push_ahead;
+
+  always_ff @(posedge clk_i) begin
+    if (!dp_rst_ni) begin
+      ref_valid <= 1'b0;
+      ref_xid   <= '0;
+    end else if (t0_history[PushAt-2]) begin
+      ref_valid <= 1'b1;
+      ref_xid   <= xid_history[PushAt-2];
+    end
+  end
+
+  assign push_ahead = dec_push_xid_i - ref_xid;
+
+  a_dec_not_ahead :
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
+      dec_push_i |-> ref_valid && (push_ahead == '0 || push_ahead[XID_W-1]));
+
   // One release per T0, exactly L cycles later, with its own ID
   a_release_at_latency :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) dec_valid_i == t0_history[back]);
@@ -120,6 +150,7 @@ bind ashl_lat ashl_lat_chk #(
     .slot_pop_i(slot_pop),
     .slot_empty_i(slot_empty),
     .dec_push_i(dec_push),
+    .dec_push_xid_i(dec.ctx.xid),
     .dec_pop_i(dec_pop),
     .dec_empty_i(dec_empty),
     .dec_valid_i(dec_valid_o),

@@ -38,6 +38,7 @@ module ashl_bdt_core
   ashl_score_if class_scores ();
   ashl_xout_if xout ();
   ashl_dec_if decision ();
+  ashl_rel_if released ();
 
   // Datapath reset
   assign dp_rst_n = rst_ni && dp_rst_request_n;
@@ -151,7 +152,8 @@ module ashl_bdt_core
       .dec_word_o (dec_word_o),
       .mon_valid_o(mon_valid_o),
       .mon_sop_o  (mon_sop_o),
-      .mon_data_o (mon_data_o)
+      .mon_data_o (mon_data_o),
+      .rel        (released)
   );
 
 endmodule

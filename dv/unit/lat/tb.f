@@ -3,6 +3,7 @@ rtl/common/ashl_csr_if.sv
 rtl/common/ashl_seq_if.sv
 rtl/common/ashl_xout_if.sv
 rtl/common/ashl_dec_if.sv
+rtl/common/ashl_rel_if.sv
 rtl/dec/ashl_dec.sv
 rtl/lat/ashl_lat_fifo.sv
 rtl/lat/ashl_lat.sv

@@ -24,6 +24,7 @@ module tb_lat;
     logic [DEC_WORD_W-1:0] word;
     logic [2:0][MON_W-1:0] beat;
     logic [5:0]            events;
+    logic [NUM_TRIG-1:0]   candidate;
   } release_t;
 
   // Clock, resets and DUT
@@ -48,6 +49,7 @@ module tb_lat;
   ashl_seq_if seq ();
   ashl_xout_if xout ();
   ashl_dec_if dec_bus ();
+  ashl_rel_if released_bus ();
 
   ashl_dec u_dec (
       .clk_i    (clk),
@@ -69,7 +71,8 @@ module tb_lat;
       .dec_word_o (dec_word),
       .mon_valid_o(mon_valid),
       .mon_sop_o  (mon_sop),
-      .mon_data_o (mon_data)
+      .mon_data_o (mon_data),
+      .rel        (released_bus)
   );
 
   // Testbench state
@@ -163,10 +166,12 @@ module tb_lat;
   function automatic release_t expect_release(xing_t x, logic [NUM_VETO-1:0] v, bit decided);
     release_t r;
     logic [NUM_TRIG-1:0] trig;
+    logic [NUM_TRIG-1:0] candidate;
     logic accept;
     bit clean;
     bit matched;
     trig  = '0;
+    candidate = '0;
     clean = (x.ctx.flags == '0);
     if (decided) begin
       for (int b = 0; b < NUM_TRIG; b++) begin
@@ -180,6 +185,7 @@ module tb_lat;
         end else begin
           ok = x.out[m.class_sel] >= m.thresh;
         end
+        candidate[b] = m.enable && ok;
         pass = m.enable && ok && ((m.veto_mask & v) == '0);
         if (clean && pass) begin
           acc[b] += 256;
@@ -196,6 +202,7 @@ module tb_lat;
     r.serial = serial;
     r.beat   = '0;
     r.events = '0;
+    r.candidate = '0;
     if (!matched) begin
       r.word = {x.xid, 8'h20, 2'b00, 1'b0, csr.cfg.default_accept, csr.cfg.default_trig};
       r.beat[0] = {16'h0, 16'h0, 8'h0, 8'h20, 3'b000, 1'b0, x.xid};
@@ -212,6 +219,7 @@ module tb_lat;
       };
       if (clean) begin
         r.word = {x.xid, 8'h00, 2'b00, x.ctx.bank, accept, trig};
+        r.candidate = candidate;
         r.beat[1] = x.score;
         r.beat[2] = x.out;
       end else begin
@@ -274,6 +282,15 @@ module tb_lat;
       check(mon_valid === 1'b1 && mon_sop === 1'b1 && mon_data === r.beat[0], $sformatf(
             "monitoring beat 0: %h, expected %h", mon_data, r.beat[0]));
       check(events === r.events, $sformatf("events %b, expected %b", events, r.events));
+      check(released_bus.valid === 1'b1 && released_bus.word === r.word
+            && released_bus.gen === r.beat[0][32+:GEN_W]
+            && released_bus.candidate === r.candidate
+            && released_bus.score === r.beat[1] && released_bus.out === r.beat[2], $sformatf(
+            "released crossing: valid %b candidates %b, expected %b",
+            released_bus.valid,
+            released_bus.candidate,
+            r.candidate
+            ));
       if (r.word[12+FLAG_MISSING]) begin
         released[$sformatf("L=%0d missing", latency)]++;
       end else if (r.word[19:12] != '0) begin
@@ -290,6 +307,7 @@ module tb_lat;
       release_at.delete(cyc);
     end else begin
       if (dec_valid !== 1'b0) fail("decision outside a release slot");
+      if (released_bus.valid !== 1'b0) fail("released crossing outside a release slot");
       if (mon_sop !== 1'b0) fail("monitoring start outside a release slot");
       if (events !== '0) fail($sformatf("events %b outside a release slot", events));
       if (mon_at.exists(cyc)) begin
