@@ -49,5 +49,10 @@ rtl/xform/ashl_xform.sv
 rtl/dec/ashl_dec.sv
 rtl/lat/ashl_lat_fifo.sv
 rtl/lat/ashl_lat.sv
+rtl/mon/ashl_mon_rate.sv
+rtl/mon/ashl_mon_spy_ram.sv
+rtl/mon/ashl_mon_spy.sv
+rtl/mon/ashl_mon_play.sv
+rtl/mon/ashl_mon.sv
 rtl/top/ashl_bdt_core.sv
 rtl/top/ashl_bdt_top.sv

@@ -31,10 +31,16 @@ interface ashl_csr_if;
   logic                             xform_flagged;
   logic                             cascade_error;
 
+  // Monitor, one-cycle strobes
+  logic                             rate_done;
+  logic                             spy_frozen;
+  logic                             pb_done;
+
   modport regs(
       output cfg, menu, menu_commit, soft_reset,
       input lane_crc, lane_length, lane_timing, lane_xid, marker_error, lock_lost,
       input seq_locked_evt, seq_locked, lane_locked, menu_pending, menu_first_xid,
+      input rate_done, spy_frozen, pb_done,
       input link_flagged, model_sbe, model_dbe, missing, xform_flagged, cascade_error
   );
   modport rx(
@@ -48,10 +54,12 @@ interface ashl_csr_if;
       output link_flagged, model_sbe, model_dbe, missing, xform_flagged, cascade_error
   );
   modport unit(input cfg, soft_reset);
+  modport monitor(input cfg, output rate_done, spy_frozen, pb_done);
   modport mon(
       input cfg, menu, menu_commit, soft_reset,
       input lane_crc, lane_length, lane_timing, lane_xid, marker_error, lock_lost,
       input seq_locked_evt, seq_locked, lane_locked, menu_pending, menu_first_xid,
+      input rate_done, spy_frozen, pb_done,
       input link_flagged, model_sbe, model_dbe, missing, xform_flagged, cascade_error
   );
 endinterface

@@ -222,7 +222,7 @@ package ashl_pkg;
   localparam int unsigned COUNTER_W = 16;
 
   // Interrupt sources
-  localparam int unsigned NUM_IRQ = 11;
+  localparam int unsigned NUM_IRQ = 14;
   localparam int unsigned IRQ_LINK_ERROR = 0;
   localparam int unsigned IRQ_LOCK_LOST = 1;
   localparam int unsigned IRQ_MARKER_ERROR = 2;
@@ -234,6 +234,9 @@ package ashl_pkg;
   localparam int unsigned IRQ_REFUSED = 8;
   localparam int unsigned IRQ_XFORM = 9;
   localparam int unsigned IRQ_SEQ_LOCKED = 10;
+  localparam int unsigned IRQ_RATE_DONE = 11;
+  localparam int unsigned IRQ_SPY_FROZEN = 12;
+  localparam int unsigned IRQ_PB_DONE = 13;
 
   // Object slot as carried on a link word
   typedef struct packed {

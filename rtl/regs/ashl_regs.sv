@@ -12,6 +12,7 @@ module ashl_regs
     ashl_axil_if.slave axi,
     ashl_csr_if.regs csr,
     ashl_mreq_if.regs mreq,
+    ashl_rreq_if.master rreq,
     output logic dp_rst_no,
     output logic irq_o
 );
@@ -27,7 +28,8 @@ module ashl_regs
     StRead,
     StModel,
     StWriteResp,
-    StReadResp
+    StReadResp,
+    StMon
   } state_e;
 
   // Address classes
@@ -42,6 +44,10 @@ module ashl_regs
 
   function automatic logic is_trig_addr(logic [AXI_ADDR_W-1:0] addr);
     return addr[15:7] == REG_TRIG[15:7] && addr[3:2] != 2'b11 && addr[1:0] == 2'b00;
+  endfunction
+
+  function automatic logic is_mon_addr(logic [AXI_ADDR_W-1:0] addr);
+    return addr >= REG_MON_FIRST && addr <= REG_MON_LAST && addr[1:0] == 2'b00;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -80,6 +86,10 @@ module ashl_regs
   logic wr_local;
   logic rd_refuse;
   logic rd_model;
+  logic wr_mon;
+  logic rd_mon;
+  logic mon_resp;
+  logic rreq_we_q;
   logic [AXI_DATA_W-1:0] rd_data;
   logic refused_event;
 
@@ -165,11 +175,14 @@ module ashl_regs
       StWrite: begin
         aw_have_d = 1'b0;
         w_have_d  = 1'b0;
-        state_d   = wr_model ? StModel : StWriteResp;
+        state_d   = wr_model ? StModel : wr_mon ? StMon : StWriteResp;
       end
       StRead: begin
         ar_have_d = 1'b0;
-        state_d   = rd_model ? StModel : StReadResp;
+        state_d   = rd_model ? StModel : rd_mon ? StMon : StReadResp;
+      end
+      StMon: begin
+        if (mon_resp) state_d = rreq_we_q ? StWriteResp : StReadResp;
       end
       StModel: begin
         if (mreq.ack) state_d = model_we_q ? StWriteResp : StReadResp;
@@ -216,10 +229,13 @@ module ashl_regs
   always_comb begin
     wr_refuse = 1'b0;
     wr_model  = 1'b0;
+    wr_mon    = 1'b0;
     if (w_strb_q != 4'hF) begin
       wr_refuse = 1'b1;
     end else if (is_model_addr(aw_addr_q)) begin
       wr_model = 1'b1;
+    end else if (is_mon_addr(aw_addr_q)) begin
+      wr_mon = 1'b1;
     end else if (is_lane_err_addr(aw_addr_q)) begin
       wr_refuse = 1'b0;
     end else if (is_trig_addr(aw_addr_q)) begin
@@ -244,7 +260,7 @@ module ashl_regs
     end
   end
 
-  assign wr_local = state_q == StWrite && !wr_refuse && !wr_model;
+  assign wr_local = state_q == StWrite && !wr_refuse && !wr_model && !wr_mon;
 
   function automatic logic write_hit(logic [AXI_ADDR_W-1:0] addr);
     return wr_local && aw_addr_q == addr;
@@ -254,9 +270,12 @@ module ashl_regs
   always_comb begin
     rd_refuse = 1'b0;
     rd_model  = 1'b0;
+    rd_mon    = 1'b0;
     rd_data   = '0;
     if (is_model_addr(ar_addr_q) || ar_addr_q == REG_STATUS) begin
       rd_model = 1'b1;
+    end else if (is_mon_addr(ar_addr_q)) begin
+      rd_mon = 1'b1;
     end else if (is_lane_err_addr(ar_addr_q)) begin
       rd_data = AXI_DATA_W'(lane_count_q[ar_addr_q[7:4]][ar_addr_q[3:2]]);
     end else if (is_trig_addr(ar_addr_q)) begin
@@ -336,6 +355,23 @@ module ashl_regs
   assign mreq.addr  = model_addr_q;
   assign mreq.wdata = model_wdata_q;
 
+  // Monitor page requests leave in the execute cycle, so a monitor register
+  // takes a write at the end of that cycle like a local one. The answer comes
+  // back a cycle or more later.
+  assign rreq.req   = (state_q == StWrite && wr_mon) || (state_q == StRead && rd_mon);
+  assign rreq.we    = state_q == StWrite;
+  assign rreq.addr  = (state_q == StWrite) ? aw_addr_q : ar_addr_q;
+  assign rreq.wdata = w_data_q;
+  assign mon_resp   = state_q == StMon && (rreq.ack || rreq.err);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rreq_we_q <= 1'b0;
+    end else if (rreq.req) begin
+      rreq_we_q <= rreq.we;
+    end
+  end
+
   // Responses
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -345,17 +381,20 @@ module ashl_regs
       rresp_q  <= RespOkay;
       rdata_q  <= '0;
     end else begin
-      if (state_q == StWrite && !wr_model) begin
+      if (state_q == StWrite && !wr_model && !wr_mon) begin
         bvalid_q <= 1'b1;
         bresp_q  <= wr_refuse ? RespSlvErr : RespOkay;
       end else if (state_q == StModel && mreq.ack && model_we_q) begin
         bvalid_q <= 1'b1;
         bresp_q  <= mreq.err ? RespSlvErr : RespOkay;
+      end else if (mon_resp && rreq_we_q) begin
+        bvalid_q <= 1'b1;
+        bresp_q  <= rreq.err ? RespSlvErr : RespOkay;
       end else if (axi.bready) begin
         bvalid_q <= 1'b0;
       end
 
-      if (state_q == StRead && !rd_model) begin
+      if (state_q == StRead && !rd_model && !rd_mon) begin
         rvalid_q <= 1'b1;
         rresp_q  <= rd_refuse ? RespSlvErr : RespOkay;
         rdata_q  <= rd_refuse ? '0 : rd_data;
@@ -366,6 +405,10 @@ module ashl_regs
         else if (status_read_q)
           rdata_q <= {27'd0, mreq.rdata[2:0], in_soft_reset_q, csr.seq_locked};
         else rdata_q <= mreq.rdata;
+      end else if (mon_resp && !rreq_we_q) begin
+        rvalid_q <= 1'b1;
+        rresp_q  <= rreq.err ? RespSlvErr : RespOkay;
+        rdata_q  <= rreq.err ? '0 : rreq.rdata;
       end else if (axi.rready) begin
         rvalid_q <= 1'b0;
       end
@@ -374,7 +417,8 @@ module ashl_regs
 
   assign refused_event = (state_q == StWrite && wr_refuse)
                        || (state_q == StRead && rd_refuse)
-                       || (state_q == StModel && mreq.ack && mreq.err);
+                       || (state_q == StModel && mreq.ack && mreq.err)
+                       || (mon_resp && rreq.err);
 
   // Control and soft reset
   always_comb begin
@@ -473,6 +517,9 @@ module ashl_regs
     irq_event[IRQ_REFUSED] = refused_event;
     irq_event[IRQ_XFORM] = csr.xform_flagged;
     irq_event[IRQ_SEQ_LOCKED] = csr.seq_locked_evt;
+    irq_event[IRQ_RATE_DONE] = csr.rate_done;
+    irq_event[IRQ_SPY_FROZEN] = csr.spy_frozen;
+    irq_event[IRQ_PB_DONE] = csr.pb_done;
 
     irq_status_d = irq_status_q;
     if (write_hit(REG_IRQ_STATUS)) irq_status_d = irq_status_q & ~w_data_q[NUM_IRQ-1:0];

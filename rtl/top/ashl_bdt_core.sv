@@ -39,6 +39,11 @@ module ashl_bdt_core
   ashl_xout_if xout ();
   ashl_dec_if decision ();
   ashl_rel_if released ();
+  ashl_rreq_if mon_page ();
+
+  logic [NUM_LANES*LANE_W-1:0] rx_link_data;
+  logic [NUM_LANES-1:0] rx_link_valid;
+  logic [NUM_LANES-1:0] rx_link_sof;
 
   // Datapath reset
   assign dp_rst_n = rst_ni && dp_rst_request_n;
@@ -50,6 +55,7 @@ module ashl_bdt_core
       .axi      (axi),
       .csr      (csr),
       .mreq     (mreq),
+      .rreq     (mon_page),
       .dp_rst_no(dp_rst_request_n),
       .irq_o    (irq_o)
   );
@@ -67,9 +73,9 @@ module ashl_bdt_core
   ashl_rx u_rx (
       .clk_i       (clk_i),
       .dp_rst_ni   (dp_rst_n),
-      .link_data_i (link_data_i),
-      .link_valid_i(link_valid_i),
-      .link_sof_i  (link_sof_i),
+      .link_data_i (rx_link_data),
+      .link_valid_i(rx_link_valid),
+      .link_sof_i  (rx_link_sof),
       .marker_i    (marker_i),
       .marker_xid_i(marker_xid_i),
       .csr         (csr),
@@ -154,6 +160,24 @@ module ashl_bdt_core
       .mon_sop_o  (mon_sop_o),
       .mon_data_o (mon_data_o),
       .rel        (released)
+  );
+
+  // Monitor, with the playback injector in front of the receiver
+  ashl_mon u_mon (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .dp_rst_ni   (dp_rst_n),
+      .req         (mon_page),
+      .csr         (csr),
+      .seq         (seq),
+      .feat        (feat),
+      .rel         (released),
+      .link_data_i (link_data_i),
+      .link_valid_i(link_valid_i),
+      .link_sof_i  (link_sof_i),
+      .link_data_o (rx_link_data),
+      .link_valid_o(rx_link_valid),
+      .link_sof_o  (rx_link_sof)
   );
 
 endmodule

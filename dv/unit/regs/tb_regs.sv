@@ -32,6 +32,7 @@ module tb_regs;
   ashl_axil_if axi ();
   ashl_csr_if csr ();
   ashl_mreq_if mreq ();
+  ashl_rreq_if rreq ();
   ashl_bank_if bank ();
   ashl_load_if load ();
 
@@ -44,6 +45,7 @@ module tb_regs;
       .axi      (axi),
       .csr      (csr),
       .mreq     (mreq),
+      .rreq     (rreq),
       .dp_rst_no(dp_rst_n),
       .irq_o    (irq)
   );
@@ -78,6 +80,17 @@ module tb_regs;
   assign csr.lane_length = '0;
   assign csr.lane_timing = '0;
   assign csr.lane_locked = 16'hA5C3;
+  assign csr.rate_done = 1'b0;
+  assign csr.spy_frozen = 1'b0;
+  assign csr.pb_done = 1'b0;
+
+  // Monitor page, absent here: every access is refused a cycle later
+  always_ff @(posedge clk) begin
+    rreq.err <= rst_n && rreq.req;
+  end
+
+  assign rreq.ack   = 1'b0;
+  assign rreq.rdata = '0;
 
   // Decision unit menu handshake
   logic menu_pending;

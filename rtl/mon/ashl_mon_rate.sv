@@ -1,0 +1,134 @@
+// Rate counters. Every released crossing counts towards an interval of
+// RATE_INTERVAL crossings, an unflagged one in the candidate and fired counts
+// of each trigger bit and of accept, a flagged one in FLAGGED alone. The
+// crossing that completes an interval is added, the counts move to the
+// snapshot registers, the live counts restart and RATE_DONE is raised, all in
+// its release cycle. Register reads return the snapshots a cycle later.
+module ashl_mon_rate
+  import ashl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic dp_rst_ni,
+    ashl_rreq_if.slave req,
+    ashl_rel_if.mon rel,
+    output logic done_o
+);
+
+  localparam int unsigned NumCounts = 2 * NUM_TRIG + 3;
+  localparam int unsigned PreAccept = 2 * NUM_TRIG;
+  localparam int unsigned PostAccept = 2 * NUM_TRIG + 1;
+  localparam int unsigned Flagged = 2 * NUM_TRIG + 2;
+  localparam int unsigned StatusW = 16;
+
+  // Count k is PRE[k/2] for even k below 16 and POST[k/2] for odd k, in
+  // register order, then the accept and flagged counts.
+  logic [NumCounts-1:0][RATE_W-1:0] live_q;
+  logic [NumCounts-1:0][RATE_W-1:0] live_next;
+  logic [NumCounts-1:0][RATE_W-1:0] snap_q;
+  logic [NumCounts-1:0]             increment;
+  logic [   RATE_W-1:0]             interval_q;
+  logic [   RATE_W-1:0]             last_q;
+  logic [   RATE_W-1:0]             elapsed_q;
+  logic [  StatusW-1:0]             status_q;
+  logic                             counting;
+  logic                             flagged;
+  logic                             interval_end;
+  logic                             interval_write;
+
+  // Increments of one released crossing
+  assign counting = rel.valid && interval_q != '0;
+  assign flagged  = rel.word[12+:FLAG_W] != '0;
+
+  always_comb begin
+    increment = '0;
+    if (flagged) begin
+      increment[Flagged] = 1'b1;
+    end else begin
+      for (int unsigned b = 0; b < NUM_TRIG; b++) begin
+        increment[2*b]   = rel.candidate[b];
+        increment[2*b+1] = rel.word[b];
+      end
+      increment[PreAccept]  = |rel.candidate;
+      increment[PostAccept] = rel.word[NUM_TRIG];
+    end
+  end
+
+  for (genvar k = 0; k < NumCounts; k++) begin : g_next
+    assign live_next[k] = live_q[k] + RATE_W'(increment[k]);
+  end
+
+  assign interval_end = counting && elapsed_q == last_q;
+  assign done_o = interval_end;
+
+  // A write of RATE_INTERVAL restarts the counts after the crossing released
+  // in its own cycle has been counted under the old interval.
+  assign interval_write = req.req && req.we && req.addr == REG_RATE_INTERVAL;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      live_q     <= '0;
+      elapsed_q  <= '0;
+      snap_q     <= '0;
+      status_q   <= '0;
+      interval_q <= '0;
+      last_q     <= '0;
+    end else begin
+      if (interval_end) begin
+        snap_q    <= live_next;
+        status_q  <= status_q + 1'b1;
+        live_q    <= '0;
+        elapsed_q <= '0;
+      end else if (counting) begin
+        live_q    <= live_next;
+        elapsed_q <= elapsed_q + 1'b1;
+      end
+
+      if (interval_write) begin
+        interval_q <= req.wdata[RATE_W-1:0];
+        last_q     <= req.wdata[RATE_W-1:0] - 1'b1;
+      end
+
+      if (interval_write || !dp_rst_ni) begin
+        live_q    <= '0;
+        elapsed_q <= '0;
+      end
+    end
+  end
+
+  // Register page
+  logic                  known;
+  logic [AXI_DATA_W-1:0] read_data;
+
+  always_comb begin
+    known     = 1'b1;
+    read_data = '0;
+    if (req.addr < REG_RATE_PRE_ACCEPT) begin
+      read_data[RATE_W-1:0] = snap_q[req.addr[5:2]];
+    end else begin
+      unique case (req.addr)
+        REG_RATE_PRE_ACCEPT: read_data[RATE_W-1:0] = snap_q[PreAccept];
+        REG_RATE_POST_ACCEPT: read_data[RATE_W-1:0] = snap_q[PostAccept];
+        REG_RATE_FLAGGED: read_data[RATE_W-1:0] = snap_q[Flagged];
+        REG_RATE_INTERVAL: read_data[RATE_W-1:0] = interval_q;
+        REG_RATE_STATUS: read_data[StatusW-1:0] = status_q;
+        default: known = 1'b0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      req.ack <= 1'b0;
+      req.err <= 1'b0;
+    end else begin
+      req.ack <= req.req && known;
+      req.err <= req.req && !known;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    req.rdata <= read_data;
+  end
+
+endmodule
