@@ -9,3 +9,6 @@ rtl/sva/ashl_score_chk.sv
 rtl/sva/ashl_sort_chk.sv
 rtl/sva/ashl_tree_chk.sv
 rtl/sva/ashl_xform_chk.sv
+rtl/sva/ashl_mon_chk.sv
+rtl/sva/ashl_mon_rate_chk.sv
+rtl/sva/ashl_mon_spy_chk.sv

@@ -1,0 +1,41 @@
+// Rate counter bounds
+module ashl_mon_rate_chk
+  import ashl_pkg::*;
+#(
+    parameter int unsigned COUNTS = 19
+) (
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic [COUNTS-1:0][RATE_W-1:0] live_i,
+    input logic [RATE_W-1:0]             elapsed_i,
+    input logic [RATE_W-1:0]             interval_i,
+    input logic                          done_i,
+    input logic                          counting_i
+);
+
+  // The interval position stays below N, and no count runs ahead of it
+  a_elapsed_below_interval :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      interval_i != '0 |-> elapsed_i < interval_i);
+
+  for (genvar k = 0; k < COUNTS; k++) begin : g_count
+    a_count_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) live_i[k] <= elapsed_i);
+  end
+
+  a_done_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> counting_i);
+
+endmodule
+
+bind ashl_mon_rate ashl_mon_rate_chk #(
+    .COUNTS(NumCounts)
+) u_rate_chk (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .live_i    (live_q),
+    .elapsed_i (elapsed_q),
+    .interval_i(interval_q),
+    .done_i    (done_o),
+    .counting_i(counting)
+);

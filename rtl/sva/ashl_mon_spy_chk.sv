@@ -1,0 +1,98 @@
+// Spy buffer state, record count and RAM port checks
+module ashl_mon_spy_chk
+  import ashl_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic [1:0] state_i,
+    input logic [4:0] count_i,
+    input logic [3:0] remaining_i,
+    input logic       frozen_i,
+    input logic       ctrl_write_i,
+    input logic       soft_reset_start_i,
+    input logic       feat_write_i,
+    input logic       tail_write_i,
+    input logic       read_i
+);
+
+  localparam logic [1:0] Idle = 2'd0;
+  localparam logic [1:0] Armed = 2'd1;
+  localparam logic [1:0] Triggered = 2'd2;
+  localparam logic [1:0] Frozen = 2'd3;
+
+  // One-port memories: a read never meets a write, and reads only while frozen
+  a_read_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> !feat_write_i && !tail_write_i);
+
+  a_read_frozen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> state_i == Frozen);
+
+  a_record_recording :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tail_write_i |-> state_i == Armed || state_i == Triggered);
+
+  // Record count
+  a_count_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_i <= 5'(SPY_RECORDS));
+
+  a_count_steps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_i != $past(
+      count_i
+  ) |-> count_i == $past(
+      count_i
+  ) + 1'b1 || count_i == '0);
+
+  // State transitions
+  a_triggered_remaining :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_i == Triggered |-> remaining_i != '0);
+
+  a_freeze_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      frozen_i |-> tail_write_i && state_i != Frozen);
+
+  a_frozen_by_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_i == Frozen && $past(
+      state_i
+  ) != Frozen |-> $past(
+      frozen_i
+  ));
+
+  a_armed_by_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_i == Armed && $past(
+      state_i
+  ) != Armed |-> $past(
+      ctrl_write_i
+  ));
+
+  a_idle_leaves_to_armed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      state_i
+  ) == Idle |-> state_i == Idle || state_i == Armed);
+
+  a_frozen_stays :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      state_i
+  ) == Frozen && !$past(
+      ctrl_write_i
+  ) |-> state_i == Frozen);
+
+  a_soft_reset_stops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      soft_reset_start_i
+  ) |-> state_i == Idle || state_i == Frozen);
+
+endmodule
+
+bind ashl_mon_spy ashl_mon_spy_chk u_spy_chk (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .state_i           (state_q),
+    .count_i           (count_q),
+    .remaining_i       (remaining_q),
+    .frozen_i          (frozen_o),
+    .ctrl_write_i      (ctrl_write),
+    .soft_reset_start_i(soft_reset_start),
+    .feat_write_i      (feat.valid),
+    .tail_write_i      (recording),
+    .read_i            (read_issue)
+);
