@@ -40,6 +40,24 @@
 #define ASHL_BDT_TRIG_PRESCALE(b)   (0x0208u + 16u * (uint32_t)(b))
 #define ASHL_BDT_MENU_COMMIT        0x0280u
 #define ASHL_BDT_MENU_STATUS        0x0284u
+#define ASHL_BDT_RATE_PRE(b)        (0x0300u + 8u * (uint32_t)(b))
+#define ASHL_BDT_RATE_POST(b)       (0x0304u + 8u * (uint32_t)(b))
+#define ASHL_BDT_RATE_PRE_ACCEPT    0x0340u
+#define ASHL_BDT_RATE_POST_ACCEPT   0x0344u
+#define ASHL_BDT_RATE_FLAGGED       0x0348u
+#define ASHL_BDT_RATE_INTERVAL      0x0350u
+#define ASHL_BDT_RATE_STATUS        0x0354u
+#define ASHL_BDT_SPY_CTRL           0x0400u
+#define ASHL_BDT_SPY_TRIG           0x0404u
+#define ASHL_BDT_SPY_POST           0x0408u
+#define ASHL_BDT_SPY_STATUS         0x040Cu
+#define ASHL_BDT_SPY_ADDR           0x0410u
+#define ASHL_BDT_SPY_DATA           0x0414u
+#define ASHL_BDT_PB_CTRL            0x0500u
+#define ASHL_BDT_PB_CFG             0x0504u
+#define ASHL_BDT_PB_ADDR            0x0508u
+#define ASHL_BDT_PB_DATA_LO         0x050Cu
+#define ASHL_BDT_PB_DATA_HI         0x0510u
 
 /* Fixed values */
 #define ASHL_BDT_ID_VALUE           0x41534244u
@@ -56,6 +74,11 @@
 #define ASHL_BDT_SWAP_MIN_AHEAD     4u
 #define ASHL_BDT_SWAP_MAX_AHEAD     2047u
 #define ASHL_BDT_DRAIN_CYCLES       143u
+#define ASHL_BDT_RATE_INTERVAL_MAX  0x00FFFFFFu
+#define ASHL_BDT_SPY_RECORDS        16u
+#define ASHL_BDT_SPY_WORDS          38u
+#define ASHL_BDT_PB_FRAMES          8u
+#define ASHL_BDT_PB_LANE_WORDS      88u
 
 /* CONFIG */
 #define ASHL_BDT_CONFIG_ENGINES_SHIFT   0u
@@ -119,7 +142,10 @@
 #define ASHL_BDT_IRQ_REFUSED            (1u << 8)
 #define ASHL_BDT_IRQ_XFORM              (1u << 9)
 #define ASHL_BDT_IRQ_SEQ_LOCKED         (1u << 10)
-#define ASHL_BDT_IRQ_ALL                0x000007FFu
+#define ASHL_BDT_IRQ_RATE_DONE          (1u << 11)
+#define ASHL_BDT_IRQ_SPY_FROZEN         (1u << 12)
+#define ASHL_BDT_IRQ_PB_DONE            (1u << 13)
+#define ASHL_BDT_IRQ_ALL                0x00003FFFu
 
 /* ERR_STICKY bits */
 #define ASHL_BDT_ERR_REFUSED            (1u << 0)
@@ -174,6 +200,84 @@
 #define ASHL_BDT_MENU_STATUS_PENDING    0x00000001u
 #define ASHL_BDT_MENU_STATUS_XID_SHIFT  16u
 #define ASHL_BDT_MENU_STATUS_XID_MASK   0x0FFF0000u
+
+/* Rate counters: RATE_PRE, RATE_POST, RATE_PRE_ACCEPT, RATE_POST_ACCEPT,
+   RATE_FLAGGED and RATE_INTERVAL hold 24-bit counts */
+#define ASHL_BDT_RATE_COUNT_MASK        0x00FFFFFFu
+#define ASHL_BDT_RATE_STATUS_MASK       0x0000FFFFu
+
+/* SPY_CTRL, write */
+#define ASHL_BDT_SPY_CTRL_ARM           (1u << 0)
+#define ASHL_BDT_SPY_CTRL_FORCE         (1u << 1)
+#define ASHL_BDT_SPY_CTRL_STOP          (1u << 2)
+
+/* SPY_CTRL, read */
+#define ASHL_BDT_SPY_STATE_MASK         0x00000003u
+#define ASHL_BDT_SPY_STATE_IDLE         0u
+#define ASHL_BDT_SPY_STATE_ARMED        1u
+#define ASHL_BDT_SPY_STATE_TRIGGERED    2u
+#define ASHL_BDT_SPY_STATE_FROZEN       3u
+
+/* SPY_TRIG */
+#define ASHL_BDT_SPY_TRIG_MASK_MASK     0x000000FFu
+#define ASHL_BDT_SPY_TRIG_ERROR         (1u << 8)
+#define ASHL_BDT_SPY_TRIG_MATCH         (1u << 9)
+#define ASHL_BDT_SPY_TRIG_XID_SHIFT     16u
+#define ASHL_BDT_SPY_TRIG_XID_MASK      0x0FFF0000u
+
+/* SPY_POST */
+#define ASHL_BDT_SPY_POST_MASK          0x0000000Fu
+
+/* SPY_STATUS */
+#define ASHL_BDT_SPY_STATUS_XID_MASK    0x00000FFFu
+#define ASHL_BDT_SPY_STATUS_VALID_SHIFT 16u
+#define ASHL_BDT_SPY_STATUS_VALID_MASK  0x001F0000u
+
+/* SPY_ADDR */
+#define ASHL_BDT_SPY_ADDR_WORD_SHIFT    0u
+#define ASHL_BDT_SPY_ADDR_WORD_MASK     0x0000003Fu
+#define ASHL_BDT_SPY_ADDR_RECORD_SHIFT  8u
+#define ASHL_BDT_SPY_ADDR_RECORD_MASK   0x00000F00u
+#define ASHL_BDT_SPY_ADDR_VALUE(record, word) \
+  (((uint32_t)(record) << 8) | (uint32_t)(word))
+
+/* Spy record words read through SPY_DATA */
+#define ASHL_BDT_SPY_WORD_FEATURES(f)   ((uint32_t)(f) / 2u)
+#define ASHL_BDT_SPY_WORD_SCORE_01      32u
+#define ASHL_BDT_SPY_WORD_SCORE_23      33u
+#define ASHL_BDT_SPY_WORD_OUT_01        34u
+#define ASHL_BDT_SPY_WORD_OUT_23        35u
+#define ASHL_BDT_SPY_WORD_DECISION      36u
+#define ASHL_BDT_SPY_WORD_GEN           37u
+#define ASHL_BDT_SPY_GEN_MASK           0x0000FFFFu
+#define ASHL_BDT_SPY_RECORD_VALID       (1u << 31)
+
+/* PB_CTRL, write */
+#define ASHL_BDT_PB_CTRL_XID_SHIFT      0u
+#define ASHL_BDT_PB_CTRL_XID_MASK       0x00000FFFu
+#define ASHL_BDT_PB_CTRL_START          (1u << 30)
+#define ASHL_BDT_PB_CTRL_STOP           (1u << 31)
+
+/* PB_CTRL, read */
+#define ASHL_BDT_PB_STATUS_ARMED        (1u << 0)
+#define ASHL_BDT_PB_STATUS_RUNNING      (1u << 1)
+
+/* PB_CFG */
+#define ASHL_BDT_PB_CFG_FRAMES_SHIFT    0u
+#define ASHL_BDT_PB_CFG_FRAMES_MASK     0x0000000Fu
+#define ASHL_BDT_PB_CFG_SKEW_SHIFT      4u
+#define ASHL_BDT_PB_CFG_SKEW_MASK       0x000000F0u
+#define ASHL_BDT_PB_CFG_KEEP            (1u << 8)
+#define ASHL_BDT_PB_CFG_COUNT_SHIFT     16u
+#define ASHL_BDT_PB_CFG_COUNT_MASK      0xFFFF0000u
+
+/* PB_ADDR, image word 11 * frame + word of one lane */
+#define ASHL_BDT_PB_ADDR_WORD_SHIFT     0u
+#define ASHL_BDT_PB_ADDR_WORD_MASK      0x0000007Fu
+#define ASHL_BDT_PB_ADDR_LANE_SHIFT     12u
+#define ASHL_BDT_PB_ADDR_LANE_MASK      0x0000F000u
+#define ASHL_BDT_PB_ADDR_VALUE(lane, frame, word) \
+  (((uint32_t)(lane) << 12) | (11u * (uint32_t)(frame) + (uint32_t)(word)))
 
 /* Model item addresses, written to MODEL_ADDR */
 #define ASHL_BDT_ITEM_FEATDEF_A(f)      (2u * (uint32_t)(f))
