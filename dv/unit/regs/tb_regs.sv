@@ -80,17 +80,44 @@ module tb_regs;
   assign csr.lane_length = '0;
   assign csr.lane_timing = '0;
   assign csr.lane_locked = 16'hA5C3;
-  assign csr.rate_done = 1'b0;
-  assign csr.spy_frozen = 1'b0;
-  assign csr.pb_done = 1'b0;
+  logic [2:0] mon_pulse = '0;
 
-  // Monitor page, absent here: every access is refused a cycle later
-  always_ff @(posedge clk) begin
-    rreq.err <= rst_n && rreq.req;
+  assign csr.rate_done = mon_pulse[0];
+  assign csr.spy_frozen = mon_pulse[1];
+  assign csr.pb_done = mon_pulse[2];
+
+  // Monitor page: one register at SPY_TRIG, every other access refused, and
+  // the answer after a chosen number of cycles
+  logic [AXI_DATA_W-1:0] mon_reg = '0;
+  int unsigned mon_delay = 1;
+  int unsigned mon_requests = 0;
+  bit mon_in_exec = 1'b1;
+
+  initial begin
+    rreq.ack   = 1'b0;
+    rreq.err   = 1'b0;
+    rreq.rdata = '0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && rreq.req) begin
+        automatic logic we = rreq.we;
+        automatic logic [AXI_ADDR_W-1:0] addr = rreq.addr;
+        automatic logic [AXI_DATA_W-1:0] wdata = rreq.wdata;
+        automatic logic known = addr == REG_SPY_TRIG;
+        automatic logic [AXI_DATA_W-1:0] rdata = mon_reg;
+        mon_requests++;
+        mon_in_exec &= u_regs.state_q inside {3'd2, 3'd3};
+        if (known && we) mon_reg <= wdata;
+        repeat (mon_delay - 1) @(posedge clk);
+        rreq.ack   <= known;
+        rreq.err   <= !known;
+        rreq.rdata <= known && !we ? rdata : 32'hDEAD_BEEF;
+        @(posedge clk);
+        rreq.ack <= 1'b0;
+        rreq.err <= 1'b0;
+      end
+    end
   end
-
-  assign rreq.ack   = 1'b0;
-  assign rreq.rdata = '0;
 
   // Decision unit menu handshake
   logic menu_pending;
@@ -494,6 +521,7 @@ module tb_regs;
     expect_read(16'h0012, 32'h0, SlvErr);
     expect_read(16'h020C, 32'h0, SlvErr);
     expect_read(16'h0300, 32'h0, SlvErr);
+    expect_equal(mon_requests, 1, "monitor page read forwarded");
     expect_read(REG_ERR_STICKY, 32'h1);
     expect_read(REG_IRQ_STATUS, 32'h1 << IRQ_REFUSED);
     write(REG_ERR_STICKY, 32'h1);
@@ -1024,6 +1052,60 @@ module tb_regs;
     write(REG_CTRL, 32'h1);
   endtask
 
+  // Monitor pages: forwarded in the execute cycle, written at its end,
+  // answered whenever the monitor is ready, refusals counted as usual
+  task automatic test_monitor_page();
+    int unsigned requests;
+    requests = mon_requests;
+    mon_in_exec = 1'b1;
+    for (int unsigned delay = 1; delay <= 4; delay++) begin
+      mon_delay = delay;
+      write(REG_SPY_TRIG, 32'h0123_0000 + delay);
+      expect_equal(mon_reg, 32'h0123_0000 + delay, "monitor register written");
+      expect_read(REG_SPY_TRIG, 32'h0123_0000 + delay);
+    end
+    mon_delay = 1;
+    fork
+      write(REG_SPY_TRIG, 32'h0000_0ABC);
+      begin
+        while (!(axi.awvalid && axi.awready)) @(negedge clk);
+        @(negedge clk);
+        expect_equal(mon_reg, 32'h0123_0004, "monitor register before exec");
+        @(negedge clk);
+        expect_equal(mon_reg, 32'h0000_0ABC, "monitor register the cycle after exec");
+      end
+    join
+    expect_true(mon_in_exec, "monitor requests in the execute cycle");
+    expect_equal(mon_requests - requests, 9, "one request per monitor access");
+    write(REG_SPY_TRIG + 16'h0004, 32'h1, SlvErr);
+    expect_read(REG_PB_DATA_HI, 32'h0, SlvErr);
+    expect_read(REG_ERR_STICKY, 32'h1);
+    write(REG_ERR_STICKY, 32'h1);
+    write(REG_IRQ_STATUS, 32'h1 << IRQ_REFUSED);
+    requests = mon_requests;
+    expect_read(16'h0402, 32'h0, SlvErr);
+    write_ext(REG_SPY_TRIG, 32'h5, 4'h7, 0, 0, 0, resp_unused);
+    expect_read(16'h0600, 32'h0, SlvErr);
+    expect_read(16'h02FC, 32'h0, SlvErr);
+    expect_equal(mon_requests, requests, "misaligned, partial and outside accesses not forwarded");
+    expect_equal(mon_reg, 32'h0000_0ABC, "partial write changes nothing");
+    write(REG_ERR_STICKY, 32'h1);
+    write(REG_IRQ_STATUS, 32'h1 << IRQ_REFUSED);
+
+    // Monitor interrupt sources
+    for (int unsigned source = 0; source < 3; source++) begin
+      @(negedge clk);
+      mon_pulse[source] = 1'b1;
+      @(negedge clk);
+      mon_pulse[source] = 1'b0;
+      expect_read(REG_IRQ_STATUS, 32'h1 << (IRQ_RATE_DONE + source));
+      write(REG_IRQ_STATUS, 32'h1 << (IRQ_RATE_DONE + source));
+    end
+    expect_read(REG_IRQ_STATUS, 32'h0);
+  endtask
+
+  logic [1:0] resp_unused;
+
   // ---------------------------------------------------------------------------
 
   initial begin
@@ -1040,6 +1122,7 @@ module tb_regs;
     test_axi_ordering();
     test_backpressure();
     test_refused();
+    test_monitor_page();
     test_w1c_and_events();
     test_counters();
     test_soft_reset_registers();
