@@ -2,17 +2,23 @@
 module ashl_mon_spy_chk
   import ashl_pkg::*;
 (
-    input logic       clk_i,
-    input logic       rst_ni,
-    input logic [1:0] state_i,
-    input logic [4:0] count_i,
-    input logic [3:0] remaining_i,
-    input logic       frozen_i,
-    input logic       ctrl_write_i,
-    input logic       soft_reset_start_i,
-    input logic       feat_write_i,
-    input logic       tail_write_i,
-    input logic       read_i
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             dp_rst_ni,
+    input logic             feat_valid_i,
+    input logic             feat_beat_i,
+    input logic [XID_W-1:0] feat_xid_i,
+    input logic             rel_valid_i,
+    input logic [      3:0] rel_nibble_i,
+    input logic [      1:0] state_i,
+    input logic [      4:0] count_i,
+    input logic [      3:0] remaining_i,
+    input logic             frozen_i,
+    input logic             ctrl_write_i,
+    input logic             soft_reset_start_i,
+    input logic             feat_write_i,
+    input logic             tail_write_i,
+    input logic             read_i
 );
 
   localparam logic [1:0] Idle = 2'd0;
@@ -30,6 +36,39 @@ module ashl_mon_spy_chk
   a_record_recording :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tail_write_i |-> state_i == Armed || state_i == Triggered);
+
+  // The feature ring keeps one crossing per ID nibble and half. Its beats
+  // come in pairs, before the release of their crossing and after the
+  // release of the crossing 16 slots earlier.
+  logic [SPY_RECORDS-1:0] live_q;
+  logic [3:0] feat_nibble;
+  logic [3:0] rel_nibble;
+
+  assign feat_nibble = feat_xid_i[3:0];
+  assign rel_nibble  = rel_nibble_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !dp_rst_ni) begin
+      live_q <= '0;
+    end else begin
+      if (rel_valid_i) live_q[rel_nibble] <= 1'b0;
+      if (feat_valid_i && !feat_beat_i) live_q[feat_nibble] <= 1'b1;
+    end
+  end
+
+  a_beats_paired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni)
+      feat_valid_i && !feat_beat_i |=> feat_valid_i && feat_beat_i && feat_xid_i == $past(
+      feat_xid_i
+  ));
+
+  a_ring_entry_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni)
+      feat_valid_i && !feat_beat_i |-> !live_q[feat_nibble] || (rel_valid_i && rel_nibble == feat_nibble));
+
+  a_features_before_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !dp_rst_ni)
+      rel_valid_i |-> live_q[rel_nibble]);
 
   // Record count
   a_count_max :
@@ -86,6 +125,12 @@ endmodule
 bind ashl_mon_spy ashl_mon_spy_chk u_spy_chk (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
+    .dp_rst_ni         (dp_rst_ni),
+    .feat_valid_i      (feat.valid),
+    .feat_beat_i       (feat.beat),
+    .feat_xid_i        (feat.ctx.xid),
+    .rel_valid_i       (rel.valid),
+    .rel_nibble_i      (rel_xid[3:0]),
     .state_i           (state_q),
     .count_i           (count_q),
     .remaining_i       (remaining_q),
