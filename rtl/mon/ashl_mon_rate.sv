@@ -37,7 +37,7 @@ module ashl_mon_rate
   logic                             interval_write;
 
   // Increments of one released crossing
-  assign counting = rel.valid && interval_q != '0;
+  assign counting = rel.valid && dp_rst_ni && interval_q != '0;
   assign flagged  = rel.word[12+:FLAG_W] != '0;
 
   always_comb begin

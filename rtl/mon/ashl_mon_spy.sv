@@ -60,22 +60,26 @@ module ashl_mon_spy
 
   assign rel_xid = rel.word[DEC_WORD_W-1-:XID_W];
   assign rel_flags = rel.word[12+:FLAG_W];
-  assign recording = rel.valid && (state_q == SpyArmed || state_q == SpyTriggered);
+  assign recording = rel.valid && dp_rst_ni && (state_q == SpyArmed || state_q == SpyTriggered);
   assign hit = (rel.word[NUM_TRIG-1:0] & mask_q) != '0 || (on_error_q && rel_flags != '0)
                || (on_match_q && rel_xid == match_xid_q) || force_q;
 
   // Register writes
   logic ctrl_write;
+  logic ctrl_refused;
   logic trig_write;
   logic post_write;
   logic addr_write;
+  logic addr_refused;
   logic setup_locked;
 
   assign setup_locked = state_q == SpyArmed || state_q == SpyTriggered;
-  assign ctrl_write   = req.req && req.we && req.addr == REG_SPY_CTRL;
+  assign ctrl_refused = !$onehot0(req.wdata[CtrlStop:CtrlArm]);
+  assign addr_refused = req.wdata[WordW-1:0] > LastWord;
+  assign ctrl_write   = req.req && req.we && req.addr == REG_SPY_CTRL && !ctrl_refused;
   assign trig_write   = req.req && req.we && req.addr == REG_SPY_TRIG && !setup_locked;
   assign post_write   = req.req && req.we && req.addr == REG_SPY_POST && !setup_locked;
-  assign addr_write   = req.req && req.we && req.addr == REG_SPY_ADDR;
+  assign addr_write   = req.req && req.we && req.addr == REG_SPY_ADDR && !addr_refused;
 
   // A soft reset stops a recording at its first cycle. A buffer armed while
   // the datapath is held in reset stays armed for the crossings after it.
@@ -121,7 +125,7 @@ module ashl_mon_spy
         state_d  = SpyArmed;
         count_d  = '0;
         newest_d = '0;
-        force_d  = req.wdata[CtrlForce];
+        force_d  = 1'b0;
       end else if (req.wdata[CtrlForce] && state_q == SpyArmed) begin
         force_d = 1'b1;
       end
@@ -129,6 +133,12 @@ module ashl_mon_spy
 
     if (soft_reset_start && (state_d == SpyArmed || state_d == SpyTriggered)) begin
       state_d = SpyIdle;
+    end
+
+    // Idle holds no valid record
+    if (state_d == SpyIdle) begin
+      count_d  = '0;
+      newest_d = '0;
     end
 
     if (state_d != SpyArmed) begin
@@ -219,7 +229,7 @@ module ashl_mon_spy
   logic               answer_q;
 
   assign data_read = req.req && !req.we && req.addr == REG_SPY_DATA;
-  assign data_ok = state_q == SpyFrozen && word_q <= LastWord;
+  assign data_ok = state_q == SpyFrozen;
   assign read_issue = ((data_read && data_ok) || read_pending_q) && !feat.valid;
   assign read_nibble = newest_q[NibbleW-1:0] + NibbleW'(record_q) + 1'b1;
   assign read_valid = {1'b0, record_q} + count_q >= (CountW + 1)'(SPY_RECORDS);
@@ -280,7 +290,10 @@ module ashl_mon_spy
     refused   = 1'b0;
     read_data = '0;
     unique case (req.addr)
-      REG_SPY_CTRL: read_data[1:0] = state_q;
+      REG_SPY_CTRL: begin
+        read_data[1:0] = state_q;
+        refused = req.we && ctrl_refused;
+      end
       REG_SPY_TRIG: begin
         read_data[NUM_TRIG-1:0] = mask_q;
         read_data[8] = on_error_q;
@@ -297,8 +310,9 @@ module ashl_mon_spy
         read_data[16+:CountW] = count_q;
       end
       REG_SPY_ADDR: begin
-        read_data[WordW-1:0]  = word_q;
+        read_data[WordW-1:0] = word_q;
         read_data[8+:RecordW] = record_q;
+        refused = req.we && addr_refused;
       end
       REG_SPY_DATA: refused = !req.we && !data_ok;
       default: known = 1'b0;
@@ -330,7 +344,7 @@ module ashl_mon_spy
     req.err   = reg_answer_q && reg_err_q;
     req.rdata = reg_rdata_q;
     if (answer_q) begin
-      req.rdata = ram_rdata;
+      req.rdata = read_valid_q ? ram_rdata : '0;
       if (read_last_q) req.rdata[AXI_DATA_W-1] = read_valid_q;
     end
   end

@@ -233,14 +233,17 @@ module tb_mon;
   endfunction
 
   // Answer to a spy page request, from the state before this cycle's update
-  function automatic answer_t spy_answer(bit we, logic [15:0] addr);
+  function automatic answer_t spy_answer(bit we, logic [15:0] addr, logic [31:0] wdata);
     answer_t a;
     a.err  = 0;
     a.data = '0;
     a.mask = '1;
     a.what = $sformatf("spy %s %h", we ? "write" : "read", addr);
     case (addr)
-      REG_SPY_CTRL: a.data[1:0] = 2'(m_state);
+      REG_SPY_CTRL: begin
+        a.data[1:0] = 2'(m_state);
+        a.err = we && $countones(wdata[2:0]) > 1;
+      end
       REG_SPY_TRIG: begin
         a.data = {4'h0, m_match_xid, 6'h0, m_on_match, m_on_error, m_mask};
         a.err  = we && (m_state == Armed || m_state == Triggered);
@@ -250,10 +253,13 @@ module tb_mon;
         a.err  = we && (m_state == Armed || m_state == Triggered);
       end
       REG_SPY_STATUS: a.data = {11'h0, 5'(m_count), 4'h0, m_newest};
-      REG_SPY_ADDR: a.data = {20'h0, 4'(m_record), 2'b00, 6'(m_word)};
+      REG_SPY_ADDR: begin
+        a.data = {20'h0, 4'(m_record), 2'b00, 6'(m_word)};
+        a.err = we && wdata[5:0] > 37;
+      end
       REG_SPY_DATA: begin
         if (!we) begin
-          if (m_state != Frozen || m_word > 37) begin
+          if (m_state != Frozen) begin
             a.err = 1;
           end else if (m_record >= 16 - m_count) begin
             a.data = record_word(m_records[m_record-(16-m_count)], m_word);
@@ -261,7 +267,6 @@ module tb_mon;
             record_words++;
           end else begin
             a.data = '0;
-            a.mask = m_word == 37 ? 32'h8000_0000 : '0;
             a.what = $sformatf("spy invalid record %0d word %0d", m_record, m_word);
             stale_reads++;
           end
@@ -313,10 +318,10 @@ module tb_mon;
       end
     end
 
-    if (spy_req.req) spy_expect.push_back(spy_answer(spy_req.we, spy_req.addr));
+    if (spy_req.req) spy_expect.push_back(spy_answer(spy_req.we, spy_req.addr, spy_req.wdata));
     if (rate_req.req) rate_expect.push_back(rate_answer(rate_req.we, rate_req.addr));
 
-    if (rel.valid) begin
+    if (rel.valid && dp_rst_n) begin
       xing_t x;
       bit hit;
       x.xid = rel.word[31:20];
@@ -391,7 +396,8 @@ module tb_mon;
       d = spy_req.wdata;
       case (spy_req.addr)
         REG_SPY_CTRL: begin
-          if (d[2]) begin
+          if ($countones(d[2:0]) > 1) begin
+          end else if (d[2]) begin
             m_state = Idle;
           end else if (d[0]) begin
             if (pre_state == Frozen && cyc - frozen_since > 40 * SLOT_CYCLES) long_frozen_rearms++;
@@ -399,7 +405,7 @@ module tb_mon;
             m_records.delete();
             m_count = 0;
             m_newest = '0;
-            m_force = d[1];
+            m_force = 0;
           end else if (d[1] && pre_state == Armed) begin
             m_force = 1;
           end
@@ -416,8 +422,10 @@ module tb_mon;
           if (pre_state != Armed && pre_state != Triggered) m_post = d[3:0];
         end
         REG_SPY_ADDR: begin
-          m_word = d[5:0];
-          m_record = d[11:8];
+          if (d[5:0] <= 37) begin
+            m_word = d[5:0];
+            m_record = d[11:8];
+          end
         end
         default: ;
       endcase
@@ -442,6 +450,11 @@ module tb_mon;
     if (!dp_rst_n) begin
       r_elapsed = 0;
       foreach (r_live[k]) r_live[k] = 0;
+    end
+    if (m_state == Idle) begin
+      m_records.delete();
+      m_count = 0;
+      m_newest = '0;
     end
     if (m_state != Armed) m_force = 0;
     m_running = dp_rst_n;
@@ -558,9 +571,10 @@ module tb_mon;
 
   task automatic start_datapath(int new_latency);
     dp_rst_n = 1'b0;
-    run_cycles(3);
+    run_cycles(2);
     rel_at.delete();
     feat_at.delete();
+    run_cycles(1);
     latency = new_latency;
     dp_rst_n = 1'b1;
     seq_on = 1'b1;
@@ -586,12 +600,14 @@ module tb_mon;
     // with FORCE so the crossings already in flight are recorded
     spy_write(REG_SPY_POST, post);
     spy_write(REG_SPY_TRIG, 32'h0);
-    spy_write(REG_SPY_CTRL, 32'h3);
+    spy_write(REG_SPY_CTRL, 32'h1);
+    spy_write(REG_SPY_CTRL, 32'h2);
     wait_state(Frozen, 40 * SLOT_CYCLES);
     check(m_state == Frozen, "forced trigger froze the buffer");
     run_cycles(45 * SLOT_CYCLES);
     read_all();
-    spy_write(REG_SPY_CTRL, 32'h3);
+    spy_write(REG_SPY_CTRL, 32'h1);
+    spy_write(REG_SPY_CTRL, 32'h2);
     wait_state(Frozen, 40 * SLOT_CYCLES);
     check(m_state == Frozen, "second forced trigger froze the buffer");
     read_all();
@@ -602,7 +618,7 @@ module tb_mon;
     logic [31:0] data;
     for (int i = 0; i < count; i++) begin
       case ($urandom_range(15))
-        0, 1: spy_write(REG_SPY_CTRL, 32'h1 | ($urandom_range(3) == 0 ? 32'h2 : 32'h0));
+        0, 1: spy_write(REG_SPY_CTRL, $urandom_range(5) == 0 ? 32'($urandom_range(3, 7)) : 32'h1);
         2: spy_write(REG_SPY_CTRL, 32'h2);
         3: spy_write(REG_SPY_CTRL, $urandom_range(9) == 0 ? 32'h4 : 32'h0);
         4:
@@ -674,7 +690,8 @@ module tb_mon;
 
     // Soft reset keeps a frozen buffer readable
     spy_write(REG_SPY_POST, 3);
-    spy_write(REG_SPY_CTRL, 32'h3);
+    spy_write(REG_SPY_CTRL, 32'h1);
+    spy_write(REG_SPY_CTRL, 32'h2);
     wait_state(Frozen, 40 * SLOT_CYCLES);
     start_datapath(L_MIN);
     run_cycles(300);
@@ -704,3 +721,4 @@ module tb_mon;
   end
 
 endmodule
+
