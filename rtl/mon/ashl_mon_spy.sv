@@ -74,12 +74,14 @@ module ashl_mon_spy
   logic setup_locked;
 
   assign setup_locked = state_q == SpyArmed || state_q == SpyTriggered;
-  assign ctrl_refused = !$onehot0(req.wdata[CtrlStop:CtrlArm]);
+  assign ctrl_refused = (req.wdata[CtrlArm] && req.wdata[CtrlForce])
+                        || (req.wdata[CtrlArm] && req.wdata[CtrlStop])
+                        || (req.wdata[CtrlForce] && req.wdata[CtrlStop]);
   assign addr_refused = req.wdata[WordW-1:0] > LastWord;
-  assign ctrl_write   = req.req && req.we && req.addr == REG_SPY_CTRL && !ctrl_refused;
-  assign trig_write   = req.req && req.we && req.addr == REG_SPY_TRIG && !setup_locked;
-  assign post_write   = req.req && req.we && req.addr == REG_SPY_POST && !setup_locked;
-  assign addr_write   = req.req && req.we && req.addr == REG_SPY_ADDR && !addr_refused;
+  assign ctrl_write = req.req && req.we && req.addr == REG_SPY_CTRL && !ctrl_refused;
+  assign trig_write = req.req && req.we && req.addr == REG_SPY_TRIG && !setup_locked;
+  assign post_write = req.req && req.we && req.addr == REG_SPY_POST && !setup_locked;
+  assign addr_write = req.req && req.we && req.addr == REG_SPY_ADDR && !addr_refused;
 
   // A soft reset stops a recording at its first cycle. A buffer armed while
   // the datapath is held in reset stays armed for the crossings after it.
