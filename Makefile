@@ -7,7 +7,7 @@ SVA_F := rtl/ashl_bdt_sva.f
 CASC_F := rtl/ashl_bdt_cascade_top.f
 CASC_SVA_F := rtl/ashl_bdt_cascade_sva.f
 MACROS := dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv
-UNITS := secded rx sort feat tree xform lat regs casc
+UNITS := secded rx sort feat tree xform lat regs casc mon
 SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
 	-j $(JOBS) --build-jobs $(JOBS) -O1
 export TMPDIR := /tmp

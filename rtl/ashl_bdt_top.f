@@ -14,6 +14,7 @@ rtl/common/ashl_seq_if.sv
 rtl/common/ashl_sorted_if.sv
 rtl/common/ashl_xout_if.sv
 rtl/common/ashl_rreq_if.sv
+rtl/common/ashl_rel_if.sv
 rtl/bcast/ashl_ffile_if.sv
 rtl/common/ashl_ram_sp.sv
 rtl/common/ashl_secded_enc.sv
@@ -52,5 +53,10 @@ rtl/dec/ashl_dec.sv
 rtl/lat/ashl_lat_fifo.sv
 rtl/lat/ashl_lat.sv
 rtl/top/ashl_casc_result.sv
+rtl/mon/ashl_mon_rate.sv
+rtl/mon/ashl_mon_spy_ram.sv
+rtl/mon/ashl_mon_spy.sv
+rtl/mon/ashl_mon_play.sv
+rtl/mon/ashl_mon.sv
 rtl/top/ashl_bdt_core.sv
 rtl/top/ashl_bdt_top.sv

@@ -14,6 +14,7 @@ module ashl_casc_result
   assign dec.score = xout.score;
   assign dec.out = xout.out;
   assign dec.trig = '0;
+  assign dec.candidate = '0;
   assign dec.accept = 1'b0;
 
   assign csr.menu_pending = 1'b0;
