@@ -197,6 +197,9 @@ module ashl_rx
 
   assign seq.t0 = t0;
   assign seq.xid = t0_xid;
+  assign seq.locked = locked;
+  assign seq.slot_start = slot_start;
+  assign seq.slot_xid = slot_xid;
 
   assign bank.seq_locked = locked;
   assign bank.slot_start = slot_start;
