@@ -82,6 +82,22 @@ module ashl_mon_play
   logic busy;
   assign busy = armed_q || out_sel_q;
 
+  // Slot phase, 0 in the slot start cycle
+  logic [PHASE_W-1:0] phase_q;
+  logic [PHASE_W-1:0] phase;
+
+  always_ff @(posedge clk_i) begin
+    if (!dp_rst_ni) begin
+      phase_q <= '0;
+    end else if (seq.slot_start) begin
+      phase_q <= PHASE_W'(1);
+    end else begin
+      phase_q <= (phase_q == LAST_PHASE) ? '0 : phase_q + 1'b1;
+    end
+  end
+
+  assign phase = seq.slot_start ? '0 : phase_q;
+
   // Request decode
   logic take;
   logic [XID_W-1:0] req_xid;
@@ -99,9 +115,14 @@ module ashl_mon_play
   logic refuse;
   logic [AXI_DATA_W-1:0] read_data;
 
+  // The sequencer's slot ID changes one cycle after the marker cycle, so in
+  // the last phase we count the slot that starts with that marker.
+  logic [XID_W-1:0] current_xid;
+
   assign take = req.req && !ack_q;
   assign req_xid = req.wdata[XID_W-1:0];
-  assign xid_ahead = req_xid - seq.slot_xid;
+  assign current_xid = seq.slot_xid + XID_W'(phase == LAST_PHASE);
+  assign xid_ahead = req_xid - current_xid;
   assign xid_ok = seq.locked && xid_ahead >= XID_W'(SWAP_MIN_AHEAD)
                   && xid_ahead <= XID_W'(XID_AHEAD_MAX);
 
@@ -276,21 +297,14 @@ module ashl_mon_play
     last_addr_q   <= ADDR_W'(frames_eff * FRAME_WORDS - 1);
   end
 
-  // Slot phase, 0 in the slot start cycle
-  logic [PHASE_W-1:0] phase_q;
-  logic [PHASE_W-1:0] phase;
+  // A second STOP only ever brings the end forward. The pending stop can be a
+  // few slots behind the current one while its last frame waits for its
+  // decision, so we compare signed distances.
+  logic [XID_W-1:0] stop_ahead;
+  logic stop_sooner;
 
-  always_ff @(posedge clk_i) begin
-    if (!dp_rst_ni) begin
-      phase_q <= '0;
-    end else if (seq.slot_start) begin
-      phase_q <= PHASE_W'(1);
-    end else begin
-      phase_q <= (phase_q == LAST_PHASE) ? '0 : phase_q + 1'b1;
-    end
-  end
-
-  assign phase = seq.slot_start ? '0 : phase_q;
+  assign stop_ahead  = stop_last_xid_q + 1'b1 - current_xid;
+  assign stop_sooner = !stop_q || $signed(xid_ahead) < $signed(stop_ahead);
 
   // Frame decision, once per slot
   logic decide;
@@ -319,7 +333,7 @@ module ashl_mon_play
         waiting_q <= 1'b0;
         running_q <= !last_frame;
       end
-      if (do_stop) begin
+      if (do_stop && stop_sooner) begin
         stop_q <= 1'b1;
       end
     end
@@ -332,7 +346,7 @@ module ashl_mon_play
     end else if (frame_go) begin
       remain_q <= remain_q - 1'b1;
     end
-    if (do_stop) begin
+    if (do_stop && stop_sooner) begin
       stop_last_xid_q <= req_xid - 1'b1;
     end
   end
