@@ -5,7 +5,7 @@ BUILD := build
 RTL_F := rtl/ashl_bdt_top.f
 SVA_F := rtl/ashl_bdt_sva.f
 MACROS := dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv
-UNITS := secded rx sort feat tree xform lat regs
+UNITS := secded rx sort feat tree xform lat regs play
 SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
 	-j $(JOBS) --build-jobs $(JOBS) -O1
 export TMPDIR := /tmp

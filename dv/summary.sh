@@ -6,7 +6,7 @@ results=$1
 known=$(dirname "$0")/tests/known_issues.txt
 passed=0
 failed=0
-for unit in secded rx sort feat tree xform lat regs; do
+for unit in secded rx sort feat tree xform lat regs play; do
   [ -f "$results/unit_$unit.log" ] || { echo "summary: no result for unit $unit"; failed=$((failed + 1)); }
 done
 [ -f "$results/model.log" ] || { echo "summary: no result for the model self-test"; failed=$((failed + 1)); }

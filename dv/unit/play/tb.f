@@ -1,0 +1,18 @@
+rtl/common/ashl_pkg.sv
+rtl/common/ashl_rreq_if.sv
+rtl/common/ashl_seq_if.sv
+rtl/common/ashl_csr_if.sv
+rtl/common/ashl_bank_if.sv
+rtl/common/ashl_obj_if.sv
+rtl/common/ashl_ram_sp.sv
+dv/macros/fakeram7_128x64.sv
+rtl/rx/ashl_crc16_64.sv
+rtl/rx/ashl_rx_ebuf.sv
+rtl/rx/ashl_rx_lane.sv
+rtl/rx/ashl_rx_seq.sv
+rtl/rx/ashl_rx.sv
+rtl/mon/ashl_mon_play_lane.sv
+rtl/mon/ashl_mon_play.sv
+rtl/sva/ashl_rx_chk.sv
+rtl/sva/ashl_play_chk.sv
+dv/unit/play/tb_play.sv
