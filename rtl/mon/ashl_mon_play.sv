@@ -87,7 +87,7 @@ module ashl_mon_play
   logic [PHASE_W-1:0] phase;
 
   always_ff @(posedge clk_i) begin
-    if (!dp_rst_ni) begin
+    if (!rst_ni || !dp_rst_ni) begin
       phase_q <= '0;
     end else if (seq.slot_start) begin
       phase_q <= PHASE_W'(1);

@@ -627,6 +627,10 @@ module tb_play;
     return slot_at(cycle);
   endfunction
 
+  task automatic wait_for_marker_cycle();
+    while ((cycle - lock_cycle) % SLOT_CYCLES != 0) step();
+  endtask
+
   task automatic wait_until(int last_cycle);
     while (cycle <= last_cycle) step();
   endtask
@@ -832,7 +836,14 @@ module tb_play;
     write(REG_PB_CTRL, 32'h0000_0123, "PB_CTRL without command");
     start_at(current_slot() + 12'd3);
     start_at(current_slot() + 12'd2048);
+
+    // In the marker cycle the new slot is already the current one
+    wait_for_marker_cycle();
+    start_at(current_slot() + 12'd3);
+    check(last_err, "registers: START 3 ahead in the marker cycle accepted");
+    wait_for_marker_cycle();
     start_at(current_slot() + 12'd2047);
+    check(!last_err, "registers: START 2047 ahead in the marker cycle refused");
     read(REG_PB_CTRL, "PB_CTRL armed");
     dp_rst_n_set = 1'b0;
     idle(1);
