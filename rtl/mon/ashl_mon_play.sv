@@ -135,7 +135,7 @@ module ashl_mon_play
   assign req_start = req.wdata[CTRL_START];
   assign req_stop = req.wdata[CTRL_STOP];
   assign start_ok = !req_stop && !busy && xid_ok;
-  assign stop_ok = !req_start && out_sel_q && xid_ok;
+  assign stop_ok = !req_start && out_sel_q && !stop_q && xid_ok;
 
   always_comb begin
     refuse = 1'b0;
@@ -297,15 +297,6 @@ module ashl_mon_play
     last_addr_q   <= ADDR_W'(frames_eff * FRAME_WORDS - 1);
   end
 
-  // A second STOP only ever brings the end forward. The pending stop can be a
-  // few slots behind the current one while its last frame waits for its
-  // decision, so we compare signed distances.
-  logic [XID_W-1:0] stop_ahead;
-  logic stop_sooner;
-
-  assign stop_ahead  = stop_last_xid_q + 1'b1 - current_xid;
-  assign stop_sooner = !stop_q || $signed(xid_ahead) < $signed(stop_ahead);
-
   // Frame decision, once per slot
   logic decide;
   logic [XID_W-1:0] decide_xid;
@@ -333,7 +324,7 @@ module ashl_mon_play
         waiting_q <= 1'b0;
         running_q <= !last_frame;
       end
-      if (do_stop && stop_sooner) begin
+      if (do_stop) begin
         stop_q <= 1'b1;
       end
     end
@@ -346,7 +337,7 @@ module ashl_mon_play
     end else if (frame_go) begin
       remain_q <= remain_q - 1'b1;
     end
-    if (do_stop && stop_sooner) begin
+    if (do_stop) begin
       stop_last_xid_q <= req_xid - 1'b1;
     end
   end

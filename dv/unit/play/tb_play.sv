@@ -164,6 +164,7 @@ module tb_play;
   int play_total;
   int play_frames;
   bit play_keep;
+  bit play_stopped;
   int done_count;
   int done_cycle;
 
@@ -445,8 +446,8 @@ module tb_play;
             refuse = busy || !ahead;
             open   = !busy && ahead_open;
           end else if (stop) begin
-            refuse = !is_running(cycle) || !ahead;
-            open   = is_running(cycle) && ahead_open;
+            refuse = !is_running(cycle) || play_stopped || !ahead;
+            open   = is_running(cycle) && !play_stopped && ahead_open;
           end
         end
         REG_PB_CFG, REG_PB_ADDR, REG_PB_DATA_LO: refuse = busy;
@@ -480,6 +481,7 @@ module tb_play;
           play_total = (cfg_count == 0) ? NEVER : int'(cfg_count);
           play_frames = (cfg_frames == 0) ? 1 : (cfg_frames > 8) ? 8 : int'(cfg_frames);
           play_keep = cfg_keep;
+          play_stopped = 1'b0;
           starts_taken++;
           if ($test$plusargs("trace"))
             $display(
@@ -497,6 +499,7 @@ module tb_play;
           int stop_total;
           stop_total = int'(XID_W'(xid - play_xid));
           stops_taken++;
+          play_stopped = 1'b1;
           if (stop_total < play_total) play_total = stop_total;
           if ($test$plusargs("trace"))
             $display("cycle %0d STOP %0d total %0d first %0d", cycle, xid, play_total, play_first);
@@ -784,6 +787,8 @@ module tb_play;
     check(last_err, "stop: STOP 2048 ahead accepted");
     stop_at(current_slot() + 12'd7);
     check(!last_err, "stop: STOP refused");
+    stop_at(current_slot() + 12'd5);
+    check(last_err, "stop: second STOP accepted");
     wait_until(play_last_cycle() + 2 * SLOT_CYCLES);
     check(!play_on && done_cycle == play_last_cycle(), "stop: no PB_DONE");
   endtask
