@@ -157,7 +157,7 @@ module tb_play;
   int rx_offset;
 
   // Playback: frames from cycle play_first, crossing play_xid first, play_total
-  // crossings (NEVER when open-ended), cut in cycle play_cut by a reset
+  // crossings (NEVER when open-ended); a reset clears play_on
   bit play_on;
   int play_first;
   bit [XID_W-1:0] play_xid;
