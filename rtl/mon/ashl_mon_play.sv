@@ -457,7 +457,7 @@ module ashl_mon_play
   end
 
   // Receiver input. The select is a flop and gated by both resets, so the
-  // ports keep their own timing and nothing is played while in reset.
+  // ports keep their own timing and nothing is played or ended while in reset.
   logic play_sel;
 
   assign play_sel = out_sel_q && rst_ni && dp_rst_ni;
@@ -470,6 +470,6 @@ module ashl_mon_play
 
   assign link_valid_o = play_sel ? '1 : link_valid_i;
   assign link_sof_o = play_sel ? {NUM_LANES{out_sof_q}} : link_sof_i;
-  assign done_o = done_q;
+  assign done_o = done_q && rst_ni && dp_rst_ni;
 
 endmodule
