@@ -12,3 +12,4 @@ rtl/sva/ashl_xform_chk.sv
 rtl/sva/ashl_mon_chk.sv
 rtl/sva/ashl_mon_rate_chk.sv
 rtl/sva/ashl_mon_spy_chk.sv
+rtl/sva/ashl_play_chk.sv

@@ -56,6 +56,7 @@ rtl/top/ashl_casc_result.sv
 rtl/mon/ashl_mon_rate.sv
 rtl/mon/ashl_mon_spy_ram.sv
 rtl/mon/ashl_mon_spy.sv
+rtl/mon/ashl_mon_play_lane.sv
 rtl/mon/ashl_mon_play.sv
 rtl/mon/ashl_mon.sv
 rtl/top/ashl_bdt_core.sv
