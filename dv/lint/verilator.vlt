@@ -12,3 +12,5 @@ lint_off -rule UNUSEDSIGNAL -file "*ashl_mreq_if.sv" -match "*swap_*"
 // Slot timing on the sequencer interface is read by the playback injector alone
 lint_off -rule UNUSEDSIGNAL -file "*ashl_seq_if.sv" -match "*slot_*"
 lint_off -rule UNUSEDSIGNAL -file "*ashl_seq_if.sv" -match "*locked*"
+// Candidate bits feed the rate counters, which the cascade build does not have
+lint_off -rule UNUSEDSIGNAL -file "*ashl_rel_if.sv" -match "*candidate*"

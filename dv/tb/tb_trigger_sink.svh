@@ -259,7 +259,8 @@ class tb_trigger_sink;
       report_error($sformatf(
                    "latency min %0d max %0d, programmed L %0d", latency_min, latency_max, cs.latency
                    ));
-    if (cs.latency <= LATENCY_TARGET_MAX_L && any_lane_max > LATENCY_TARGET)
+    // A run with idle links has no lane word to measure from
+    if (cs.latency <= LATENCY_TARGET_MAX_L && any_lane_max > longint'(LATENCY_TARGET))
       report_error($sformatf(
                    "a lane's last word is %0d cycles before its decision, target %0d",
                    any_lane_max,
