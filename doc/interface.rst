@@ -1447,7 +1447,12 @@ Hardware reset
 ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` are low, no
 response is driven, ``dec_valid_o``, ``mon_valid_o``,
 ``casc_out_valid_o`` and ``irq_o`` are low, and the link, marker and cascade
-inputs are ignored. Registers take their reset values, so ``CTRL.SOFT_RESET``
+inputs are ignored. Every output is driven from a register, so the first
+cycle in which ``rst_ni`` is low is the exception: the outputs still show
+what was due in that cycle, and a decision word, monitoring beat or
+partial-score beat due then leaves. Everything due later is discarded, so a
+monitoring record or a partial-score word can be cut after its first beats,
+and the partner drops a cut word. Registers take their reset values, so ``CTRL.SOFT_RESET``
 is 1 after a hardware reset and the datapath stays in soft reset until
 software clears it. The ``READY`` signals stay low in the first cycle after ``rst_ni`` rises, so
 a transaction presented in that cycle is accepted in the next and completes
@@ -1464,8 +1469,13 @@ are ignored, and no decision, monitoring beat or partial score is emitted.
 The register block, all registers and counters, the interrupt state, the
 model banks, the bank state, the load path and the staged and active menus
 are kept. A load write in flight when the soft reset begins still completes.
-Crossings in flight when the soft reset begins are discarded and produce no
-decision, monitoring beat or partial score.
+For a setting write accepted in cycle ``A`` the soft reset begins in cycle
+``A + 2``. As for the hardware reset, the outputs in that first cycle still
+show what was due then: a decision word, monitoring beat or partial-score
+beat due in ``A + 2`` leaves, with the counts and interrupt sources of its
+crossing. Crossings whose outputs are due in ``A + 3`` or later are discarded
+and produce no decision, monitoring beat or partial score, so a monitoring
+record or a partial-score word can be cut after its first beats.
 The monitor's live rate counts restart, an armed or triggered spy buffer
 returns to idle while a frozen one stays frozen, playback ends, and the
 cascade input buffer is emptied.
@@ -1609,7 +1619,8 @@ Unused bits are zero. All four class sums are sent whatever the class count,
 because the summing chip applies its own ``XF_CTRL``. The flags of beat 0 are those the crossing has gathered when its sums are
 formed: ``LINK``, ``LOCK``, ``MARKER``, and ``MODEL`` for uncorrectable
 errors in the words used by the sorter, the feature former, the engines and
-the base scores. ``CASCADE``, ``MISSING`` and ``XFORM`` are always zero there.
+the base scores. An error in ``GENERATION`` is not among them, because it
+shows as a generation mismatch at the partner. ``CASCADE``, ``MISSING`` and ``XFORM`` are always zero there.
 
 Partial-score input
 ~~~~~~~~~~~~~~~~~~~
@@ -1631,7 +1642,10 @@ after ``c``, and dropped otherwise. A kept word replaces any earlier word for
 the same crossing. Only crossings that start while the sequencer is locked
 have deadlines, and input is ignored while either reset is active, so a word
 that arrives before the lock or during a reset is dropped. A word is used
-only by its own crossing and is discarded at that crossing's deadline.
+only by its own crossing and is discarded at that crossing's deadline. From
+the locking marker's cycle on, every later crossing has its deadline in the
+sequencer's schedule, so the four crossings can include crossings that have
+not started yet.
 
 At its deadline a crossing takes its kept word, if any. Unless
 ``CASCADE_CFG.IGNORE`` is set, the crossing is flagged ``CASCADE`` when:
@@ -1645,14 +1659,18 @@ The word's other flag bits are ignored. Its ``LINK``, ``LOCK``, ``MARKER``
 and ``MODEL`` flags are ORed into the crossing's own and act like them
 in cycle ``T0 + L``: a partner's ``LINK`` sets ``LINK_ERROR``, and a
 partner's ``MODEL`` counts in ``DBE_COUNT`` and sets ``MODEL_DBE``. They move
-no lane counter, ``MARKER_ERRORS`` or ``LANE_LOCKED``. When no flag results,
+no lane counter, ``MARKER_ERRORS`` or ``LANE_LOCKED``, and do not set
+``MARKER_ERROR`` or ``LOCK_LOST``. When no flag results,
 the scores are
 
 .. code-block:: text
 
    score[c] = min(max(own_sum[c] + partner_sum[c], -32768), 32767)
 
-computed exactly, and the transform follows as in the standalone block. With
+computed exactly, and the transform follows as in the standalone block. The
+transform also runs for a flagged crossing, on the sum with the partner's
+word when one was taken (whatever its checks found) and on the chip's own
+sums when none was, and it can add ``XFORM`` to the flags. With
 ``CASCADE_CFG.IGNORE`` set the partner input is not used at all, nothing is
 flagged ``CASCADE``, and the scores are those of the chip alone.
 
