@@ -428,7 +428,12 @@ def main():
         print(__doc__.strip())
         return 2
     path = pathlib.Path(sys.argv[1])
-    case = Case(json.loads(path.read_text()), path.stem)
+    spec = json.loads(path.read_text())
+    if "cascade" in spec or path.stem.startswith("casc_"):
+        import gen_cascade
+        case = gen_cascade.CascadeCase(spec, path.stem)
+    else:
+        case = Case(spec, path.stem)
     print(case.generate(pathlib.Path(sys.argv[2])))
     return 0
 
