@@ -6,11 +6,14 @@ RTL_F := rtl/ashl_bdt_top.f
 SVA_F := rtl/ashl_bdt_sva.f
 MACROS := dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv
 UNITS := secded rx sort feat tree xform lat regs
+# The cascade top is added by name unless the block's file list has it
+CASC_TOP := $(if $(shell grep -s cascade_top $(RTL_F)),,$(wildcard rtl/top/ashl_bdt_cascade_top.sv))
+CASC_EXTRA ?=
 SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
 	-j $(JOBS) --build-jobs $(JOBS) -O1
 export TMPDIR := /tmp
 
-.PHONY: ci all lint elab test unit-tests tb-build top-tests model-selftest mutants mutant-equiv synth-units clean
+.PHONY: ci all lint elab test unit-tests tb-build tb-casc-build top-tests model-selftest mutants mutant-equiv synth-units clean
 
 all: lint elab test
 
@@ -28,7 +31,7 @@ elab:
 
 # Unit testbenches, then the top-level cases; the builds run side by side
 test: model-selftest
-	$(MAKE) -j 4 JOBS=2 unit-tests tb-build
+	$(MAKE) -j 4 JOBS=2 unit-tests tb-build tb-casc-build
 	$(MAKE) top-tests
 	@dv/summary.sh $(BUILD)/results
 
@@ -51,8 +54,17 @@ tb-build:
 	@verilator $(SIM_FLAGS) -Mdir $(BUILD)/tb -f $(RTL_F) -f $(SVA_F) $(MACROS) -f dv/tb/tb.f --top-module tb_top > $(BUILD)/tb/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/tb/build.log; exit 1; }
 
+# A failed build leaves no simulator, so every cascade case fails
+tb-casc-build:
+	@mkdir -p $(BUILD)/tb_casc
+	@rm -f $(BUILD)/tb_casc/Vtb_casc_top
+	@echo "building cascade testbench"
+	@verilator $(SIM_FLAGS) -Mdir $(BUILD)/tb_casc -f $(RTL_F) -f $(SVA_F) $(CASC_TOP) $(CASC_EXTRA) $(MACROS) -f dv/tb/tb_casc.f --top-module tb_casc_top > $(BUILD)/tb_casc/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/tb_casc/build.log; echo "cascade testbench not built, see $(BUILD)/tb_casc/build.log"; }
+
 top-tests:
 	@test -x $(BUILD)/tb/Vtb_top || $(MAKE) tb-build
+	@test -x $(BUILD)/tb_casc/Vtb_casc_top || $(MAKE) tb-casc-build
 	mkdir -p $(BUILD)/results
 	dv/tb/run_all.sh $(BUILD) 2>&1 | tee $(BUILD)/results/top.log; true
 

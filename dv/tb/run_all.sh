@@ -8,7 +8,8 @@ jobs=${JOBS:-$(nproc)}
 cd "$root" || exit 1
 
 results=$(ls dv/tests/cases/*.json | sort |
-  SIMULATOR=$build/tb/Vtb_top xargs -P "$jobs" -n 1 dv/tb/run_case.sh)
+  SIMULATOR=$build/tb/Vtb_top CASC_SIMULATOR=$build/tb_casc/Vtb_casc_top \
+    xargs -P "$jobs" -n 1 dv/tb/run_case.sh)
 sort <<< "$results"
 
 # A failing case listed in dv/tests/known_issues.txt is reported but not counted

@@ -3,14 +3,8 @@
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-simulator=${SIMULATOR:-build/tb/Vtb_top}
 status=0
 cd "$root" || exit 1
-
-if [ ! -x "$simulator" ]; then
-  echo "run_case.sh: $simulator is not built" >&2
-  exit 1
-fi
 
 for argument in "$@"; do
   name=$(basename "$argument" .json)
@@ -18,6 +12,17 @@ for argument in "$@"; do
   [ -f "$json" ] || json=dv/tests/cases/$name.json
   out=build/cases/$name
   mkdir -p "$out"
+
+  # Cases named casc_ run on the cascade testbench
+  simulator=${SIMULATOR:-build/tb/Vtb_top}
+  case $name in
+    casc_*) simulator=${CASC_SIMULATOR:-build/tb_casc/Vtb_casc_top} ;;
+  esac
+  if [ ! -x "$simulator" ]; then
+    echo "case $name: FAIL ($simulator is not built)"
+    status=1
+    continue
+  fi
 
   if ! python3 dv/model/gen_case.py "$json" "$out" >"$out/gen.log" 2>&1; then
     echo "case $name: FAIL (generator failed, see $out/gen.log)"

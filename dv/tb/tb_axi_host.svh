@@ -171,6 +171,11 @@ class tb_axi_host;
     idle_bus();
   endtask
 
+  // The first marker lands a little later at a seed-dependent phase
+  virtual task setup_end();
+    cs.m0 = now_cycle + 16 + $urandom_range(SLOT_CYCLES - 1, 0);
+  endtask
+
   task run();
     idle_bus();
     hard_reset(INITIAL_RESET_CYCLES);
@@ -207,8 +212,7 @@ class tb_axi_host;
           coverage.sample_event(EVENT_HARD_RESET);
           hard_reset(op.cycles);
         end
-        // The first marker lands a little later at a seed-dependent phase
-        OP_SETUP_END: cs.m0 = now_cycle + 16 + $urandom_range(SLOT_CYCLES - 1, 0);
+        OP_SETUP_END: setup_end();
         OP_END: begin
           while (!sink.done) @(negedge vif.clk_i);
           return;
