@@ -378,3 +378,41 @@ def build_pair(spec, seed, sample):
     else:
         raise ValueError(kind)
     return halves, info
+
+
+# Self-test
+
+def selftest(check):
+    sums = [-(1 << 25), (1 << 25) - 1, -5, 0]
+    beats = partial_beats(0xABC, 0x0B, 0x1234, sums)
+    word = Word(beats[0])
+    word.add(1, beats[1])
+    word.add(2, beats[2])
+    check("cascade beat fields", (word.xid, word.flags, word.generation, word.sums)
+          == (0xABC, 0x0B, 0x1234, sums), vars(word))
+
+    class Pending:
+        def __init__(self, xid, start, deadline):
+            self.xid, self.start, self.deadline, self.discarded, self.slot = xid, start, deadline, False, xid
+
+    # Deadlines every 11 cycles, so a word complete in cycle 60 can wait for crossings 6 to 9
+    chip = CascadeBlock.__new__(CascadeBlock)
+    chip.locked, chip.seq_xid, chip.now = True, 9, 60
+    chip.in_flight = [Pending(x, 11 * x - 61, 11 * x) for x in range(4, 10)]
+    outcome = {}
+    for xid in (5, 6, 9, 10):
+        chip.kept = {}
+        chip.complete(Word(xid))
+        outcome[xid] = xid in chip.kept
+    check("cascade keep rule", outcome == {5: False, 6: True, 9: True, 10: False}, outcome)
+
+    # Right after the lock the crossings not started yet are open
+    chip.in_flight = chip.in_flight[-1:]
+    chip.kept = {}
+    chip.complete(Word(13))
+    try:
+        chip.complete(Word(11))
+        opened = False
+    except system.ModelError:
+        opened = True
+    check("cascade keep rule after lock", opened and not chip.kept)

@@ -4,7 +4,7 @@ import sys
 
 import numpy as np
 
-from . import batch, crc, datapath, events, image, models, secded, system, xform
+from . import batch, cascade, crc, datapath, events, image, models, secded, system, xform
 
 results = []
 
@@ -191,9 +191,13 @@ def test_lanes():
     check("length", kinds[4][5] == {system.KIND_LENGTH} and kinds[5][5] == set())
 
 
+def test_cascade():
+    cascade.selftest(check)
+
+
 def main():
     for test in (test_crc, test_secded, test_pade, test_horner_headroom, test_accuracy,
-                 test_transform, test_datapath, test_trees, test_batch, test_lanes):
+                 test_transform, test_datapath, test_trees, test_batch, test_lanes, test_cascade):
         test()
     passed = sum(results)
     failed = len(results) - passed
