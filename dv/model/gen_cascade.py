@@ -79,13 +79,11 @@ class ChipCase(gen_case.Case):
 
         def clearance(phase):
             when = phase + delay
-            distances = []
+            gaps = []
             for first in busy:
                 ahead = (when - first) % 11
-                distances.append(11 if ahead <= 2 else min(ahead - 2, 11 - ahead))
-                if ahead <= 3:
-                    distances[-1] = 0
-            return min(distances)
+                gaps.append(0 if ahead <= 3 else min(ahead - 3, 11 - ahead))
+            return min(gaps)
 
         return max(range(1, 9), key=lambda p: (clearance(p), -p))
 
@@ -204,7 +202,7 @@ class CascadeCase:
             return entry.get("kind") in PAIR_KINDS or listed.get(entry.get("derive"), {}).get("kind") in PAIR_KINDS
 
         plain = {name: entry for name, entry in listed.items() if not paired(entry)}
-        shared.spec = dict(spec, models=plain)
+        shared.spec = dict(spec, models=plain, inject=[])
         shared.build_models()
         shared.spec = spec
         sample = events.event_mix(np.random.default_rng(spec.get("seed", 1) + 7),
