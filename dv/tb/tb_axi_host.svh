@@ -38,7 +38,7 @@ class tb_axi_host;
   endtask
 
   local function string where(tb_axi_op op);
-    return $sformatf("axi.txt:%0d '%s'", op.line_number, op.text);
+    return $sformatf("%s/axi.txt:%0d '%s'", cs.dir, op.line_number, op.text);
   endfunction
 
   // rst_ni low from this cycle for the given number of cycles

@@ -113,13 +113,14 @@ class tb_casc_env;
                   chip.partial.expected.data_at.num()
                   ));
     end
-    report_info($sformatf(
-                "case %s: %s, %0d stages a to b, %0d stages b to a",
-                case_name,
-                pair ? "two chips" : "chip a with the partner model",
-                stages_ab,
-                stages_ba
-                ));
+    if (pair)
+      report_info($sformatf(
+                  "case %s: two chips, %0d stages a to b, %0d stages b to a",
+                  case_name,
+                  stages_ab,
+                  stages_ba
+                  ));
+    else report_info($sformatf("case %s: chip a with the partner model", case_name));
     return error_count == 0;
   endfunction
 
