@@ -12,10 +12,10 @@ class tb_casc_checker;
 
   function new(string name, virtual tb_bdt_if vif, virtual tb_casc_if cvif, tb_case cs);
     this.name = name;
-    this.vif = vif;
+    this.vif  = vif;
     this.cvif = cvif;
-    this.cs = cs;
-    expected = new();
+    this.cs   = cs;
+    expected  = new();
   endfunction
 
   function bit load();
@@ -24,11 +24,12 @@ class tb_casc_checker;
 
   local function string beat_fields(logic [CASC_W-1:0] data);
     if (data[63:62] == 0)
-      return $sformatf(
-          "beat 0 xid %03h flags %02h gen %04h", data[11:0], data[19:12], data[35:20]
-      );
+      return $sformatf("beat 0 xid %03h flags %02h gen %04h", data[11:0], data[19:12], data[35:20]);
     return $sformatf(
-        "beat %0d sums %07h %07h", data[63:62], data[2*CASC_SUM_W-1:CASC_SUM_W], data[CASC_SUM_W-1:0]
+        "beat %0d sums %07h %07h",
+        data[63:62],
+        data[2*CASC_SUM_W-1:CASC_SUM_W],
+        data[CASC_SUM_W-1:0]
     );
   endfunction
 
@@ -97,11 +98,9 @@ class tb_casc_checker;
     $display("chip %s: partial scores %0d of %0d beats matched, %0d seen", name, matched,
              expected.data_at.num(), seen);
     if (matched != expected.data_at.num())
-      report_error($sformatf(
-                   "chip %s: %0d of %0d partial-score beats matched",
-                   name,
-                   matched,
-                   expected.data_at.num()
-                   ));
+      report_error(
+          $sformatf(
+          "chip %s: %0d of %0d partial-score beats matched", name, matched, expected.data_at.num()
+          ));
   endfunction
 endclass

@@ -62,9 +62,12 @@ class tb_casc_env;
     $fclose(fd);
     split_words(line, words);
     if (words.size() != 4 || words[0] != "C" || !(words[1] inside {"pair", "partner"}) ||
-        !parse_dec(words[2], stages_ab) || !parse_dec(words[3], stages_ba) ||
-        stages_ab < 0 || stages_ab > CASC_STAGES_MAX || stages_ba < 0 ||
-        stages_ba > CASC_STAGES_MAX) begin
+        !parse_dec(
+            words[2], stages_ab
+        ) || !parse_dec(
+            words[3], stages_ba
+        ) || stages_ab < 0 || stages_ab > CASC_STAGES_MAX || stages_ba < 0 ||
+            stages_ba > CASC_STAGES_MAX) begin
       report_error($sformatf("%s/casc.txt: expected 'C <pair|partner> <stages> <stages>'", dir));
       return 0;
     end

@@ -30,10 +30,10 @@ module tb_casc_top;
   // Register stages between the chips
   int                stages_ab = 0;
   int                stages_ba = 0;
-  logic              valid_ab  [1:CASC_STAGES_MAX];
-  logic [CASC_W-1:0] data_ab   [1:CASC_STAGES_MAX];
-  logic              valid_ba  [1:CASC_STAGES_MAX];
-  logic [CASC_W-1:0] data_ba   [1:CASC_STAGES_MAX];
+  logic              valid_ab      [1:CASC_STAGES_MAX];
+  logic [CASC_W-1:0] data_ab       [1:CASC_STAGES_MAX];
+  logic              valid_ba      [1:CASC_STAGES_MAX];
+  logic [CASC_W-1:0] data_ba       [1:CASC_STAGES_MAX];
 
   initial
     for (int i = 1; i <= CASC_STAGES_MAX; i++) begin
