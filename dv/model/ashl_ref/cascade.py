@@ -5,6 +5,7 @@ import numpy as np
 from . import batch, datapath, image, models, system, xform
 
 L_MIN_BASE = 78
+DRAIN_CYCLES = 165
 PARTIAL_AFTER_T0 = 37
 DEADLINE_AFTER_T0 = 39
 KEEP = 4
@@ -16,6 +17,7 @@ CASCADE_BIT = 1 << system.FLAG_CASCADE
 XFORM_BIT = 1 << system.FLAG_XFORM
 # Flags a chip has gathered when its sums are formed
 PARTIAL_FLAGS = (1 << system.FLAG_LINK) | (1 << system.FLAG_LOCK) | (1 << system.FLAG_MARKER)
+PARTNER_FLAGS = PARTIAL_FLAGS | (1 << system.FLAG_MODEL)
 
 # Registers the cascade top does not have
 RATE_FIRST = 0x0300
@@ -106,13 +108,12 @@ class CascadeView(datapath.BankView):
         values = batch.features(decoded, words, lane_enable)
         totals, status = batch.trees(decoded, values)
         bases = np.array([xform.sign_extend(decoded.word(image.BASE + c), 16) for c in range(4)])
-        classes = min(max((decoded.word(image.XF_CTRL) >> 8) & 7, 1), 4)
         sums = (bases + totals).tolist()
         generation_dbe = bool(decoded.status[image.GENERATION] & 2)
         for row, result in enumerate(results):
             if result is None:
                 continue
-            result["sums"] = [sums[row][c] if c < classes else 0 for c in range(4)]
+            result["sums"] = sums[row]
             result["early_dbe"] = bool((int(status[row]) | shared) & 2)
             result["generation_dbe"] = generation_dbe
 
@@ -123,8 +124,12 @@ class CascadeBlock(system.Block):
     """A cascade chip. Input beats are (cycle, data) pairs on casc_in; the
     partial-score output is collected in partial_out."""
 
+    drain_cycles = DRAIN_CYCLES
+
     def __init__(self, stream, rx_offset, latency, input_beats=(), outputs_only=False):
         self.input_beats = sorted(input_beats)
+        self.soft_entry = False
+        self.open_irq = 0
         self.outputs_only = outputs_only
         self.partial = []
         super().__init__(stream, rx_offset, latency)
@@ -165,12 +170,17 @@ class CascadeBlock(system.Block):
         own = crossing.result
         word = self.kept.pop(crossing.xid, None)
         flags = crossing.flags
+        crossing.partner_flags = 0
         if crossing.ignore:
             scores = own["scores"]
         else:
             if word is None:
                 flags |= CASCADE_BIT
             else:
+                if word.flags & ~PARTNER_FLAGS:
+                    raise system.ModelError(f"slot {crossing.slot}: partner flags {word.flags:#04x} "
+                                            "beyond those a partial score carries")
+                crossing.partner_flags = word.flags
                 flags |= word.flags
                 if word.flags or word.generation != own["generation"]:
                     flags |= CASCADE_BIT
@@ -213,21 +223,45 @@ class CascadeBlock(system.Block):
             self.irq |= 1 << system.IRQ_CASCADE_ERROR
         super().on_release(crossing)
 
+    def count_model_events(self, crossing):
+        """Partner flags act as the chip's own where the decision leaves."""
+        super().count_model_events(crossing)
+        partner = getattr(crossing, "partner_flags", 0)
+        if partner & (1 << system.FLAG_LINK):
+            self.irq |= 1 << system.IRQ_LINK_ERROR
+        if partner & (1 << system.FLAG_MODEL) and not crossing.result["dbe"]:
+            self.count(system.DBE_COUNT)
+            self.irq |= 1 << system.IRQ_MODEL_DBE
+        # Whether a partner's MARKER sets MARKER_ERROR is open, so reads of that bit are masked
+        if partner & (1 << system.FLAG_MARKER):
+            self.open_irq |= 1 << system.IRQ_MARKER_ERROR
+
     def model_events(self, crossing):
         return super().model_events(crossing) or bool(crossing.flags & CASCADE_BIT)
 
     def discard_in_flight(self, when):
+        """A hardware reset cuts a partial score from its first cycle on. The
+        cycle from which a soft reset cuts is left for the generator to avoid."""
         for crossing in self.in_flight:
-            if crossing.partial_at < when <= crossing.partial_at + 2:
-                raise system.ModelError(f"reset at {when} cuts the partial score of slot {crossing.slot}")
-            if when <= crossing.partial_at:
+            if self.soft_entry and crossing.partial_at < when <= crossing.partial_at + 2:
+                raise system.ModelError(f"soft reset at {when} cuts the partial score of slot {crossing.slot}")
+            if when <= crossing.partial_at + 2:
                 crossing.cut = when
         super().discard_in_flight(when)
 
     def enter_soft_reset(self, when):
+        self.soft_entry = True
         super().enter_soft_reset(when)
+        self.soft_entry = False
         self.kept = {}
         self.assembly = None
+
+    def apply(self, op):
+        super().apply(op)
+        if op.op == "R" and op.addr == system.IRQ_STATUS:
+            op.mask &= ~self.open_irq
+        if op.op == "W" and op.addr == system.IRQ_STATUS and op.resp == system.OKAY:
+            self.open_irq &= ~op.data
 
     # Partner input
 

@@ -195,6 +195,8 @@ class Block:
     """Times are core cycles from the marker of slot 0. A write accepted in
     cycle X takes effect in X + 1, ahead of any event in that cycle."""
 
+    drain_cycles = DRAIN_CYCLES
+
     def __init__(self, stream, rx_offset, latency):
         self.stream = stream
         self.rx = rx_offset
@@ -301,7 +303,7 @@ class Block:
             self.armed = False
             self.active_bank ^= 1
             self.draining = True
-            self.drain_end = marker + DRAIN_CYCLES
+            self.drain_end = marker + self.drain_cycles
             self.last_swap = self.seq_xid
             self.last_swap_known = True
             self.push(self.drain_end, "drain_end", self.drain_end)
