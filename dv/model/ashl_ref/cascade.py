@@ -67,13 +67,14 @@ class Word:
 
 
 def split_words(beats):
-    """Group (cycle, data) beats of a well-formed output into words of three."""
+    """Group (cycle, data) beats of a partial-score output into words, a cut word included."""
     words = []
-    for index in range(0, len(beats), 3):
-        group = beats[index:index + 3]
-        if len(group) != 3 or [data >> 62 for _, data in group] != [0, 1, 2]:
-            raise system.ModelError(f"partial-score output not in words of three at {group[0][0]}")
-        words.append(group)
+    for cycle, data in beats:
+        if data >> 62 == 0:
+            words.append([])
+        elif not words or words[-1][-1][0] != cycle - 1:
+            raise system.ModelError(f"partial-score beat without its beat 0 in cycle {cycle}")
+        words[-1].append((cycle, data))
     return words
 
 
