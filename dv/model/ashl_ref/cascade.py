@@ -15,7 +15,7 @@ VARIANT = 1 << 12
 
 CASCADE_BIT = 1 << system.FLAG_CASCADE
 XFORM_BIT = 1 << system.FLAG_XFORM
-# Flags a chip has gathered when its sums are formed
+# Flags a chip has gathered when its sums are formed, and the partner flags it takes
 PARTIAL_FLAGS = (1 << system.FLAG_LINK) | (1 << system.FLAG_LOCK) | (1 << system.FLAG_MARKER)
 PARTNER_FLAGS = PARTIAL_FLAGS | (1 << system.FLAG_MODEL)
 
@@ -178,12 +178,10 @@ class CascadeBlock(system.Block):
             if word is None:
                 flags |= CASCADE_BIT
             else:
-                if word.flags & ~PARTNER_FLAGS:
-                    raise system.ModelError(f"slot {crossing.slot}: partner flags {word.flags:#04x} "
-                                            "beyond those a partial score carries")
-                crossing.partner_flags = word.flags
-                flags |= word.flags
-                if word.flags or word.generation != own["generation"]:
+                partner = word.flags & PARTNER_FLAGS
+                crossing.partner_flags = partner
+                flags |= partner
+                if partner or word.generation != own["generation"]:
                     flags |= CASCADE_BIT
             scores = [xform.sat(own["sums"][c] + (word.sums[c] if word else 0), 16) for c in range(4)]
         config = self.xform_config(crossing.bank)
