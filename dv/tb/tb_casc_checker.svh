@@ -47,10 +47,9 @@ class tb_casc_checker;
     end
     if (cvif.out_valid && !due) begin
       report_error($sformatf(
-                   "chip %s: unexpected partial-score beat at cycle %0d (M_0 %s%0d): %016h (%s)",
+                   "chip %s: unexpected partial-score beat at cycle %0d (M_0+%0d): %016h (%s)",
                    name,
                    now_cycle,
-                   armed ? "+" : "unset ",
                    relative,
                    cvif.out_data,
                    beat_fields(
