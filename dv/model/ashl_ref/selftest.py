@@ -4,7 +4,8 @@ import sys
 
 import numpy as np
 
-from . import batch, crc, datapath, events, image, models, monitor, playback, secded, system, xform
+from . import (batch, cascade, crc, datapath, events, image, models, monitor, playback, secded,
+               system, xform)
 
 results = []
 
@@ -189,6 +190,10 @@ def test_lanes():
     check("early frame", kinds[1][3] == {system.KIND_LENGTH} and kinds[2][3] == {system.KIND_TIMING})
     check("late frame", kinds[3][4] == {system.KIND_TIMING} and kinds[4][4] == set())
     check("length", kinds[4][5] == {system.KIND_LENGTH} and kinds[5][5] == set())
+
+
+def test_cascade():
+    cascade.selftest(check)
 
 
 class StubBlock:
@@ -458,7 +463,8 @@ def test_monitor():
 
 def main():
     for test in (test_crc, test_secded, test_pade, test_horner_headroom, test_accuracy,
-                 test_transform, test_datapath, test_trees, test_batch, test_lanes, test_monitor):
+                 test_transform, test_datapath, test_trees, test_batch, test_lanes, test_monitor,
+                 test_cascade):
         test()
     test_playback()
     passed = sum(results)
