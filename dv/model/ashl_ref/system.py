@@ -4,7 +4,7 @@ import heapq
 
 import numpy as np
 
-from . import datapath, image, playback, secded, xform
+from . import datapath, image, monitor, playback, secded, xform
 
 SLOT_CYCLES = 11
 L_MIN = 76
@@ -241,6 +241,7 @@ class Block:
         self.drain_end = None
         self.last_swap = 0
         self.last_swap_known = True
+        self.monitor = monitor.Monitor(self)
         self.playback.hardware_reset()
         self.datapath_reset()
 
@@ -359,6 +360,7 @@ class Block:
         crossing.result = result
         crossing.counted = events
         crossing.veto = record.veto
+        self.monitor.start(crossing)
         self.in_flight.append(crossing)
         self.push(crossing.decide, "decide", crossing)
         self.push(crossing.release, "release", crossing)
@@ -394,6 +396,7 @@ class Block:
     def decision(self, crossing):
         flags = crossing.flags
         result = crossing.result
+        crossing.candidates = 0
         if flags:
             default = self.regs[DEFAULT_DECISION]
             trig, accept = default & 0xFF, (default >> 8) & 1
@@ -406,6 +409,7 @@ class Block:
                 else:
                     value, limit = result["outputs"][klass], thresh & 0xFFFF
                 candidate = (ctrl & 1) and value >= limit
+                crossing.candidates |= int(bool(candidate)) << bit
                 passed = candidate and ((ctrl >> 8) & 0xF & crossing.veto) == 0
                 if passed:
                     self.accumulators[bit] += 256
@@ -430,6 +434,7 @@ class Block:
             return
         self.count_model_events(crossing)
         self.expect.append((crossing.slot,) + crossing.word)
+        self.monitor.release(crossing)
         self.recent.append(crossing)
         self.recent = self.recent[-4:]
 
@@ -462,6 +467,7 @@ class Block:
             self.sticky |= 4
         self.playback.soft_reset()
         self.soft_reset = 1
+        self.monitor.soft_reset()
         self.datapath_reset()
 
     def relock(self, when, data):
@@ -482,6 +488,8 @@ class Block:
 
     def write(self, addr, data):
         regs = self.regs
+        if self.monitor.owns(addr):
+            return self.monitor.write(addr, data)
         if addr == CTRL:
             if data & 2:
                 self.relock(self.now, data)
@@ -605,6 +613,8 @@ class Block:
         simple = {ID: BLOCK_ID, CONFIG: CONFIG_VALUE, LMIN: L_MIN}
         if addr in simple:
             return simple[addr], OKAY
+        if self.monitor.owns(addr):
+            return self.monitor.read(addr)
         if addr in regs:
             return regs[addr], OKAY
         if addr == CTRL:
@@ -704,6 +714,9 @@ class Block:
             done_low, done_high = low + 2, high + span
 
     def check_stable(self, op, low, high):
+        if self.monitor.owns(op.addr):
+            self.monitor.check_stable(op, low, high)
+            return
         if op.addr in playback.REGISTERS and op.op in ("R", "W"):
             self.playback.check_stable(op, low, high)
             return
@@ -732,5 +745,7 @@ class Block:
                                  f"case expects {op.expect}")
         elif op.op == "R":
             op.read, op.resp = self.read(op.addr)
+            if self.monitor.owns(op.addr):
+                op.mask &= self.monitor.last_mask
             if op.addr == SWAP_STATUS and not self.last_swap_known:
                 op.mask &= ~0x0FFF0000
