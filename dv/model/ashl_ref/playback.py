@@ -76,6 +76,7 @@ class Span:
         self.image = image
         self.rx = rx_offset
         self.cut = None
+        self.stopped = False
 
     def frame_start(self, slot):
         return SLOT_CYCLES * slot + self.rx - self.skew
@@ -205,7 +206,7 @@ class Playback:
             if not block.locked:
                 self.ahead(0)
                 return block.refuse()
-        elif self.state(now) != RUNNING:
+        elif self.state(now) != RUNNING or self.current.stopped:
             return block.refuse()
         ahead, slot = self.ahead(data & 0xFFF)
         if ahead < 4 or ahead > 2047:
@@ -217,6 +218,7 @@ class Playback:
             self.current = span
         else:
             span = self.current
+            span.stopped = True
             last = slot + ahead - 1
             if span.last_slot is not None and span.last_slot <= last:
                 return OKAY

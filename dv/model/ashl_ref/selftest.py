@@ -300,7 +300,7 @@ def test_playback():
     check("pb span", span.first_slot == 5 and span.first == 60 and span.end is None)
     block.now = 6 * 11 + 4
     outcomes = [injector.read(playback.PB_CTRL)[0], control(stop, 3), control(stop, 5), control(stop, 7)]
-    check("pb stop", outcomes == [2, 2, 0, 0] and span.last_slot == 10 and span.end == 125
+    check("pb stop", outcomes == [2, 2, 0, 2] and span.last_slot == 10 and span.end == 125
           and block.events[-1][0] == 125, (outcomes, span.last_slot, span.end))
     injector.on_event((span, span.end))
     block.now = span.end + 3
