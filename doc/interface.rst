@@ -1015,7 +1015,7 @@ swap`_). Playback is armed from the cycle the ``START`` write takes effect
 until the first cycle of the first played crossing, running from then until
 the last cycle of the last played crossing, and off from the next cycle on.
 ``START`` is refused while playback is armed or running and while the
-sequencer is unlocked. ``STOP`` is refused unless playback is running, and
+sequencer is unlocked. An armed playback can be cancelled only by a reset. ``STOP`` is refused unless playback is running, and
 also after an earlier ``STOP`` of the same run was accepted. A ``STOP`` whose
 crossing comes after the end set by ``COUNT`` is accepted and changes
 nothing. A write with both set is refused, and one with neither has no
