@@ -78,6 +78,11 @@ class Case:
                 record.marker_kind = MARKERS[entry["kind"]]
                 if record.marker_kind == 3:
                     record.marker_xid = record.true_xid ^ number(entry.get("flip", 0x10))
+        for entry in spec.get("phase_moves", []):
+            if not 0 <= entry["shift"] < 11:
+                raise ValueError(f"marker shift {entry['shift']} is not a phase")
+            for record in stream[entry["slot"]:]:
+                record.shift = entry["shift"]
         self.stream = stream
 
     def stream_words(self):
@@ -309,6 +314,10 @@ class Case:
                 phase = self.reset_phase(0 if action["do"] == "hrst" else 1)
             expect = RESPONSES.get(action.get("expect"))
             timed = dict(slot=slot, phase=phase) if slot is not None else {}
+            if action.get("prompt"):
+                if slot is not None:
+                    raise ValueError("a prompt action follows the previous response and has no slot")
+                timed = dict(prompt=True)
             do = action["do"]
             if do == "arm":
                 xid = (self.stream[slot].true_xid + action["ahead"]) % 4096
@@ -379,7 +388,11 @@ class Case:
         folder.mkdir(parents=True, exist_ok=True)
         with open(folder / "xings.txt", "w") as out:
             out.write(f"H {self.rx} {self.latency} {self.slots}\n")
+            shift = 0
             for k, record in enumerate(self.stream):
+                if record.shift != shift:
+                    shift = record.shift
+                    out.write(f"P {shift}\n")
                 out.write(f"S {k} {record.true_xid:03x} {record.marker_kind} "
                           f"{record.marker_xid:03x} {record.veto:x}\n")
                 for lane, (skew, fault, words) in enumerate(record.lanes):
@@ -388,7 +401,7 @@ class Case:
         with open(folder / "axi.txt", "w") as out:
             for op in self.ops:
                 slot = "-1" if op.setup or op.op == "SETUP_END" else (
-                    "*" if op.slot is None else str(op.slot))
+                    ("+" if op.prompt else "*") if op.slot is None else str(op.slot))
                 phase = op.phase if op.slot is not None else 0
                 if op.op == "W":
                     out.write(f"{slot} {phase} W {op.addr:04x} {op.data:08x} {op.resp:x}\n")
@@ -402,6 +415,12 @@ class Case:
         with open(folder / "expect.txt", "w") as out:
             for slot, word, mon0, mon1, mon2 in self.block.expect:
                 out.write(f"{slot} {word:08x} {mon0:016x} {mon1:016x} {mon2:016x}\n")
+        with open(folder / "irq.txt", "w") as out:
+            for cycle, index, status, enable in self.block.irq_trace:
+                if index is None:
+                    out.write(f"I {cycle} {status:04x} {enable:04x}\n")
+                else:
+                    out.write(f"O {index + 1} {cycle} {status:04x} {enable:04x}\n")
 
     def generate(self, folder):
         self.build_stream()

@@ -10,6 +10,9 @@ class tb_axi_host;
   // Last cycle of the previous operation
   longint done_cycle = -1;
 
+  // The next operation follows the response at once
+  bit prompt_next;
+
   function new(virtual tb_bdt_if vif, tb_case cs, tb_cover coverage, tb_trigger_sink sink,
                std::mailbox#(longint) reset_events);
     this.vif = vif;
@@ -54,9 +57,10 @@ class tb_axi_host;
   local task do_write(tb_axi_op op);
     bit address_done = 0;
     bit data_done = 0;
-    int delay = $urandom_range(3, 0);
+    int delay = prompt_next ? 0 : $urandom_range(3, 0);
     int cycles = 0;
     longint effect_cycle;
+    op.presented = now_cycle;
 
     vif.s_axi_awvalid = 1;
     vif.s_axi_awaddr  = op.addr;
@@ -118,9 +122,10 @@ class tb_axi_host;
 
   local task do_read(tb_axi_op op);
     bit address_done = 0;
-    int delay = $urandom_range(3, 0);
+    int delay = prompt_next ? 0 : $urandom_range(3, 0);
     int cycles = 0;
     bit answered = 0;
+    op.presented = now_cycle;
 
     vif.s_axi_arvalid = 1;
     vif.s_axi_araddr  = op.addr;
@@ -177,6 +182,7 @@ class tb_axi_host;
 
     foreach (cs.ops[i]) begin
       tb_axi_op op = cs.ops[i];
+      prompt_next = i + 1 < cs.ops.size() && cs.ops[i+1].slot == SLOT_PROMPT;
 
       // Start cycle
       if (op.slot >= 0) begin
@@ -205,6 +211,7 @@ class tb_axi_host;
         OP_READ: do_read(op);
         OP_HRST: begin
           coverage.sample_event(EVENT_HARD_RESET);
+          op.presented = now_cycle;
           hard_reset(op.cycles);
         end
         // The first marker lands a little later at a seed-dependent phase

@@ -6,6 +6,7 @@ class tb_slot;
   int marker_kind;
   logic [XID_W-1:0] marker_xid;
   logic [NUM_VETO-1:0] veto;
+  int shift;
   int skew[NUM_LANES];
   int fault[NUM_LANES];
   logic [OBJ_W-1:0] field[NUM_LANES][FRAME_WORDS];
@@ -22,6 +23,8 @@ typedef enum int {
 
 localparam int SLOT_SETUP = -1;
 localparam int SLOT_UNTIMED = -2;
+// Presented in the cycle after the previous response, which is taken at once
+localparam int SLOT_PROMPT = -3;
 
 class tb_axi_op;
   int line_number;
@@ -34,6 +37,16 @@ class tb_axi_op;
   logic [AXI_DATA_W-1:0] mask;
   logic [1:0] resp;
   int cycles;
+  longint presented = -1;
+endclass
+
+// One change of IRQ_STATUS and IRQ_ENABLE, in a cycle from M_0 or from an operation's first cycle
+class tb_irq_change;
+  int line_number;
+  int op_line;
+  longint cycle;
+  logic [AXI_DATA_W-1:0] status;
+  logic [AXI_DATA_W-1:0] enable;
 endclass
 
 class tb_expect;
@@ -50,6 +63,8 @@ class tb_case;
   tb_slot slots[$];
   tb_axi_op ops[$];
   tb_expect expects[$];
+  tb_irq_change irq_changes[$];
+  tb_axi_op op_at_line[int];
 
   // First marker cycle, chosen by the host at SETUP_END
   longint m0 = -1;
@@ -59,7 +74,26 @@ class tb_case;
   endfunction
 
   function longint marker_cycle(int slot);
-    return m0 + longint'(SLOT_CYCLES) * slot;
+    return m0 + marker_offset(slot);
+  endfunction
+
+  // Marker cycle relative to M_0, past the last slot as if the stream went on
+  function longint marker_offset(int slot);
+    int last = (slot < num_slots) ? slot : num_slots - 1;
+    return longint'(SLOT_CYCLES) * slot + ((last >= 0 && last < slots.size()) ? slots[last].shift : 0);
+  endfunction
+
+  // Slot whose marker is the latest at or before a cycle relative to M_0, or -1
+  function int slot_at(longint relative, output longint phase);
+    int slot;
+    phase = -1;
+    if (relative < 0 || num_slots == 0) return -1;
+    slot = int'(relative / SLOT_CYCLES);
+    if (slot >= num_slots) slot = num_slots - 1;
+    while (slot > 0 && marker_offset(slot) > relative) slot--;
+    if (marker_offset(slot) > relative) return -1;
+    phase = relative - marker_offset(slot);
+    return slot;
   endfunction
 
   function longint t0_cycle(int slot);
@@ -84,7 +118,7 @@ class tb_case;
   endfunction
 
   function bit load();
-    return load_xings() && load_axi() && load_expect();
+    return load_xings() && load_axi() && load_expect() && load_irq();
   endfunction
 
   // xings.txt
@@ -96,6 +130,7 @@ class tb_case;
     bit header_seen = 0;
     tb_slot current;
     int lanes_left = 0;
+    int shift = 0;
     if (!open_file("xings.txt", fd)) return 0;
 
     while ($fgets(
@@ -145,8 +180,15 @@ class tb_case;
         current.marker_xid = hex[XID_W-1:0];
         if (!parse_hex(words[5], hex)) parse_error("xings.txt", line_number, "bad veto");
         current.veto = hex[NUM_VETO-1:0];
+        current.shift = shift;
         slots.push_back(current);
         lanes_left = NUM_LANES;
+
+      end else if (words[0] == "P") begin
+        if (lanes_left != 0 || words.size() != 2 || !parse_dec(
+                words[1], shift
+            ) || shift < 0 || shift >= int'(SLOT_CYCLES))
+          parse_error("xings.txt", line_number, "expected 'P <marker shift>' between slots");
 
       end else if (words[0] == "L") begin
         int lane;
@@ -219,10 +261,11 @@ class tb_case;
       op.text = words[0];
       for (int i = 1; i < words.size(); i++) op.text = {op.text, " ", words[i]};
       if (words[0] == "*") op.slot = SLOT_UNTIMED;
+      else if (words[0] == "+") op.slot = SLOT_PROMPT;
       else if (!parse_dec(words[0], op.slot) || op.slot < SLOT_SETUP)
         parse_error("axi.txt", line_number, "bad slot");
       if (op.slot >= 0) begin
-        if (!parse_dec(words[1], op.phase) || op.phase < 0 || op.phase >= int'(SLOT_CYCLES))
+        if (!parse_dec(words[1], op.phase) || op.phase < 0 || op.phase >= 2 * int'(SLOT_CYCLES))
           parse_error("axi.txt", line_number, "bad phase");
       end
 
@@ -265,6 +308,7 @@ class tb_case;
         default: parse_error("axi.txt", line_number, $sformatf("unknown op '%s'", words[2]));
       endcase
       ops.push_back(op);
+      op_at_line[line_number] = op;
     end
     $fclose(fd);
 
@@ -307,6 +351,53 @@ class tb_case;
         entry.mon[beat] = hex;
       end
       expects.push_back(entry);
+    end
+    $fclose(fd);
+    return error_count == 0;
+  endfunction
+
+  // irq.txt
+  local function bit load_irq();
+    int fd;
+    string line;
+    string words[$];
+    int line_number = 0;
+    if (!open_file("irq.txt", fd)) return 0;
+
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      tb_irq_change change;
+      logic [63:0] hex;
+      int number;
+      line_number++;
+      split_words(line, words);
+      if (words.size() == 0) continue;
+      change = new();
+      change.line_number = line_number;
+      if (words[0] == "I" && words.size() == 4) begin
+        change.op_line = 0;
+        if (!parse_dec(words[1], number)) parse_error("irq.txt", line_number, "bad cycle");
+        change.cycle = number;
+      end else if (words[0] == "O" && words.size() == 5) begin
+        if (!parse_dec(words[1], change.op_line) || !op_at_line.exists(change.op_line))
+          parse_error("irq.txt", line_number, "no such operation");
+        if (!parse_dec(words[2], number) || number < 0)
+          parse_error("irq.txt", line_number, "bad offset");
+        change.cycle = number;
+        words.delete(1);
+      end else begin
+        parse_error("irq.txt", line_number,
+                    "expected 'I <cycle> <status> <enable>' or 'O <line> <offset> <status> <enable>'");
+        continue;
+      end
+      if (!parse_hex(words[2], hex) || hex[63:AXI_DATA_W] != 0)
+        parse_error("irq.txt", line_number, "bad status");
+      change.status = hex[AXI_DATA_W-1:0];
+      if (!parse_hex(words[3], hex) || hex[63:AXI_DATA_W] != 0)
+        parse_error("irq.txt", line_number, "bad enable");
+      change.enable = hex[AXI_DATA_W-1:0];
+      irq_changes.push_back(change);
     end
     $fclose(fd);
     return error_count == 0;

@@ -8,6 +8,7 @@ class tb_env;
   tb_marker_driver marker;
   tb_trigger_sink sink;
   tb_axi_host host;
+  tb_irq_check irq;
   std::mailbox #(longint) reset_events;
 
   function new(virtual tb_bdt_if vif, string dir);
@@ -24,6 +25,7 @@ class tb_env;
     marker = new(vif, cs, coverage);
     sink   = new(vif, cs, link, reset_events);
     host   = new(vif, cs, coverage, sink, reset_events);
+    irq    = new(vif, cs);
     report_info($sformatf(
                 "case %s: R %0d L %0d, %0d slots, %0d operations, %0d decisions expected",
                 case_name,
@@ -41,12 +43,14 @@ class tb_env;
       link.run();
       marker.run();
       sink.run();
+      irq.run();
     join_none
     host.run();
   endtask
 
   function void finish();
     sink.final_checks();
+    irq.final_checks();
     coverage.summary();
     finish_case();
   endfunction

@@ -32,7 +32,7 @@ class tb_link_source;
       FAULT_EARLY: offset = cs.rx_offset - 9;
       default: offset = cs.rx_offset - record.skew[lane];
     endcase
-    return SLOT_CYCLES * slot + offset;
+    return int'(cs.marker_offset(slot)) + offset;
   endfunction
 
   local function void place_frame(int slot, int lane);
@@ -73,7 +73,7 @@ class tb_link_source;
   endfunction
 
   function void build();
-    length = SLOT_CYCLES * cs.num_slots + cs.rx_offset + FRAME_WORDS + 2 + 2 * LEAD;
+    length = SLOT_CYCLES * (cs.num_slots + 1) + cs.rx_offset + FRAME_WORDS + 2 + 2 * LEAD;
     cell_word = new[NUM_LANES * length];
     cell_valid = new[NUM_LANES * length];
     cell_sof = new[NUM_LANES * length];
@@ -102,6 +102,7 @@ class tb_link_source;
       logic [NUM_LANES-1:0] valid = '0;
       logic [NUM_LANES-1:0] sof = '0;
       longint relative;
+      longint phase;
       tb_slot record;
       int slot;
       relative = (cs.m0 >= 0) ? now_cycle - cs.m0 : -longint'(LEAD) - 1;
@@ -122,8 +123,8 @@ class tb_link_source;
       vif.link_valid_i = valid;
       vif.link_sof_i = sof;
 
-      slot = int'(relative / SLOT_CYCLES);
-      if (relative >= 0 && relative % SLOT_CYCLES == 0 && slot < cs.num_slots) begin
+      slot = cs.slot_at(relative, phase);
+      if (slot >= 0 && phase == 0) begin
         record = cs.slots[slot];
         for (int lane = 0; lane < NUM_LANES; lane++)
         coverage.sample_lane(record.fault[lane], record.skew[lane]);

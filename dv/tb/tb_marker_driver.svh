@@ -19,7 +19,7 @@ class tb_marker_driver;
       longint relative;
       tb_slot record;
       int slot;
-      int phase;
+      longint phase;
       logic marker = 0;
       logic [XID_W-1:0] marker_xid = XID_W'($urandom);
       logic [NUM_VETO-1:0] veto = NUM_VETO'($urandom);
@@ -27,10 +27,9 @@ class tb_marker_driver;
       if (cs.m0 >= 0) begin
         relative = now_cycle - cs.m0;
 
-        if (relative >= 0 && relative / SLOT_CYCLES < cs.num_slots) begin
-          slot   = int'(relative / SLOT_CYCLES);
+        slot = cs.slot_at(relative, phase);
+        if (slot >= 0 && phase < SLOT_CYCLES) begin
           record = cs.slots[slot];
-          phase  = int'(relative % SLOT_CYCLES);
           if (phase == 0) coverage.sample_marker(record.marker_kind);
           case (record.marker_kind)
             MARKER_NORMAL, MARKER_WRONG_ID: marker = phase == 0;
@@ -41,11 +40,8 @@ class tb_marker_driver;
         end
 
         relative -= veto_offset;
-        if (relative >= 0 && relative % SLOT_CYCLES == 0 && relative / SLOT_CYCLES < cs.num_slots)
-          begin
-          slot = int'(relative / SLOT_CYCLES);
-          veto = cs.slots[slot].veto;
-        end
+        slot = cs.slot_at(relative, phase);
+        if (slot >= 0 && phase == 0) veto = cs.slots[slot].veto;
       end
 
       vif.marker_i = marker;

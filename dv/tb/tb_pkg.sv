@@ -153,6 +153,7 @@ package tb_pkg;
   `include "tb_link_source.svh"
   `include "tb_marker_driver.svh"
   `include "tb_trigger_sink.svh"
+  `include "tb_irq_check.svh"
   `include "tb_axi_host.svh"
   `include "tb_env.svh"
 

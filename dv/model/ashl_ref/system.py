@@ -81,11 +81,12 @@ class SlotRecord:
         self.veto = veto
         self.lanes = lanes
         self.kind = kind
+        self.shift = 0
 
 
 class Op:
     def __init__(self, op, addr=0, data=0, slot=None, phase=0, expect=None, mask=0xFFFFFFFF,
-                 cycles=0, setup=False, note=""):
+                 cycles=0, setup=False, note="", prompt=False):
         self.op = op
         self.addr = addr
         self.data = data
@@ -96,12 +97,29 @@ class Op:
         self.cycles = cycles
         self.setup = setup
         self.note = note
+        self.prompt = prompt
         self.resp = None
         self.read = None
 
 
-def slot_marker(slot):
-    return SLOT_CYCLES * slot
+def slot_marker(slot, stream=None):
+    """Marker cycle of a slot. A phase move after a relock shifts every later slot."""
+    if not stream:
+        return SLOT_CYCLES * slot
+    return SLOT_CYCLES * slot + stream[min(max(slot, 0), len(stream) - 1)].shift
+
+
+def window_slot(stream, start, rx_offset):
+    """Slot whose receive window, late cycle or early cycle holds a frame start."""
+    guess = (start - rx_offset + 8) // SLOT_CYCLES
+    for slot in (guess, guess - 1):
+        if 0 <= slot < len(stream):
+            offset = start - (slot_marker(slot, stream) + rx_offset - 8)
+            if 0 <= offset <= 10:
+                return slot, offset
+    if not 0 <= guess < len(stream):
+        return guess, start - (slot_marker(guess) + rx_offset - 8)
+    return None, None
 
 
 # Lane receive checks
@@ -115,7 +133,7 @@ def lane_results(stream, rx_offset):
         frames = []
         for k, record in enumerate(stream):
             skew, fault, words = record.lanes[lane]
-            marker = slot_marker(k)
+            marker = slot_marker(k, stream)
             if fault == FAULT_MISSING:
                 continue
             if fault == FAULT_LATE:
@@ -135,9 +153,10 @@ def lane_results(stream, rx_offset):
             cut = frames[index + 1][0] if index + 1 < len(frames) else None
             presented = [c for c in cycles if cut is None or c < cut]
             full = fault != FAULT_LENGTH and len(presented) == 11
-            slot = (start - rx_offset + 8) // SLOT_CYCLES
-            window_start = slot_marker(slot) + rx_offset - 8
-            offset = start - window_start
+            slot, offset = window_slot(stream, start, rx_offset)
+            if slot is None:
+                # A frame start between the old and the moved marker phase
+                continue
             if offset <= 8:
                 if not 0 <= slot < count:
                     continue
@@ -199,8 +218,11 @@ class Block:
         self.now = None
         self.in_flight = []
         self.recent = []
+        self.irq_trace = []
+        self.irq_seen = (0, 0)
+        self.irq_windows = []
         for k in range(len(stream)):
-            self.push(slot_marker(k), "slot", k)
+            self.push(slot_marker(k, stream), "slot", k)
         self.hardware_reset()
 
     # Reset state
@@ -230,6 +252,7 @@ class Block:
 
     def datapath_reset(self):
         self.locked = False
+        self.lock_shift = 0
         self.lock_from = 0
         self.seq_xid = 0
         self.lane_locked = [False] * 16
@@ -249,6 +272,34 @@ class Block:
             time, _, kind, payload = heapq.heappop(self.events)
             self.now = time
             getattr(self, "on_" + kind)(payload)
+            self.trace_irq(time + 1)
+
+    # Interrupt status and enable, cycle by cycle
+
+    def raise_irq(self, source, when=None):
+        """An event in cycle when (now by default) sets its status bit, which reads as set from the next cycle."""
+        if when is not None and when > self.now:
+            self.push(when, "irq", source)
+            return
+        self.on_irq(source)
+
+    def on_irq(self, source):
+        bit = 1 << source
+        self.irq_windows = [w for w in self.irq_windows if self.now < w[1]]
+        for low, high, before in self.irq_windows:
+            # An untimed host access may fall on either side of this event
+            if low <= self.now and (bit & ~before or bit & ~self.irq):
+                raise ModelError(f"interrupt source {source} at {self.now} inside the window "
+                                 f"{low} to {high} of an untimed access that changes the interrupt state")
+        self.irq |= bit
+
+    def trace_irq(self, cycle, op=None):
+        """Record a change of (IRQ_STATUS, IRQ_ENABLE), in a cycle from the first marker or
+        counted from the cycle in which operation op is presented."""
+        state = (self.irq, self.regs[IRQ_ENABLE])
+        if state != self.irq_seen:
+            self.irq_seen = state
+            self.irq_trace.append((cycle, op) + state)
 
     def events_between(self, low, high, kinds):
         return [e for e in self.events if low <= e[0] <= high and e[2] in kinds]
@@ -268,16 +319,19 @@ class Block:
             if record.marker_kind == MARKER_MISSING:
                 return
             self.locked = True
+            self.lock_shift = record.shift
             self.seq_xid = record.marker_xid
-            self.irq |= 1 << IRQ_SEQ_LOCKED
+            self.raise_irq(IRQ_SEQ_LOCKED)
         else:
+            if record.shift != self.lock_shift:
+                raise ModelError(f"slot {k}: marker phase moved while the sequencer is locked")
             self.seq_xid = (self.seq_xid + 1) % 4096
         if self.seq_xid != record.true_xid:
             raise ModelError(f"slot {k}: sequencer ID {self.seq_xid:#x} differs from the stream")
         self.start_crossing(k, record)
 
     def start_crossing(self, k, record):
-        marker = slot_marker(k)
+        marker = slot_marker(k, self.stream)
         if self.armed and self.seq_xid == self.armed_xid:
             self.armed = False
             self.active_bank ^= 1
@@ -297,7 +351,7 @@ class Block:
         if record.marker_kind != MARKER_NORMAL:
             flags |= 1 << FLAG_MARKER
             self.count(MARKER_ERRORS)
-            self.irq |= 1 << IRQ_MARKER_ERROR
+            self.raise_irq(IRQ_MARKER_ERROR)
             events = True
 
         # Lane checks and lock
@@ -318,7 +372,7 @@ class Block:
                 if self.bad_run[lane] >= bad_needed:
                     self.lane_locked[lane] = False
                     self.good_run[lane] = 0
-                    self.irq |= 1 << IRQ_LOCK_LOST
+                    self.raise_irq(IRQ_LOCK_LOST)
                     events = True
             else:
                 self.good_run[lane] = 0 if kinds else self.good_run[lane] + 1
@@ -328,7 +382,7 @@ class Block:
             if not self.lane_locked[lane]:
                 flags |= 1 << FLAG_LOCK
         if flags & (1 << FLAG_LINK):
-            self.irq |= 1 << IRQ_LINK_ERROR
+            self.raise_irq(IRQ_LINK_ERROR)
 
         # Data path with the crossing's own bank
         result = self.views[crossing.bank].result(self.lane_words, k, enable)
@@ -352,12 +406,12 @@ class Block:
         result = crossing.result
         if result["sbe"]:
             self.count(SBE_COUNT)
-            self.irq |= 1 << IRQ_MODEL_SBE
+            self.raise_irq(IRQ_MODEL_SBE)
         if result["dbe"]:
             self.count(DBE_COUNT)
-            self.irq |= 1 << IRQ_MODEL_DBE
+            self.raise_irq(IRQ_MODEL_DBE)
         if result["xform"]:
-            self.irq |= 1 << IRQ_XFORM
+            self.raise_irq(IRQ_XFORM)
 
     def count(self, register):
         self.counters[register] = min(self.counters[register] + 1, 0xFFFF)
@@ -417,10 +471,12 @@ class Block:
     def on_drain_end(self, time):
         if self.draining and self.drain_end == time:
             self.draining = False
-            self.irq |= 1 << IRQ_SWAP_DONE
+            self.raise_irq(IRQ_SWAP_DONE)
 
     def discard_in_flight(self, when):
         """A reset reaching the output stage in cycle when drops unfinished crossings."""
+        if any(e[2] == "irq" and e[0] >= when for e in self.events):
+            raise ModelError(f"reset at {when} meets a pending interrupt event")
         for crossing in self.recent:
             if crossing.release < when <= crossing.release + 2:
                 raise ModelError(f"reset at {when} cuts the monitoring beats of slot {crossing.slot}")
@@ -448,7 +504,7 @@ class Block:
         """One cycle of soft reset in cycle when, released in when + 1."""
         if self.soft_reset or data & 1:
             raise ModelError("RELOCK while SOFT_RESET is set")
-        if not 2 <= when % SLOT_CYCLES <= 9:
+        if any(abs(slot_marker(k, self.stream) - when) <= 1 for k in range(len(self.stream))):
             raise ModelError(f"RELOCK at {when} is too close to a marker")
         self.enter_soft_reset(when)
         self.soft_reset = 0
@@ -573,8 +629,8 @@ class Block:
 
     def current_slot_xid(self):
         """Sequencer ID of the slot holding the current cycle."""
-        last = max(k for k in range(len(self.stream)) if slot_marker(k) <= self.now)
-        if self.now - slot_marker(last) > 9:
+        last = max(k for k in range(len(self.stream)) if slot_marker(k, self.stream) <= self.now)
+        if self.now - slot_marker(last, self.stream) > 9:
             raise ModelError("arm too close to a slot boundary")
         return self.stream[last].true_xid if self.locked else None
 
@@ -632,11 +688,12 @@ class Block:
         """Apply the host operations in order and fill in their expected results."""
         started = False
         done_low = done_high = None
-        for op in ops:
+        for index, op in enumerate(ops):
             if op.setup:
                 if started:
                     raise ModelError("setup operation after SETUP_END")
                 self.apply(op)
+                self.trace_irq(2, index)
                 continue
             if op.op == "SETUP_END":
                 started = True
@@ -646,8 +703,12 @@ class Block:
                 continue
             if op.slot == "asap":
                 op.slot = max(0, -(-(done_high + 1 - op.phase) // SLOT_CYCLES))
+                while op.slot > 0 and slot_marker(op.slot - 1, self.stream) + op.phase > done_high:
+                    op.slot -= 1
+                while slot_marker(op.slot, self.stream) + op.phase <= done_high:
+                    op.slot += 1
             if op.slot is not None:
-                start = slot_marker(op.slot) + op.phase
+                start = slot_marker(op.slot, self.stream) + op.phase
                 if done_high is not None and done_high >= start:
                     raise ModelError(f"operation at slot {op.slot} phase {op.phase} "
                                      f"may start before the previous one completes")
@@ -660,10 +721,14 @@ class Block:
             if op.op == "HRST":
                 self.advance(low)
                 self.now = low
+                before = self.irq
                 self.discard_in_flight(low)
                 self.hardware_reset()
-                self.events = [e for e in self.events if e[2] != "drain_end"]
+                self.events = [e for e in self.events if e[2] not in ("drain_end", "irq")]
                 heapq.heapify(self.events)
+                self.trace_irq(1, index)
+                if high > low:
+                    self.irq_windows.append((low, high, before))
                 done_low = done_high = low + op.cycles - 1
                 continue
 
@@ -672,13 +737,24 @@ class Block:
             if effect_low != effect_high and self.running():
                 self.check_stable(op, effect_low, effect_high)
             self.now = effect_low
+            before = self.irq_seen
             self.apply(op)
+            self.trace_irq(2, index)
+            if effect_high > effect_low and (self.irq_seen != before or (
+                    op.op == "W" and op.addr in (IRQ_STATUS, IRQ_ENABLE))):
+                self.irq_windows.append((effect_low, effect_high, before[0]))
             span = WRITE_SPAN if op.op == "W" else READ_SPAN
             if op.addr == MODEL_DATA:
                 span = MODEL_WRITE_SPAN if op.op == "W" else MODEL_READ_SPAN
             done_low, done_high = low + 2, high + span
 
     def check_stable(self, op, low, high):
+        # Nothing happens in the window, so any cycle in it gives the same result
+        pending = [e for e in self.events_between(low, high - 1, ("slot", "decide", "release",
+                                                                  "drain_end", "irq"))
+                   if not getattr(e[3], "discarded", False)]
+        if op.addr != CTRL and not pending:
+            return
         if op.op == "R" and op.addr in (ID, CONFIG, CTRL, LMIN, RX_OFFSET, LATENCY, LOCK_CFG, LANE_ENABLE,
                                         DEFAULT_DECISION, IRQ_ENABLE):
             return
