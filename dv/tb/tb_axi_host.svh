@@ -76,6 +76,8 @@ class tb_axi_host;
       #(SETTLE_PS);
       address_fire = vif.s_axi_awvalid && vif.s_axi_awready;
       data_fire = vif.s_axi_wvalid && vif.s_axi_wready;
+      if (op.slot == SLOT_PROMPT && cycles == 0 && !(address_fire && data_fire))
+        report_error($sformatf("%s: not accepted in the cycle it was presented", where(op)));
       if (vif.s_axi_bvalid && !(address_done && data_done))
         report_error($sformatf("%s: bvalid before address and data were accepted", where(op)));
       if (vif.s_axi_bvalid && vif.s_axi_bready) break;
@@ -136,6 +138,8 @@ class tb_axi_host;
       bit address_fire;
       #(SETTLE_PS);
       address_fire = vif.s_axi_arvalid && vif.s_axi_arready;
+      if (op.slot == SLOT_PROMPT && cycles == 0 && !address_fire)
+        report_error($sformatf("%s: not accepted in the cycle it was presented", where(op)));
       if (vif.s_axi_rvalid && !address_done)
         report_error($sformatf("%s: rvalid before the address was accepted", where(op)));
       if (vif.s_axi_rvalid && vif.s_axi_rready) begin
