@@ -416,11 +416,11 @@ class Case:
             for slot, word, mon0, mon1, mon2 in self.block.expect:
                 out.write(f"{slot} {word:08x} {mon0:016x} {mon1:016x} {mon2:016x}\n")
         with open(folder / "irq.txt", "w") as out:
-            for cycle, index, status, enable in self.block.irq_trace:
+            for cycle, index, anchor, status, enable in self.block.irq_trace:
                 if index is None:
                     out.write(f"I {cycle} {status:04x} {enable:04x}\n")
                 else:
-                    out.write(f"O {index + 1} {cycle} {status:04x} {enable:04x}\n")
+                    out.write(f"{anchor} {index + 1} {cycle} {status:04x} {enable:04x}\n")
 
     def generate(self, folder):
         self.build_stream()

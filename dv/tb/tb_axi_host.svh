@@ -76,6 +76,9 @@ class tb_axi_host;
       #(SETTLE_PS);
       address_fire = vif.s_axi_awvalid && vif.s_axi_awready;
       data_fire = vif.s_axi_wvalid && vif.s_axi_wready;
+      if ((address_fire || address_done) && (data_fire || data_done) && op.accepted < 0)
+        op.accepted = now_cycle;
+      if (vif.s_axi_bvalid && op.responded < 0) op.responded = now_cycle;
       if (op.slot == SLOT_PROMPT && cycles == 0 && !(address_fire && data_fire))
         report_error($sformatf("%s: not accepted in the cycle it was presented", where(op)));
       if (vif.s_axi_bvalid && !(address_done && data_done))
@@ -138,6 +141,8 @@ class tb_axi_host;
       bit address_fire;
       #(SETTLE_PS);
       address_fire = vif.s_axi_arvalid && vif.s_axi_arready;
+      if (address_fire && op.accepted < 0) op.accepted = now_cycle;
+      if (vif.s_axi_rvalid && op.responded < 0) op.responded = now_cycle;
       if (op.slot == SLOT_PROMPT && cycles == 0 && !address_fire)
         report_error($sformatf("%s: not accepted in the cycle it was presented", where(op)));
       if (vif.s_axi_rvalid && !address_done)
@@ -216,6 +221,7 @@ class tb_axi_host;
         OP_HRST: begin
           coverage.sample_event(EVENT_HARD_RESET);
           op.presented = now_cycle;
+          op.accepted  = now_cycle;
           hard_reset(op.cycles);
         end
         // The first marker lands a little later at a seed-dependent phase

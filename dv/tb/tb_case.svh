@@ -38,11 +38,21 @@ class tb_axi_op;
   logic [1:0] resp;
   int cycles;
   longint presented = -1;
+  longint accepted = -1;
+  longint responded = -1;
 endclass
 
-// One change of IRQ_STATUS and IRQ_ENABLE, in a cycle from M_0 or from an operation's first cycle
+typedef enum int {
+  ANCHOR_M0,
+  ANCHOR_ACCEPT,
+  ANCHOR_RESPONSE
+} irq_anchor_e;
+
+// One change of IRQ_STATUS and IRQ_ENABLE, counted from M_0, from the cycle an operation is
+// accepted or from the cycle its response is presented
 class tb_irq_change;
   int line_number;
+  irq_anchor_e anchor;
   int op_line;
   longint cycle;
   logic [AXI_DATA_W-1:0] status;
@@ -376,10 +386,12 @@ class tb_case;
       change = new();
       change.line_number = line_number;
       if (words[0] == "I" && words.size() == 4) begin
+        change.anchor = ANCHOR_M0;
         change.op_line = 0;
         if (!parse_dec(words[1], number)) parse_error("irq.txt", line_number, "bad cycle");
         change.cycle = number;
-      end else if (words[0] == "O" && words.size() == 5) begin
+      end else if ((words[0] == "O" || words[0] == "R") && words.size() == 5) begin
+        change.anchor = (words[0] == "O") ? ANCHOR_ACCEPT : ANCHOR_RESPONSE;
         if (!parse_dec(words[1], change.op_line) || !op_at_line.exists(change.op_line))
           parse_error("irq.txt", line_number, "no such operation");
         if (!parse_dec(words[2], number) || number < 0)
@@ -388,7 +400,7 @@ class tb_case;
         words.delete(1);
       end else begin
         parse_error("irq.txt", line_number,
-                    "expected 'I <cycle> <status> <enable>' or 'O <line> <offset> <status> <enable>'");
+                    "expected 'I <cycle> <status> <enable>' or 'O|R <line> <offset> <status> <enable>'");
         continue;
       end
       if (!parse_hex(words[2], hex) || hex[63:AXI_DATA_W] != 0)

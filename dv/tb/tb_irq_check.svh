@@ -19,11 +19,20 @@ class tb_irq_check;
 
   // Cycle of a change, or -1 while its anchor is still ahead
   local function longint change_cycle(tb_irq_change change);
-    if (change.op_line > 0) begin
-      tb_axi_op op = cs.op_at_line[change.op_line];
-      return (op.presented < 0) ? -1 : op.presented + change.cycle;
-    end
-    return (cs.m0 < 0) ? -1 : cs.m0 + change.cycle;
+    tb_axi_op op;
+    longint anchor;
+    case (change.anchor)
+      ANCHOR_ACCEPT: begin
+        op = cs.op_at_line[change.op_line];
+        anchor = op.accepted;
+      end
+      ANCHOR_RESPONSE: begin
+        op = cs.op_at_line[change.op_line];
+        anchor = op.responded;
+      end
+      default: anchor = cs.m0;
+    endcase
+    return (anchor < 0) ? -1 : anchor + change.cycle;
   endfunction
 
   local function string where(longint cycle);
@@ -76,13 +85,14 @@ class tb_irq_check;
                  ));
   endfunction
 
-  // Checked from the first cycle after the initial reset edge, which clears both registers
+  // Checked from the first cycle after the initial reset edge, which clears both registers.
+  // We sample just after the host, so an anchor it records in this cycle is already there.
   task run();
     status = '0;
     enable = '0;
     forever begin
       @(negedge vif.clk_i);
-      #(SETTLE_PS);
+      #(SETTLE_PS + 1);
       if (now_cycle < 1) continue;
       apply_changes();
       check();

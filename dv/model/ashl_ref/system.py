@@ -293,13 +293,14 @@ class Block:
                                  f"{low} to {high} of an untimed access that changes the interrupt state")
         self.irq |= bit
 
-    def trace_irq(self, cycle, op=None):
-        """Record a change of (IRQ_STATUS, IRQ_ENABLE), in a cycle from the first marker or
-        counted from the cycle in which operation op is presented."""
+    def trace_irq(self, cycle, op=None, anchor="I"):
+        """Record a change of (IRQ_STATUS, IRQ_ENABLE) from the cycle given, counted from the
+        first marker (I), from the cycle operation op is accepted (O) or from the cycle its
+        response is presented (R)."""
         state = (self.irq, self.regs[IRQ_ENABLE])
         if state != self.irq_seen:
             self.irq_seen = state
-            self.irq_trace.append((cycle, op) + state)
+            self.irq_trace.append((cycle, op, anchor) + state)
 
     def events_between(self, low, high, kinds):
         return [e for e in self.events if low <= e[0] <= high and e[2] in kinds]
@@ -321,7 +322,7 @@ class Block:
             self.locked = True
             self.lock_shift = record.shift
             self.seq_xid = record.marker_xid
-            self.raise_irq(IRQ_SEQ_LOCKED)
+            self.raise_irq(IRQ_SEQ_LOCKED, self.now + 1)
         else:
             if record.shift != self.lock_shift:
                 raise ModelError(f"slot {k}: marker phase moved while the sequencer is locked")
@@ -351,7 +352,7 @@ class Block:
         if record.marker_kind != MARKER_NORMAL:
             flags |= 1 << FLAG_MARKER
             self.count(MARKER_ERRORS)
-            self.raise_irq(IRQ_MARKER_ERROR)
+            self.raise_irq(IRQ_MARKER_ERROR, marker + 12)
             events = True
 
         # Lane checks and lock
@@ -372,7 +373,7 @@ class Block:
                 if self.bad_run[lane] >= bad_needed:
                     self.lane_locked[lane] = False
                     self.good_run[lane] = 0
-                    self.raise_irq(IRQ_LOCK_LOST)
+                    self.raise_irq(IRQ_LOCK_LOST, t0 + 3)
                     events = True
             else:
                 self.good_run[lane] = 0 if kinds else self.good_run[lane] + 1
@@ -381,8 +382,6 @@ class Block:
                     self.bad_run[lane] = 0
             if not self.lane_locked[lane]:
                 flags |= 1 << FLAG_LOCK
-        if flags & (1 << FLAG_LINK):
-            self.raise_irq(IRQ_LINK_ERROR)
 
         # Data path with the crossing's own bank
         result = self.views[crossing.bank].result(self.lane_words, k, enable)
@@ -400,6 +399,9 @@ class Block:
 
     def model_events(self, crossing):
         return crossing.result["sbe"] or crossing.result["dbe"] or crossing.result["xform"]
+
+    def release_events(self, crossing):
+        return self.model_events(crossing) or crossing.flags & (1 << FLAG_LINK)
 
     def count_model_events(self, crossing):
         """SECDED and transform events count as the decision leaves, so a discarded crossing never counts."""
@@ -464,6 +466,8 @@ class Block:
         if crossing.discarded:
             return
         self.count_model_events(crossing)
+        if crossing.flags & (1 << FLAG_LINK):
+            self.raise_irq(IRQ_LINK_ERROR)
         self.expect.append((crossing.slot,) + crossing.word)
         self.recent.append(crossing)
         self.recent = self.recent[-4:]
@@ -471,7 +475,7 @@ class Block:
     def on_drain_end(self, time):
         if self.draining and self.drain_end == time:
             self.draining = False
-            self.raise_irq(IRQ_SWAP_DONE)
+            self.raise_irq(IRQ_SWAP_DONE, self.now + 1)
 
     def discard_in_flight(self, when):
         """A reset reaching the output stage in cycle when drops unfinished crossings."""
@@ -480,20 +484,23 @@ class Block:
         for crossing in self.recent:
             if crossing.release < when <= crossing.release + 2:
                 raise ModelError(f"reset at {when} cuts the monitoring beats of slot {crossing.slot}")
-            if self.model_events(crossing) and abs(when - crossing.release) <= COUNT_MARGIN:
+            if self.release_events(crossing) and abs(when - crossing.release) <= COUNT_MARGIN:
                 raise ModelError(f"reset at {when} meets the model error count of slot {crossing.slot}")
         for crossing in list(self.in_flight):
             if crossing.start < when and crossing.counted and when - crossing.start < self.rx + 50:
                 raise ModelError(f"reset at {when} meets counting for slot {crossing.slot}")
-            if self.model_events(crossing) and abs(when - crossing.release) <= COUNT_MARGIN:
+            if self.release_events(crossing) and abs(when - crossing.release) <= COUNT_MARGIN:
                 raise ModelError(f"reset at {when} meets the model error count of slot {crossing.slot}")
             crossing.discarded = True
         self.in_flight = []
 
     def enter_soft_reset(self, when):
-        if self.draining:
-            raise ModelError("soft reset during a drain")
         self.discard_in_flight(when)
+        if self.draining:
+            # The write is performed in cycle when = A + 1 and the drain's end is an event in A + 3
+            self.draining = False
+            self.drain_end = None
+            self.raise_irq(IRQ_SWAP_DONE, when + 2)
         if self.armed:
             self.armed = False
             self.sticky |= 4
@@ -693,7 +700,9 @@ class Block:
                 if started:
                     raise ModelError("setup operation after SETUP_END")
                 self.apply(op)
-                self.trace_irq(2, index)
+                if op.resp == SLVERR:
+                    self.trace_irq(0, index, "R")
+                self.trace_irq(2, index, "O")
                 continue
             if op.op == "SETUP_END":
                 started = True
@@ -726,7 +735,7 @@ class Block:
                 self.hardware_reset()
                 self.events = [e for e in self.events if e[2] not in ("drain_end", "irq")]
                 heapq.heapify(self.events)
-                self.trace_irq(1, index)
+                self.trace_irq(1, index, "O")
                 if high > low:
                     self.irq_windows.append((low, high, before))
                 done_low = done_high = low + op.cycles - 1
@@ -739,20 +748,25 @@ class Block:
             self.now = effect_low
             before = self.irq_seen
             self.apply(op)
-            self.trace_irq(2, index)
-            if effect_high > effect_low and (self.irq_seen != before or (
-                    op.op == "W" and op.addr in (IRQ_STATUS, IRQ_ENABLE))):
-                self.irq_windows.append((effect_low, effect_high, before[0]))
             span = WRITE_SPAN if op.op == "W" else READ_SPAN
             if op.addr == MODEL_DATA:
                 span = MODEL_WRITE_SPAN if op.op == "W" else MODEL_READ_SPAN
+            if op.resp == SLVERR:
+                # REFUSED is an event in the cycle before the response, which may come late
+                self.trace_irq(0, index, "R")
+                if self.irq_seen != before:
+                    self.irq_windows.append((effect_low, high + span, before[0]))
+            self.trace_irq(2, index, "O")
+            if effect_high > effect_low and (self.irq_seen != before or (
+                    op.op == "W" and op.addr in (IRQ_STATUS, IRQ_ENABLE))):
+                self.irq_windows.append((effect_low, effect_high, before[0]))
             done_low, done_high = low + 2, high + span
 
     def check_stable(self, op, low, high):
         # Nothing happens in the window, so any cycle in it gives the same result
         pending = [e for e in self.events_between(low, high - 1, ("slot", "decide", "release",
                                                                   "drain_end", "irq"))
-                   if not getattr(e[3], "discarded", False)]
+                   if not getattr(e[3], "discarded", False) and (e[2] != "irq" or op.addr == IRQ_STATUS)]
         if op.addr != CTRL and not pending:
             return
         if op.op == "R" and op.addr in (ID, CONFIG, CTRL, LMIN, RX_OFFSET, LATENCY, LOCK_CFG, LANE_ENABLE,
