@@ -253,6 +253,7 @@ class Block:
     def datapath_reset(self):
         self.locked = False
         self.lock_shift = 0
+        self.last_start = 0
         self.lock_from = 0
         self.seq_xid = 0
         self.lane_locked = [False] * 16
@@ -333,6 +334,7 @@ class Block:
 
     def start_crossing(self, k, record):
         marker = slot_marker(k, self.stream)
+        self.last_start = marker
         if self.armed and self.seq_xid == self.armed_xid:
             self.armed = False
             self.active_bank ^= 1
@@ -494,7 +496,19 @@ class Block:
             crossing.discarded = True
         self.in_flight = []
 
+    def check_old_phase(self, when):
+        """A locked sequencer starts a slot every 11 cycles whether or not the stream has a
+        marker there. After a phase move the stream has none, so such a slot is not modelled."""
+        if not self.locked or not self.running():
+            return
+        following = self.last_start + SLOT_CYCLES
+        markers = {slot_marker(k, self.stream) for k in range(len(self.stream))}
+        if following <= when + 1 and following not in markers:
+            raise ModelError(f"reset at {when} comes after the sequencer starts a slot at {following} "
+                             f"on the old marker phase")
+
     def enter_soft_reset(self, when):
+        self.check_old_phase(when)
         self.discard_in_flight(when)
         if self.draining:
             # The write is performed in cycle when = A + 1 and the drain's end is an event in A + 3
@@ -731,6 +745,7 @@ class Block:
                 self.advance(low)
                 self.now = low
                 before = self.irq
+                self.check_old_phase(low)
                 self.discard_in_flight(low)
                 self.hardware_reset()
                 self.events = [e for e in self.events if e[2] not in ("drain_end", "irq")]
