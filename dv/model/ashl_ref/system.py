@@ -489,6 +489,8 @@ class Block:
             if self.release_events(crossing) and abs(when - crossing.release) <= COUNT_MARGIN:
                 raise ModelError(f"reset at {when} meets the model error count of slot {crossing.slot}")
         for crossing in list(self.in_flight):
+            if crossing.release == when:
+                raise ModelError(f"reset at {when} cuts the monitoring beats of slot {crossing.slot}")
             if crossing.start < when and crossing.counted and when - crossing.start < self.rx + 50:
                 raise ModelError(f"reset at {when} meets counting for slot {crossing.slot}")
             if self.release_events(crossing) and abs(when - crossing.release) <= COUNT_MARGIN:
