@@ -60,7 +60,6 @@ class tb_axi_host;
     int delay = prompt_next ? 0 : $urandom_range(3, 0);
     int cycles = 0;
     longint effect_cycle;
-    op.presented = now_cycle;
 
     vif.s_axi_awvalid = 1;
     vif.s_axi_awaddr  = op.addr;
@@ -69,6 +68,7 @@ class tb_axi_host;
     vif.s_axi_wdata   = op.data;
     vif.s_axi_wstrb   = '1;
     vif.s_axi_bready  = 0;
+    op.presented      = now_cycle;
 
     forever begin
       bit address_fire;
@@ -130,12 +130,12 @@ class tb_axi_host;
     int delay = prompt_next ? 0 : $urandom_range(3, 0);
     int cycles = 0;
     bit answered = 0;
-    op.presented = now_cycle;
 
     vif.s_axi_arvalid = 1;
     vif.s_axi_araddr  = op.addr;
     vif.s_axi_arprot  = '0;
     vif.s_axi_rready  = 0;
+    op.presented      = now_cycle;
 
     forever begin
       bit address_fire;

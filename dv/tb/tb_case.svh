@@ -189,7 +189,7 @@ class tb_case;
         if (!parse_hex(words[4], hex)) parse_error("xings.txt", line_number, "bad marker_xid");
         current.marker_xid = hex[XID_W-1:0];
         if (!parse_hex(words[5], hex)) parse_error("xings.txt", line_number, "bad veto");
-        current.veto = hex[NUM_VETO-1:0];
+        current.veto  = hex[NUM_VETO-1:0];
         current.shift = shift;
         slots.push_back(current);
         lanes_left = NUM_LANES;
@@ -386,7 +386,7 @@ class tb_case;
       change = new();
       change.line_number = line_number;
       if (words[0] == "I" && words.size() == 4) begin
-        change.anchor = ANCHOR_M0;
+        change.anchor  = ANCHOR_M0;
         change.op_line = 0;
         if (!parse_dec(words[1], number)) parse_error("irq.txt", line_number, "bad cycle");
         change.cycle = number;
@@ -399,8 +399,9 @@ class tb_case;
         change.cycle = number;
         words.delete(1);
       end else begin
-        parse_error("irq.txt", line_number,
-                    "expected 'I <cycle> <status> <enable>' or 'O|R <line> <offset> <status> <enable>'");
+        parse_error(
+            "irq.txt", line_number,
+            "expected 'I <cycle> <status> <enable>' or 'O|R <line> <offset> <status> <enable>'");
         continue;
       end
       if (!parse_hex(words[2], hex) || hex[63:AXI_DATA_W] != 0)

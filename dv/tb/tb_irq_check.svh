@@ -20,7 +20,7 @@ class tb_irq_check;
   // Cycle of a change, or -1 while its anchor is still ahead
   local function longint change_cycle(tb_irq_change change);
     tb_axi_op op;
-    longint anchor;
+    longint   anchor;
     case (change.anchor)
       ANCHOR_ACCEPT: begin
         op = cs.op_at_line[change.op_line];

@@ -288,10 +288,10 @@ class Block:
         bit = 1 << source
         self.irq_windows = [w for w in self.irq_windows if self.now < w[1]]
         for low, high, before in self.irq_windows:
-            # An untimed host access may fall on either side of this event
+            # The host access may fall on either side of this event
             if low <= self.now and (bit & ~before or bit & ~self.irq):
                 raise ModelError(f"interrupt source {source} at {self.now} inside the window "
-                                 f"{low} to {high} of an untimed access that changes the interrupt state")
+                                 f"{low} to {high} of a host access that changes the interrupt state")
         self.irq |= bit
 
     def trace_irq(self, cycle, op=None, anchor="I"):
