@@ -215,6 +215,15 @@ class tb_axi_host;
         wait_until(done_cycle + 1);
       end
 
+      if (op.slot == SLOT_PROMPT && i > 0)
+        report_info($sformatf(
+                    "%s: presented in cycle A + %0d of the previous access",
+                    where(
+                        op
+                    ),
+                    now_cycle - cs.ops[i-1].accepted
+                    ));
+
       case (op.kind)
         OP_WRITE: do_write(op);
         OP_READ: do_read(op);
