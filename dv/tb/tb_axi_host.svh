@@ -10,6 +10,9 @@ class tb_axi_host;
   // Last cycle of the previous operation
   longint done_cycle = -1;
 
+  // The next operation follows the response at once
+  bit prompt_next;
+
   function new(virtual tb_bdt_if vif, tb_case cs, tb_cover coverage, tb_trigger_sink sink,
                std::mailbox#(longint) reset_events);
     this.vif = vif;
@@ -54,7 +57,7 @@ class tb_axi_host;
   local task do_write(tb_axi_op op);
     bit address_done = 0;
     bit data_done = 0;
-    int delay = $urandom_range(3, 0);
+    int delay = prompt_next ? 0 : $urandom_range(3, 0);
     int cycles = 0;
     longint effect_cycle;
 
@@ -65,6 +68,7 @@ class tb_axi_host;
     vif.s_axi_wdata   = op.data;
     vif.s_axi_wstrb   = '1;
     vif.s_axi_bready  = 0;
+    op.presented      = now_cycle;
 
     forever begin
       bit address_fire;
@@ -72,6 +76,11 @@ class tb_axi_host;
       #(SETTLE_PS);
       address_fire = vif.s_axi_awvalid && vif.s_axi_awready;
       data_fire = vif.s_axi_wvalid && vif.s_axi_wready;
+      if ((address_fire || address_done) && (data_fire || data_done) && op.accepted < 0)
+        op.accepted = now_cycle;
+      if (vif.s_axi_bvalid && op.responded < 0) op.responded = now_cycle;
+      if (op.slot == SLOT_PROMPT && cycles == 0 && !(address_fire && data_fire))
+        report_error($sformatf("%s: not accepted in the cycle it was presented", where(op)));
       if (vif.s_axi_bvalid && !(address_done && data_done))
         report_error($sformatf("%s: bvalid before address and data were accepted", where(op)));
       if (vif.s_axi_bvalid && vif.s_axi_bready) break;
@@ -118,7 +127,7 @@ class tb_axi_host;
 
   local task do_read(tb_axi_op op);
     bit address_done = 0;
-    int delay = $urandom_range(3, 0);
+    int delay = prompt_next ? 0 : $urandom_range(3, 0);
     int cycles = 0;
     bit answered = 0;
 
@@ -126,11 +135,16 @@ class tb_axi_host;
     vif.s_axi_araddr  = op.addr;
     vif.s_axi_arprot  = '0;
     vif.s_axi_rready  = 0;
+    op.presented      = now_cycle;
 
     forever begin
       bit address_fire;
       #(SETTLE_PS);
       address_fire = vif.s_axi_arvalid && vif.s_axi_arready;
+      if (address_fire && op.accepted < 0) op.accepted = now_cycle;
+      if (vif.s_axi_rvalid && op.responded < 0) op.responded = now_cycle;
+      if (op.slot == SLOT_PROMPT && cycles == 0 && !address_fire)
+        report_error($sformatf("%s: not accepted in the cycle it was presented", where(op)));
       if (vif.s_axi_rvalid && !address_done)
         report_error($sformatf("%s: rvalid before the address was accepted", where(op)));
       if (vif.s_axi_rvalid && vif.s_axi_rready) begin
@@ -182,6 +196,7 @@ class tb_axi_host;
 
     foreach (cs.ops[i]) begin
       tb_axi_op op = cs.ops[i];
+      prompt_next = i + 1 < cs.ops.size() && cs.ops[i+1].slot == SLOT_PROMPT;
 
       // Start cycle
       if (op.slot >= 0) begin
@@ -205,11 +220,22 @@ class tb_axi_host;
         wait_until(done_cycle + 1);
       end
 
+      if (op.slot == SLOT_PROMPT && i > 0)
+        report_info($sformatf(
+                    "%s: presented in cycle A + %0d of the previous access",
+                    where(
+                        op
+                    ),
+                    now_cycle - cs.ops[i-1].accepted
+                    ));
+
       case (op.kind)
         OP_WRITE: do_write(op);
         OP_READ: do_read(op);
         OP_HRST: begin
           coverage.sample_event(EVENT_HARD_RESET);
+          op.presented = now_cycle;
+          op.accepted  = now_cycle;
           hard_reset(op.cycles);
         end
         OP_SETUP_END: setup_end();

@@ -83,11 +83,12 @@ class SlotRecord:
         self.veto = veto
         self.lanes = lanes
         self.kind = kind
+        self.shift = 0
 
 
 class Op:
     def __init__(self, op, addr=0, data=0, slot=None, phase=0, expect=None, mask=0xFFFFFFFF,
-                 cycles=0, setup=False, note=""):
+                 cycles=0, setup=False, note="", prompt=False):
         self.op = op
         self.addr = addr
         self.data = data
@@ -98,12 +99,29 @@ class Op:
         self.cycles = cycles
         self.setup = setup
         self.note = note
+        self.prompt = prompt
         self.resp = None
         self.read = None
 
 
-def slot_marker(slot):
-    return SLOT_CYCLES * slot
+def slot_marker(slot, stream=None):
+    """Marker cycle of a slot. A phase move after a relock shifts every later slot."""
+    if not stream:
+        return SLOT_CYCLES * slot
+    return SLOT_CYCLES * slot + stream[min(max(slot, 0), len(stream) - 1)].shift
+
+
+def window_slot(stream, start, rx_offset):
+    """Slot whose receive window, late cycle or early cycle holds a frame start."""
+    guess = (start - rx_offset + 8) // SLOT_CYCLES
+    for slot in (guess, guess - 1):
+        if 0 <= slot < len(stream):
+            offset = start - (slot_marker(slot, stream) + rx_offset - 8)
+            if 0 <= offset <= 10:
+                return slot, offset
+    if not 0 <= guess < len(stream):
+        return guess, start - (slot_marker(guess) + rx_offset - 8)
+    return None, None
 
 
 # Lane receive checks
@@ -121,7 +139,7 @@ def lane_results(stream, rx_offset, view=None):
         frames = []
         for k, record in enumerate(stream):
             skew, fault, words = record.lanes[lane]
-            marker = slot_marker(k)
+            marker = slot_marker(k, stream)
             if fault in (FAULT_MISSING, FAULT_GARBAGE):
                 continue
             if fault == FAULT_LATE:
@@ -145,9 +163,10 @@ def lane_results(stream, rx_offset, view=None):
             full = len(presented) == 11 and presented[-1] == start + 10
             errors = fault if isinstance(fault, frozenset) else frozenset(
                 {FAULT_CRC: [KIND_CRC], FAULT_XID: [KIND_XID]}.get(fault, []))
-            slot = (start - rx_offset + 8) // SLOT_CYCLES
-            window_start = slot_marker(slot) + rx_offset - 8
-            offset = start - window_start
+            slot, offset = window_slot(stream, start, rx_offset)
+            if slot is None:
+                # A frame start between the old and the moved marker phase
+                continue
             if offset <= 8:
                 if not 0 <= slot < count:
                     continue
@@ -211,8 +230,11 @@ class Block:
         self.now = None
         self.in_flight = []
         self.recent = []
+        self.irq_trace = []
+        self.irq_seen = (0, 0)
+        self.irq_windows = []
         for k in range(len(stream)):
-            self.push(slot_marker(k), "slot", k)
+            self.push(slot_marker(k, stream), "slot", k)
         self.hardware_reset()
 
     def refresh_lanes(self):
@@ -249,6 +271,8 @@ class Block:
 
     def datapath_reset(self):
         self.locked = False
+        self.lock_shift = 0
+        self.last_start = 0
         self.lock_from = 0
         self.seq_xid = 0
         self.lane_locked = [False] * 16
@@ -268,6 +292,35 @@ class Block:
             time, _, kind, payload = heapq.heappop(self.events)
             self.now = time
             getattr(self, "on_" + kind)(payload)
+            self.trace_irq(time + 1)
+
+    # Interrupt status and enable, cycle by cycle
+
+    def raise_irq(self, source, when=None):
+        """An event in cycle when (now by default) sets its status bit, which reads as set from the next cycle."""
+        if when is not None and when > self.now:
+            self.push(when, "irq", source)
+            return
+        self.on_irq(source)
+
+    def on_irq(self, source):
+        bit = 1 << source
+        self.irq_windows = [w for w in self.irq_windows if self.now < w[1]]
+        for low, high, before in self.irq_windows:
+            # The host access may fall on either side of this event
+            if low <= self.now and (bit & ~before or bit & ~self.irq):
+                raise ModelError(f"interrupt source {source} at {self.now} inside the window "
+                                 f"{low} to {high} of a host access that changes the interrupt state")
+        self.irq |= bit
+
+    def trace_irq(self, cycle, op=None, anchor="I"):
+        """Record a change of (IRQ_STATUS, IRQ_ENABLE) from the cycle given, counted from the
+        first marker (I), from the cycle operation op is accepted (O) or from the cycle its
+        response is presented (R)."""
+        state = (self.irq, self.regs[IRQ_ENABLE])
+        if state != self.irq_seen:
+            self.irq_seen = state
+            self.irq_trace.append((cycle, op, anchor) + state)
 
     def on_playback(self, payload):
         self.playback.on_event(payload)
@@ -290,16 +343,20 @@ class Block:
             if record.marker_kind == MARKER_MISSING:
                 return
             self.locked = True
+            self.lock_shift = record.shift
             self.seq_xid = record.marker_xid
-            self.irq |= 1 << IRQ_SEQ_LOCKED
+            self.raise_irq(IRQ_SEQ_LOCKED, self.now + 1)
         else:
+            if record.shift != self.lock_shift:
+                raise ModelError(f"slot {k}: marker phase moved while the sequencer is locked")
             self.seq_xid = (self.seq_xid + 1) % 4096
         if self.seq_xid != record.true_xid:
             raise ModelError(f"slot {k}: sequencer ID {self.seq_xid:#x} differs from the stream")
         self.start_crossing(k, record)
 
     def start_crossing(self, k, record):
-        marker = slot_marker(k)
+        marker = slot_marker(k, self.stream)
+        self.last_start = marker
         if self.armed and self.seq_xid == self.armed_xid:
             self.armed = False
             self.active_bank ^= 1
@@ -319,7 +376,7 @@ class Block:
         if record.marker_kind != MARKER_NORMAL:
             flags |= 1 << FLAG_MARKER
             self.count(MARKER_ERRORS)
-            self.irq |= 1 << IRQ_MARKER_ERROR
+            self.raise_irq(IRQ_MARKER_ERROR, marker + 12)
             events = True
 
         # Lane checks and lock
@@ -340,7 +397,7 @@ class Block:
                 if self.bad_run[lane] >= bad_needed:
                     self.lane_locked[lane] = False
                     self.good_run[lane] = 0
-                    self.irq |= 1 << IRQ_LOCK_LOST
+                    self.raise_irq(IRQ_LOCK_LOST, t0 + 3)
                     events = True
             else:
                 self.good_run[lane] = 0 if kinds else self.good_run[lane] + 1
@@ -349,8 +406,6 @@ class Block:
                     self.bad_run[lane] = 0
             if not self.lane_locked[lane]:
                 flags |= 1 << FLAG_LOCK
-        if flags & (1 << FLAG_LINK):
-            self.irq |= 1 << IRQ_LINK_ERROR
 
         # Data path with the crossing's own bank
         result = self.views[crossing.bank].result(self.lane_words, k, enable)
@@ -370,17 +425,20 @@ class Block:
     def model_events(self, crossing):
         return crossing.result["sbe"] or crossing.result["dbe"] or crossing.result["xform"]
 
+    def release_events(self, crossing):
+        return self.model_events(crossing) or crossing.flags & (1 << FLAG_LINK)
+
     def count_model_events(self, crossing):
         """SECDED and transform events count as the decision leaves, so a discarded crossing never counts."""
         result = crossing.result
         if result["sbe"]:
             self.count(SBE_COUNT)
-            self.irq |= 1 << IRQ_MODEL_SBE
+            self.raise_irq(IRQ_MODEL_SBE)
         if result["dbe"]:
             self.count(DBE_COUNT)
-            self.irq |= 1 << IRQ_MODEL_DBE
+            self.raise_irq(IRQ_MODEL_DBE)
         if result["xform"]:
-            self.irq |= 1 << IRQ_XFORM
+            self.raise_irq(IRQ_XFORM)
 
     def count(self, register):
         self.counters[register] = min(self.counters[register] + 1, 0xFFFF)
@@ -435,6 +493,8 @@ class Block:
         if crossing.discarded:
             return
         self.count_model_events(crossing)
+        if crossing.flags & (1 << FLAG_LINK):
+            self.raise_irq(IRQ_LINK_ERROR)
         self.expect.append((crossing.slot,) + crossing.word)
         self.monitor.release(crossing)
         self.recent.append(crossing)
@@ -443,27 +503,46 @@ class Block:
     def on_drain_end(self, time):
         if self.draining and self.drain_end == time:
             self.draining = False
-            self.irq |= 1 << IRQ_SWAP_DONE
+            self.raise_irq(IRQ_SWAP_DONE, self.now + 1)
 
     def discard_in_flight(self, when):
         """A reset reaching the output stage in cycle when drops unfinished crossings."""
+        if any(e[2] == "irq" and e[0] >= when for e in self.events):
+            raise ModelError(f"reset at {when} meets a pending interrupt event")
         for crossing in self.recent:
             if crossing.release < when <= crossing.release + 2:
                 raise ModelError(f"reset at {when} cuts the monitoring beats of slot {crossing.slot}")
-            if self.model_events(crossing) and abs(when - crossing.release) <= COUNT_MARGIN:
+            if self.release_events(crossing) and abs(when - crossing.release) <= COUNT_MARGIN:
                 raise ModelError(f"reset at {when} meets the model error count of slot {crossing.slot}")
         for crossing in list(self.in_flight):
+            if crossing.release == when:
+                raise ModelError(f"reset at {when} cuts the monitoring beats of slot {crossing.slot}")
             if crossing.start < when and crossing.counted and when - crossing.start < self.rx + 50:
                 raise ModelError(f"reset at {when} meets counting for slot {crossing.slot}")
-            if self.model_events(crossing) and abs(when - crossing.release) <= COUNT_MARGIN:
+            if self.release_events(crossing) and abs(when - crossing.release) <= COUNT_MARGIN:
                 raise ModelError(f"reset at {when} meets the model error count of slot {crossing.slot}")
             crossing.discarded = True
         self.in_flight = []
 
+    def check_old_phase(self, when):
+        """A locked sequencer starts a slot every 11 cycles whether or not the stream has a
+        marker there. After a phase move the stream has none, so such a slot is not modelled."""
+        if not self.locked or not self.running():
+            return
+        following = self.last_start + SLOT_CYCLES
+        markers = {slot_marker(k, self.stream) for k in range(len(self.stream))}
+        if following <= when + 1 and following not in markers:
+            raise ModelError(f"reset at {when} comes after the sequencer starts a slot at {following} "
+                             f"on the old marker phase")
+
     def enter_soft_reset(self, when):
-        if self.draining:
-            raise ModelError("soft reset during a drain")
+        self.check_old_phase(when)
         self.discard_in_flight(when)
+        if self.draining:
+            # The write is performed in cycle when = A + 1 and the drain's end is an event in A + 3
+            self.draining = False
+            self.drain_end = None
+            self.raise_irq(IRQ_SWAP_DONE, when + 2)
         if self.armed:
             self.armed = False
             self.sticky |= 4
@@ -476,7 +555,7 @@ class Block:
         """One cycle of soft reset in cycle when, released in when + 1."""
         if self.soft_reset or data & 1:
             raise ModelError("RELOCK while SOFT_RESET is set")
-        if not 2 <= when % SLOT_CYCLES <= 9:
+        if any(abs(slot_marker(k, self.stream) - when) <= 1 for k in range(len(self.stream))):
             raise ModelError(f"RELOCK at {when} is too close to a marker")
         self.enter_soft_reset(when)
         self.soft_reset = 0
@@ -605,8 +684,8 @@ class Block:
 
     def current_slot_xid(self):
         """Sequencer ID of the slot holding the current cycle."""
-        last = max(k for k in range(len(self.stream)) if slot_marker(k) <= self.now)
-        if self.now - slot_marker(last) > 9:
+        last = max(k for k in range(len(self.stream)) if slot_marker(k, self.stream) <= self.now)
+        if self.now - slot_marker(last, self.stream) > 9:
             raise ModelError("arm too close to a slot boundary")
         return self.stream[last].true_xid if self.locked else None
 
@@ -668,11 +747,14 @@ class Block:
         """Apply the host operations in order and fill in their expected results."""
         started = False
         done_low = done_high = None
-        for op in ops:
+        for index, op in enumerate(ops):
             if op.setup:
                 if started:
                     raise ModelError("setup operation after SETUP_END")
                 self.apply(op)
+                if op.resp == SLVERR:
+                    self.trace_irq(0, index, "R")
+                self.trace_irq(2, index, "O")
                 continue
             if op.op == "SETUP_END":
                 started = True
@@ -683,8 +765,12 @@ class Block:
                 continue
             if op.slot == "asap":
                 op.slot = max(0, -(-(done_high + 1 - op.phase) // SLOT_CYCLES))
+                while op.slot > 0 and slot_marker(op.slot - 1, self.stream) + op.phase > done_high:
+                    op.slot -= 1
+                while slot_marker(op.slot, self.stream) + op.phase <= done_high:
+                    op.slot += 1
             if op.slot is not None:
-                start = slot_marker(op.slot) + op.phase
+                start = slot_marker(op.slot, self.stream) + op.phase
                 if done_high is not None and done_high >= start:
                     raise ModelError(f"operation at slot {op.slot} phase {op.phase} "
                                      f"may start before the previous one completes")
@@ -697,10 +783,15 @@ class Block:
             if op.op == "HRST":
                 self.advance(low)
                 self.now = low
+                before = self.irq
+                self.check_old_phase(low)
                 self.discard_in_flight(low)
                 self.hardware_reset()
-                self.events = [e for e in self.events if e[2] != "drain_end"]
+                self.events = [e for e in self.events if e[2] not in ("drain_end", "irq")]
                 heapq.heapify(self.events)
+                self.trace_irq(1, index, "O")
+                if high > low:
+                    self.irq_windows.append((low, high, before))
                 done_low = done_high = low + op.cycles - 1
                 continue
 
@@ -709,10 +800,20 @@ class Block:
             if effect_low != effect_high and self.running():
                 self.check_stable(op, effect_low, effect_high)
             self.now = effect_low
+            before = self.irq_seen
             self.apply(op)
             span = WRITE_SPAN if op.op == "W" else READ_SPAN
             if op.addr == MODEL_DATA:
                 span = MODEL_WRITE_SPAN if op.op == "W" else MODEL_READ_SPAN
+            if op.resp == SLVERR:
+                # REFUSED is an event in the cycle before the response, which may come late
+                self.trace_irq(0, index, "R")
+                if self.irq_seen != before:
+                    self.irq_windows.append((effect_low, high + span, before[0]))
+            self.trace_irq(2, index, "O")
+            if effect_high > effect_low and (self.irq_seen != before or (
+                    op.op == "W" and op.addr in (IRQ_STATUS, IRQ_ENABLE))):
+                self.irq_windows.append((effect_low, effect_high, before[0]))
             done_low, done_high = low + 2, high + span
 
     def check_stable(self, op, low, high):
@@ -721,6 +822,12 @@ class Block:
             return
         if op.addr in playback.REGISTERS and op.op in ("R", "W"):
             self.playback.check_stable(op, low, high)
+            return
+
+        # Nothing happens in the window, so any cycle in it gives the same result
+        pending = [e for e in self.events if low <= e[0] < high
+                   and not getattr(e[3], "discarded", False) and (e[2] != "irq" or op.addr == IRQ_STATUS)]
+        if op.addr != CTRL and not pending:
             return
         if op.op == "R" and op.addr in (ID, CONFIG, CTRL, LMIN, RX_OFFSET, LATENCY, LOCK_CFG, LANE_ENABLE,
                                         DEFAULT_DECISION, IRQ_ENABLE):
