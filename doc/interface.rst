@@ -1486,7 +1486,14 @@ locks it, and frames
 are checked from that crossing's receive window on. Since every lane starts
 unlocked, the first crossings after a soft reset are flagged ``LOCK`` until
 the lanes have locked. ``RELOCK`` holds the datapath in soft reset for one
-cycle and then releases it, and has no effect while ``SOFT_RESET`` is 1.
+cycle and then releases it, and has no effect while ``SOFT_RESET`` is 1. For
+a ``RELOCK`` accepted in cycle ``A`` that cycle is ``A + 2``, and a marker in
+cycle ``A + 3`` or later locks the sequencer.
+
+Interrupt events and counts due in the first cycle of a soft reset still
+happen, like the outputs due then. Those due later for crossings or slots
+that the reset discards never happen, so the marker check of a slot whose
+``M + 12`` comes after that first cycle is dropped.
 
 Requests that meet
 ------------------
