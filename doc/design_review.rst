@@ -47,7 +47,8 @@ test or run that covers the case. Test cases are the JSON files in
      - The partial score leaves from the score accumulator at ``T0 + 37``,
        independent of ``L``.
      - cascade unit test (beats at ``T0 + 37`` to ``T0 + 39`` for every wait
-       point)
+       point); ``casc_partner_timing``, ``casc_latency_w0``,
+       ``casc_latency_w2`` (every own beat checked in its cycle)
    * - With 8 cycles of skew the earliest lane's frame ended 8 cycles before
        ``T0``, so at ``L_MIN = 83`` its decision came 91 cycles after its last
        word.
@@ -68,7 +69,9 @@ test or run that covers the case. Test cases are the JSON files in
        without a flag.
      - high
      - The partial score carries the partner's flags and model generation.
-     - cascade unit test (flagged partner words and other generations)
+     - cascade unit test (flagged partner words and other generations);
+       ``casc_partner_words``, ``casc_swap`` (swap on one chip only),
+       ``casc_pair_random``
    * - A swap armed in the middle of a 500-word load fired with the bank half
        loaded. A soft reset could also drop a load write in flight.
      - high
@@ -81,8 +84,8 @@ test or run that covers the case. Test cases are the JSON files in
      - medium
      - Path-length registers are written only in soft reset and checked
        against ``L_MIN``.
-     - ``soft_reset``; register unit test; cascade unit test (``LATENCY`` and
-       ``CASCADE_CFG`` against ``78 + W``)
+     - ``soft_reset``, ``casc_path_regs``; register unit test; cascade unit
+       test (``LATENCY`` and ``CASCADE_CFG`` against ``78 + W``)
    * - Two compare-exchange levels on a full object exceed the 2.273 ns
        period, and one level per stage makes the sorter too slow for the
        budget.
@@ -121,3 +124,80 @@ test or run that covers the case. Test cases are the JSON files in
        uses it.
      - ``global_item_errors``, ``model_errors``; feature, tree and
        transform unit tests
+
+Cascade variant and monitor
+---------------------------
+
+The specification of the cascade variant and the monitor was reviewed the
+same way before their RTL was written, by a reviewer who had only the
+requirements and the specification. Each case below held for the text as it
+stood, and the specification now carries the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 8 32 24
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A double-bit error in the partner's ``XF_CTRL`` cut its class count,
+       so it sent zero sums for some classes without a flag, and the summing
+       chip presented half an ensemble.
+     - high
+     - All four class sums are sent whatever the class count, and the summing
+       chip applies its own ``XF_CTRL``.
+     - cascade unit test (all four sums on the port); no case injects an
+       error into the partner's ``XF_CTRL``
+   * - At ``R = 63`` and ``W = 15`` the last crossing on the old bank was
+       still in the transform when the 143-cycle drain ended, so a load could
+       rewrite its coefficients.
+     - medium
+     - The cascade top drains for 15 slots (165 cycles).
+     - ``casc_swap``
+   * - A spy freeze in the cycle in which a soft reset, ``ARM`` or ``STOP``
+       took effect had two outcomes.
+     - medium
+     - The freeze happens first; a soft reset keeps the buffer frozen, and
+       ``ARM`` or ``STOP`` discards it.
+     - specified and followed by the model; no case places the two in one
+       cycle
+   * - An ``ARM`` written while the soft reset was held could be kept or
+       lost.
+     - medium
+     - The soft reset acts on the spy when it begins, so the arm is kept.
+     - ``spy_soft_reset``
+   * - ``SPY_CTRL`` writes with several commands had no defined outcome.
+     - medium
+     - They are refused.
+     - ``spy_capture_l176``
+   * - With lanes of different skews no playback skew avoided every cut.
+     - low
+     - The advice is a skew equal to the largest lane skew, which leaves only
+       the crossing before playback exposed.
+     - ``pb_skew``
+   * - A reset in the middle of a partial-score word was said to send
+       nothing, but beat 0 had already left.
+     - low
+     - A reset can cut a word, and the partner drops it.
+     - ``casc_reset_hard``
+   * - ``W >= d`` assumed that both chips see the marker in the same cycle.
+     - low
+     - The rule is ``W >= d + D`` for a partner ``D`` cycles later.
+     - ``casc_partner_timing`` (partner delays within and beyond ``W``)
+   * - It was open whether partner flags moved this chip's counters and
+       interrupt sources.
+     - low
+     - They act like the chip's own at ``T0 + L`` but move no lane counter,
+       ``MARKER_ERRORS`` or lock state.
+     - ``casc_partner_words``
+   * - ``LMIN`` gave one reset value for both tops.
+     - low
+     - 76 in the standalone top and 78 in the cascade top.
+     - ``casc_path_regs``
+   * - Reads of an invalid spy record, a ``SPY_ADDR`` word above 37 and a
+       ``PB_DATA_HI`` write past word 87 were undefined.
+     - low
+     - Each is specified (zero, refused, refused).
+     - ``spy_capture_l176``, ``spy_hard_reset``, ``pb_refusals``
+
