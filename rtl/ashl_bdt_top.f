@@ -34,6 +34,10 @@ rtl/feat/ashl_feat_unit.sv
 rtl/feat/ashl_feat.sv
 rtl/bcast/ashl_bcast.sv
 rtl/tree/ashl_tree_ram.sv
+rtl/tree/ashl_tree_ffile.sv
+rtl/tree/ashl_tree_level.sv
+rtl/tree/ashl_tree_load.sv
+rtl/tree/ashl_tree_window.sv
 rtl/tree/ashl_tree_engine.sv
 rtl/tree/ashl_tree.sv
 rtl/score/ashl_score_csa.sv

@@ -45,7 +45,6 @@ module ashl_tree_engine
   localparam int unsigned L4_DEPTH = 8 * SLOTS;
   localparam int unsigned L5_DEPTH = 16 * SLOTS;
   localparam int unsigned LEAF_HALF_DEPTH = 16 * SLOTS;
-  localparam int unsigned LEAF_PAIRS = 32 * SLOTS;
 
   typedef logic [PAIR_CW_W-1:0] pair_word_t;
   typedef logic [WORD_CW_W-1:0] item_word_t;
@@ -54,79 +53,76 @@ module ashl_tree_engine
     return element ? node_t'(pair[PAIR_W-1:NODE_W]) : node_t'(pair[NODE_W-1:0]);
   endfunction
 
-  // Local feature file, two copies
+  // Local feature file
   logic [FEAT_W-1:0] file_q[2][NUM_FEATURES];
 
-  always_ff @(posedge clk_i) begin
-    if (file_valid_i) begin
-      for (int unsigned i = 0; i < NUM_FEATURES; i++) begin
-        if (file_wr_i[i]) begin
-          if (file_zero_i[i]) begin
-            file_q[file_copy_i][i] <= '0;
-          end else if (file_sel_b_i[i]) begin
-            file_q[file_copy_i][i] <= file_lane_b_i[i%FEAT_UNITS];
-          end else begin
-            file_q[file_copy_i][i] <= file_lane_a_i[i%FEAT_UNITS];
-          end
-        end
-      end
-    end
-  end
+  ashl_tree_ffile u_ffile (
+      .clk_i        (clk_i),
+      .file_valid_i (file_valid_i),
+      .file_copy_i  (file_copy_i),
+      .file_lane_a_i(file_lane_a_i),
+      .file_lane_b_i(file_lane_b_i),
+      .file_wr_i    (file_wr_i),
+      .file_sel_b_i (file_sel_b_i),
+      .file_zero_i  (file_zero_i),
+      .file_o       (file_q)
+  );
 
-  // Load bus, registered per engine
+  // Load bus and read-back
   logic                      load_wr_q;
   logic                      load_rd_q;
   logic                      load_bank_q;
   logic       [OFFSET_W-1:0] load_offset_q;
-  logic       [  PAIR_W-1:0] load_wdata_q;
-  logic       [ CHECK_W-1:0] load_wcheck_q;
   pair_word_t                load_pair_word;
   item_word_t                load_item_word;
+  logic                      hit_window;
+  logic                      hit_root;
+  logic                      hit_l1;
+  logic                      hit_l2;
+  logic                      hit_l3;
+  logic                      hit_l4;
+  logic                      hit_l5;
+  logic                      hit_leaf_even;
+  logic                      hit_leaf_odd;
+  item_word_t                window_load_word;
+  item_word_t                root_load_word;
+  pair_word_t                level_load_word  [1:TREE_DEPTH-1];
+  item_word_t                leaf_load_word   [             2];
+  logic                      unused_offset;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      load_wr_q <= 1'b0;
-      load_rd_q <= 1'b0;
-    end else begin
-      load_wr_q <= load_wr_i;
-      load_rd_q <= load_rd_i;
-    end
-  end
+  ashl_tree_load u_load (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .load_wr_i    (load_wr_i),
+      .load_rd_i    (load_rd_i),
+      .load_bank_i  (load_bank_i),
+      .load_offset_i(load_offset_i),
+      .load_wdata_i (load_wdata_i),
+      .load_wcheck_i(load_wcheck_i),
+      .load_wr_q    (load_wr_q),
+      .load_rd_q    (load_rd_q),
+      .load_bank_q  (load_bank_q),
+      .load_offset_q(load_offset_q),
+      .pair_word_o  (load_pair_word),
+      .item_word_o  (load_item_word),
+      .hit_window   (hit_window),
+      .hit_root     (hit_root),
+      .hit_l1       (hit_l1),
+      .hit_l2       (hit_l2),
+      .hit_l3       (hit_l3),
+      .hit_l4       (hit_l4),
+      .hit_l5       (hit_l5),
+      .hit_leaf_even(hit_leaf_even),
+      .hit_leaf_odd (hit_leaf_odd),
+      .window_read_i(window_load_word),
+      .root_read_i  (root_load_word),
+      .level_read_i (level_load_word),
+      .leaf_read_i  (leaf_load_word),
+      .load_rdata_o (load_rdata_o),
+      .load_rcheck_o(load_rcheck_o)
+  );
 
-  always_ff @(posedge clk_i) begin
-    load_bank_q   <= load_bank_i;
-    load_offset_q <= load_offset_i;
-    load_wdata_q  <= load_wdata_i;
-    load_wcheck_q <= load_wcheck_i;
-  end
-
-  assign load_pair_word = {load_wcheck_q, load_wdata_q};
-  assign load_item_word = {load_wcheck_q, load_wdata_q[ITEM_W-1:0]};
-
-  // Item decode within the engine
-  logic hit_window;
-  logic hit_root;
-  logic hit_l1;
-  logic hit_l2;
-  logic hit_l3;
-  logic hit_l4;
-  logic hit_l5;
-  logic hit_leaf;
-  logic hit_leaf_even;
-  logic hit_leaf_odd;
-
-  always_comb begin
-    hit_window = load_offset_q == ENG_WINDOWS;
-    hit_root = (load_offset_q[10:4] == 7'(ENG_ROOT >> 4)) && (load_offset_q[3:0] < 4'(SLOTS));
-    hit_l1 = (load_offset_q[10:5] == 6'(ENG_L1 >> 5)) && (load_offset_q[4:0] < 5'(L1_DEPTH));
-    hit_l2 = (load_offset_q[10:6] == 5'(ENG_L2 >> 6)) && (load_offset_q[5:0] < 6'(L2_DEPTH));
-    hit_l3 = (load_offset_q[10:7] == 4'(ENG_L3 >> 7)) && (load_offset_q[6:0] < 7'(L3_DEPTH));
-    hit_l4 = (load_offset_q[10:8] == 3'(ENG_L4 >> 8)) && (load_offset_q[7:0] < 8'(L4_DEPTH));
-    hit_l5 = (load_offset_q[10:9] == 2'(ENG_L5 >> 9)) && (load_offset_q[8:0] < 9'(L5_DEPTH));
-    hit_leaf = load_offset_q[10] && (load_offset_q[9:0] < 10'(LEAF_PAIRS));
-    hit_leaf_even = hit_leaf && !load_offset_q[0];
-    hit_leaf_odd = hit_leaf && load_offset_q[0];
-  end
+  assign unused_offset = ^load_offset_q[OFFSET_W-1:OFFSET_W-2];
 
   // Tree issue, one slot per cycle from the first beat on
   logic                   start;
@@ -161,9 +157,7 @@ module ashl_tree_engine
 
   // Root and level 1, read at issue
   item_word_t                   root_word;
-  item_word_t                   root_load_word;
   pair_word_t                   l1_word;
-  pair_word_t                   l1_load_word;
   logic                         decode_valid;
   logic       [TREE_SLOT_W-1:0] decode_slot;
   logic                         decode_bank;
@@ -200,7 +194,7 @@ module ashl_tree_engine
       .load_addr_i (load_offset_q[3:0]),
       .load_wdata_i(load_pair_word),
       .pipe_rdata_o(l1_word),
-      .load_rdata_o(l1_load_word)
+      .load_rdata_o(level_load_word[1])
   );
 
   always_ff @(posedge clk_i) begin
@@ -304,14 +298,16 @@ module ashl_tree_engine
   end
 
   // Level stages
-  node_t                  node    [TREE_DEPTH];
+  node_t                  node       [TREE_DEPTH];
   logic  [TREE_DEPTH-1:0] dir;
   logic  [TREE_DEPTH-2:0] read_on;
+  logic                   unused_dir;
+
+  assign unused_dir = ^dir[TREE_DEPTH-1:TREE_DEPTH-2];
 
   for (genvar k = 0; k < TREE_DEPTH; k++) begin : g_level
-    logic [FEAT_W-1:0] feature;
-    logic              word_sbe;
-    logic              word_dbe;
+    logic word_sbe;
+    logic word_dbe;
 
     if (k == 0) begin : g_root
       assign node[k]  = root_node_q;
@@ -323,37 +319,43 @@ module ashl_tree_engine
       assign word_dbe = pair_dbe[k] && !level_done[k];
     end
 
-    assign feature = file_q[level_copy[k]][node[k].feature];
-    assign dir[k]  = $signed(feature) >= $signed(node[k].thresh);
-
     if (k < TREE_DEPTH - 1) begin : g_read
       assign read_on[k] = level_valid[k] && !level_done[k];
     end
 
-    always_ff @(posedge clk_i) begin
-      if (!dp_rst_ni) begin
-        level_valid[k+1] <= 1'b0;
-      end else begin
-        level_valid[k+1] <= level_valid[k];
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      level_slot[k+1]  <= level_slot[k];
-      level_bank[k+1]  <= level_bank[k];
-      level_copy[k+1]  <= level_copy[k];
-      level_class[k+1] <= level_class[k];
-      level_path[k+1]  <= {level_path[k][TREE_DEPTH-2:0], dir[k]};
-      level_done[k+1]  <= level_done[k] || node[k].leaf;
-      level_value[k+1] <= level_done[k] ? level_value[k] : node[k].thresh;
-      level_sbe[k+1]   <= level_sbe[k] || word_sbe;
-      level_dbe[k+1]   <= level_dbe[k] || word_dbe;
-    end
+    ashl_tree_level u_level (
+        .clk_i     (clk_i),
+        .dp_rst_ni (dp_rst_ni),
+        .file_i    (file_q),
+        .node_i    (node[k]),
+        .word_sbe_i(word_sbe),
+        .word_dbe_i(word_dbe),
+        .valid_i   (level_valid[k]),
+        .slot_i    (level_slot[k]),
+        .bank_i    (level_bank[k]),
+        .copy_i    (level_copy[k]),
+        .class_i   (level_class[k]),
+        .path_i    (level_path[k]),
+        .done_i    (level_done[k]),
+        .value_i   (level_value[k]),
+        .sbe_i     (level_sbe[k]),
+        .dbe_i     (level_dbe[k]),
+        .dir_o     (dir[k]),
+        .valid_o   (level_valid[k+1]),
+        .slot_o    (level_slot[k+1]),
+        .bank_o    (level_bank[k+1]),
+        .copy_o    (level_copy[k+1]),
+        .class_o   (level_class[k+1]),
+        .path_o    (level_path[k+1]),
+        .done_o    (level_done[k+1]),
+        .value_o   (level_value[k+1]),
+        .sbe_o     (level_sbe[k+1]),
+        .dbe_o     (level_dbe[k+1])
+    );
   end
 
   // Levels 2 to 5, each addressed two stages ahead with the fresh direction
   pair_word_t level_word[2:TREE_DEPTH-1];
-  pair_word_t level_load_word[2:TREE_DEPTH-1];
 
   ashl_tree_ram #(
       .DEPTH(L2_DEPTH),
@@ -447,8 +449,7 @@ module ashl_tree_engine
 
   // Leaf pairs, split by the last level-4 direction so that both halves are
   // read with the registered path and the direction only picks a half
-  item_word_t              leaf_word     [2];
-  item_word_t              leaf_load_word[2];
+  item_word_t              leaf_word  [2];
   item_word_t              leaf_pick;
   logic       [ITEM_W-1:0] leaf_data;
   logic                    leaf_sbe;
@@ -533,44 +534,20 @@ module ashl_tree_engine
     value_dbe <= level_dbe[VALUE_STAGE] || (leaf_used && leaf_dbe_q);
   end
 
-  // Windows, both banks decoded all the time
-  item_word_t window_word [2];
-  logic       window_sbe_q[2];
-  logic       window_dbe_q[2];
+  // Windows
+  logic window_sbe_q[2];
+  logic window_dbe_q[2];
 
-  always_ff @(posedge clk_i) begin
-    if (load_wr_q && hit_window) begin
-      window_word[load_bank_q] <= load_item_word;
-    end
-  end
-
-  for (genvar b = 0; b < 2; b++) begin : g_window
-    logic [ITEM_W-1:0] data;
-    logic              sbe;
-    logic              dbe;
-    logic              unused_data;
-
-    ashl_secded_dec #(
-        .DATA_W(ITEM_W)
-    ) u_dec (
-        .data_i (window_word[b][ITEM_W-1:0]),
-        .check_i(window_word[b][WORD_CW_W-1:ITEM_W]),
-        .data_o (data),
-        .sbe_o  (sbe),
-        .dbe_o  (dbe)
-    );
-
-    assign unused_data = ^{data[31], data[23:22], data[15], data[7:6]};
-
-    always_ff @(posedge clk_i) begin
-      windows_o[b].base_a <= data[5:0];
-      windows_o[b].len_a  <= data[14:8];
-      windows_o[b].base_b <= data[21:16];
-      windows_o[b].len_b  <= data[30:24];
-      window_sbe_q[b]     <= sbe;
-      window_dbe_q[b]     <= dbe;
-    end
-  end
+  ashl_tree_window u_window (
+      .clk_i      (clk_i),
+      .load_wr_i  (load_wr_q && hit_window),
+      .load_bank_i(load_bank_q),
+      .load_word_i(load_item_word),
+      .read_word_o(window_load_word),
+      .windows_o  (windows_o),
+      .sbe_o      (window_sbe_q),
+      .dbe_o      (window_dbe_q)
+  );
 
   // Class sums
   logic                               first;
@@ -618,85 +595,6 @@ module ashl_tree_engine
       sum_o     <= total;
       sum_sbe_o <= total_sbe;
       sum_dbe_o <= total_dbe;
-    end
-  end
-
-  // Read-back, the codeword as stored
-  typedef enum logic [3:0] {
-    READ_NONE,
-    READ_WINDOW,
-    READ_ROOT,
-    READ_L1,
-    READ_L2,
-    READ_L3,
-    READ_L4,
-    READ_L5,
-    READ_LEAF_EVEN,
-    READ_LEAF_ODD
-  } read_kind_e;
-
-  read_kind_e read_kind_q;
-  item_word_t read_window_q;
-  pair_word_t read_word;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      read_kind_q <= READ_NONE;
-    end else if (!load_rd_q) begin
-      read_kind_q <= READ_NONE;
-    end else if (hit_window) begin
-      read_kind_q <= READ_WINDOW;
-    end else if (hit_root) begin
-      read_kind_q <= READ_ROOT;
-    end else if (hit_l1) begin
-      read_kind_q <= READ_L1;
-    end else if (hit_l2) begin
-      read_kind_q <= READ_L2;
-    end else if (hit_l3) begin
-      read_kind_q <= READ_L3;
-    end else if (hit_l4) begin
-      read_kind_q <= READ_L4;
-    end else if (hit_l5) begin
-      read_kind_q <= READ_L5;
-    end else if (hit_leaf_even) begin
-      read_kind_q <= READ_LEAF_EVEN;
-    end else if (hit_leaf_odd) begin
-      read_kind_q <= READ_LEAF_ODD;
-    end else begin
-      read_kind_q <= READ_NONE;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    read_window_q <= window_word[load_bank_q];
-  end
-
-  function automatic pair_word_t widen(item_word_t word);
-    return {word[WORD_CW_W-1:ITEM_W], (PAIR_W - ITEM_W)'(0), word[ITEM_W-1:0]};
-  endfunction
-
-  always_comb begin
-    unique case (read_kind_q)
-      READ_WINDOW:    read_word = widen(read_window_q);
-      READ_ROOT:      read_word = widen(root_load_word);
-      READ_L1:        read_word = l1_load_word;
-      READ_L2:        read_word = level_load_word[2];
-      READ_L3:        read_word = level_load_word[3];
-      READ_L4:        read_word = level_load_word[4];
-      READ_L5:        read_word = level_load_word[5];
-      READ_LEAF_EVEN: read_word = widen(leaf_load_word[0]);
-      READ_LEAF_ODD:  read_word = widen(leaf_load_word[1]);
-      default:        read_word = '0;
-    endcase
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      load_rdata_o  <= '0;
-      load_rcheck_o <= '0;
-    end else begin
-      load_rdata_o  <= read_word[PAIR_W-1:0];
-      load_rcheck_o <= read_word[PAIR_CW_W-1:PAIR_W];
     end
   end
 

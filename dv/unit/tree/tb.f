@@ -10,6 +10,10 @@ dv/macros/fakeram_256x64.sv
 rtl/bcast/ashl_ffile_if.sv
 rtl/bcast/ashl_bcast.sv
 rtl/tree/ashl_tree_ram.sv
+rtl/tree/ashl_tree_ffile.sv
+rtl/tree/ashl_tree_level.sv
+rtl/tree/ashl_tree_load.sv
+rtl/tree/ashl_tree_window.sv
 rtl/tree/ashl_tree_engine.sv
 rtl/tree/ashl_tree.sv
 rtl/sva/ashl_bcast_chk.sv
