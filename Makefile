@@ -10,7 +10,7 @@ SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wn
 	-j $(JOBS) --build-jobs $(JOBS) -O1
 export TMPDIR := /tmp
 
-.PHONY: ci all lint elab test unit-tests tb-build top-tests model-selftest mutants mutant-equiv synth-units clean
+.PHONY: ci all lint elab test unit-tests tb-build top-tests model-selftest mutants mutant-equiv synth-units synth clean
 
 all: lint elab test
 
@@ -65,11 +65,26 @@ mutant-equiv:
 	dv/mutants/equiv.sh M17 ashl_xform_syn syn/xform/xform.f
 	dv/mutants/equiv.sh M30 ashl_tree_engine syn/tree/engine.f
 
-# Post-synthesis timing of the units timed alone (slow corner)
+# Post-synthesis timing of every unit alone (slow corner)
 synth-units:
+	syn/unit_timing.sh ashl_rx_syn syn/rx/rx.f
 	syn/unit_timing.sh ashl_sort_syn syn/sort/sort.f
+	syn/unit_timing.sh ashl_feat_syn syn/feat/feat.f
+	syn/unit_timing.sh ashl_bcast_syn syn/bcast/bcast.f
 	syn/unit_timing.sh ashl_tree_engine syn/tree/engine.f
+	syn/unit_timing.sh ashl_score_syn syn/score/score.f
 	syn/unit_timing.sh ashl_xform_syn syn/xform/xform.f
+	syn/unit_timing.sh ashl_dec_syn syn/dec/dec.f
+	syn/unit_timing.sh ashl_lat_syn syn/lat/lat.f
+	syn/unit_timing.sh ashl_model_syn syn/model/model.f
+	syn/unit_timing.sh ashl_regs_syn syn/regs/regs.f
+
+# Full-size synthesis and slow-corner timing of a top (outside CI); the file list defaults to rtl/$(TOP).f
+TOP ?= ashl_bdt_top
+TOP_F ?= rtl/$(TOP).f
+
+synth:
+	syn/synth_top.sh $(TOP) $(TOP_F)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,128 @@
+// Flat-port shell around ashl_regs for synthesis
+module ashl_regs_syn
+  import ashl_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       axi_awvalid_i,
+    output logic                       axi_awready_o,
+    input  logic      [AXI_ADDR_W-1:0] axi_awaddr_i,
+    input  logic                       axi_wvalid_i,
+    output logic                       axi_wready_o,
+    input  logic      [AXI_DATA_W-1:0] axi_wdata_i,
+    input  logic      [           3:0] axi_wstrb_i,
+    output logic                       axi_bvalid_o,
+    input  logic                       axi_bready_i,
+    output logic      [           1:0] axi_bresp_o,
+    input  logic                       axi_arvalid_i,
+    output logic                       axi_arready_o,
+    input  logic      [AXI_ADDR_W-1:0] axi_araddr_i,
+    output logic                       axi_rvalid_o,
+    input  logic                       axi_rready_i,
+    output logic      [AXI_DATA_W-1:0] axi_rdata_o,
+    output logic      [           1:0] axi_rresp_o,
+    output cfg_t                       cfg_o,
+    output trig_cfg_t [  NUM_TRIG-1:0] menu_o,
+    output logic                       menu_commit_o,
+    output logic                       soft_reset_o,
+    input  logic      [ NUM_LANES-1:0] lane_crc_i,
+    input  logic      [ NUM_LANES-1:0] lane_length_i,
+    input  logic      [ NUM_LANES-1:0] lane_timing_i,
+    input  logic      [ NUM_LANES-1:0] lane_xid_i,
+    input  logic                       marker_error_i,
+    input  logic                       lock_lost_i,
+    input  logic                       seq_locked_evt_i,
+    input  logic                       seq_locked_i,
+    input  logic      [ NUM_LANES-1:0] lane_locked_i,
+    input  logic                       menu_pending_i,
+    input  logic      [     XID_W-1:0] menu_first_xid_i,
+    input  logic                       link_flagged_i,
+    input  logic                       model_sbe_i,
+    input  logic                       model_dbe_i,
+    input  logic                       missing_i,
+    input  logic                       xform_flagged_i,
+    input  logic                       cascade_error_i,
+    output logic                       mreq_req_o,
+    output logic                       mreq_we_o,
+    output logic      [AXI_ADDR_W-1:0] mreq_addr_o,
+    output logic      [AXI_DATA_W-1:0] mreq_wdata_o,
+    input  logic                       mreq_ack_i,
+    input  logic                       mreq_err_i,
+    input  logic      [AXI_DATA_W-1:0] mreq_rdata_i,
+    input  logic                       swap_armed_i,
+    input  logic                       swap_draining_i,
+    input  logic                       swap_done_i,
+    input  logic                       shadow_write_refused_i,
+    input  logic                       swap_cancelled_i,
+    output logic                       dp_rst_no,
+    output logic                       irq_o
+);
+
+  ashl_axil_if axi_bus ();
+  ashl_csr_if csr_bus ();
+  ashl_mreq_if mreq_bus ();
+
+  assign axi_bus.awvalid = axi_awvalid_i;
+  assign axi_awready_o = axi_bus.awready;
+  assign axi_bus.awaddr = axi_awaddr_i;
+  assign axi_bus.wvalid = axi_wvalid_i;
+  assign axi_wready_o = axi_bus.wready;
+  assign axi_bus.wdata = axi_wdata_i;
+  assign axi_bus.wstrb = axi_wstrb_i;
+  assign axi_bvalid_o = axi_bus.bvalid;
+  assign axi_bus.bready = axi_bready_i;
+  assign axi_bresp_o = axi_bus.bresp;
+  assign axi_bus.arvalid = axi_arvalid_i;
+  assign axi_arready_o = axi_bus.arready;
+  assign axi_bus.araddr = axi_araddr_i;
+  assign axi_rvalid_o = axi_bus.rvalid;
+  assign axi_bus.rready = axi_rready_i;
+  assign axi_rdata_o = axi_bus.rdata;
+  assign axi_rresp_o = axi_bus.rresp;
+
+  assign cfg_o = csr_bus.cfg;
+  assign menu_o = csr_bus.menu;
+  assign menu_commit_o = csr_bus.menu_commit;
+  assign soft_reset_o = csr_bus.soft_reset;
+  assign csr_bus.lane_crc = lane_crc_i;
+  assign csr_bus.lane_length = lane_length_i;
+  assign csr_bus.lane_timing = lane_timing_i;
+  assign csr_bus.lane_xid = lane_xid_i;
+  assign csr_bus.marker_error = marker_error_i;
+  assign csr_bus.lock_lost = lock_lost_i;
+  assign csr_bus.seq_locked_evt = seq_locked_evt_i;
+  assign csr_bus.seq_locked = seq_locked_i;
+  assign csr_bus.lane_locked = lane_locked_i;
+  assign csr_bus.menu_pending = menu_pending_i;
+  assign csr_bus.menu_first_xid = menu_first_xid_i;
+  assign csr_bus.link_flagged = link_flagged_i;
+  assign csr_bus.model_sbe = model_sbe_i;
+  assign csr_bus.model_dbe = model_dbe_i;
+  assign csr_bus.missing = missing_i;
+  assign csr_bus.xform_flagged = xform_flagged_i;
+  assign csr_bus.cascade_error = cascade_error_i;
+
+  assign mreq_req_o = mreq_bus.req;
+  assign mreq_we_o = mreq_bus.we;
+  assign mreq_addr_o = mreq_bus.addr;
+  assign mreq_wdata_o = mreq_bus.wdata;
+  assign mreq_bus.ack = mreq_ack_i;
+  assign mreq_bus.err = mreq_err_i;
+  assign mreq_bus.rdata = mreq_rdata_i;
+  assign mreq_bus.swap_armed = swap_armed_i;
+  assign mreq_bus.swap_draining = swap_draining_i;
+  assign mreq_bus.swap_done = swap_done_i;
+  assign mreq_bus.shadow_write_refused = shadow_write_refused_i;
+  assign mreq_bus.swap_cancelled = swap_cancelled_i;
+
+  ashl_regs u_regs (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .axi      (axi_bus),
+      .csr      (csr_bus),
+      .mreq     (mreq_bus),
+      .dp_rst_no(dp_rst_no),
+      .irq_o    (irq_o)
+  );
+
+endmodule
