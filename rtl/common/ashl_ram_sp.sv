@@ -1,8 +1,9 @@
-// One-port RAM wrapper: flip-flops up to 4096 bits, platform macros above
+// One-port RAM wrapper: flip-flops up to FLOP_LIMIT bits, platform macros above
 module ashl_ram_sp #(
-    parameter  int unsigned DEPTH  = 16,
-    parameter  int unsigned WIDTH  = 32,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH      = 16,
+    parameter  int unsigned WIDTH      = 32,
+    parameter  int unsigned FLOP_LIMIT = 4096,
+    localparam int unsigned ADDR_W     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
     input  logic              en_i,
@@ -12,7 +13,6 @@ module ashl_ram_sp #(
     output logic [ WIDTH-1:0] rdata_o
 );
 
-  localparam int unsigned FLOP_LIMIT = 4096;
   localparam int unsigned MACRO_W = 64;
   localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_LIMIT;
 

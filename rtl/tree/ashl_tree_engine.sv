@@ -155,7 +155,8 @@ module ashl_tree_engine
     end
   end
 
-  // Root and level 1, read at issue
+  // Root read at issue, level 1 a cycle later so that its pair is corrected
+  // in the cycle of the root compare
   item_word_t                   root_word;
   pair_word_t                   l1_word;
   logic                         decode_valid;
@@ -185,9 +186,9 @@ module ashl_tree_engine
       .WIDTH(PAIR_CW_W)
   ) u_l1 (
       .clk_i       (clk_i),
-      .pipe_en_i   (issue_valid),
-      .pipe_bank_i (issue_bank),
-      .pipe_addr_i (issue_slot),
+      .pipe_en_i   (decode_valid),
+      .pipe_bank_i (decode_bank),
+      .pipe_addr_i (decode_slot),
       .load_wr_i   (load_wr_q && hit_l1),
       .load_rd_i   (load_rd_q && hit_l1),
       .load_bank_i (load_bank_q),
@@ -238,9 +239,6 @@ module ashl_tree_engine
   logic  [     PAIR_W-1:0] l1_data;
   logic                    l1_sbe;
   logic                    l1_dbe;
-  logic  [     PAIR_W-1:0] l1_pair_q;
-  logic                    l1_sbe_q;
-  logic                    l1_dbe_q;
   logic                    unused_root;
 
   ashl_secded_dec #(
@@ -286,15 +284,9 @@ module ashl_tree_engine
     root_node_q    <= node_t'(root_data[NODE_W-1:0]);
     root_sbe_q     <= root_sbe;
     root_dbe_q     <= root_dbe;
-    l1_pair_q      <= l1_data;
-    l1_sbe_q       <= l1_sbe;
-    l1_dbe_q       <= l1_dbe;
-  end
-
-  always_ff @(posedge clk_i) begin
-    level_pair[1] <= l1_pair_q;
-    pair_sbe[1]   <= l1_sbe_q;
-    pair_dbe[1]   <= l1_dbe_q;
+    level_pair[1]  <= l1_data;
+    pair_sbe[1]    <= l1_sbe;
+    pair_dbe[1]    <= l1_dbe;
   end
 
   // Level stages

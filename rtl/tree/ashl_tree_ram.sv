@@ -17,6 +17,11 @@ module ashl_tree_ram #(
     output logic [ WIDTH-1:0] load_rdata_o
 );
 
+  // Levels 2 and 3 in flops, with their enables and read multiplexers, take
+  // 2.5 and 5 times the area of a 128x64 macro, so only the root and level 1
+  // (about one macro's area each) stay in flops.
+  localparam int unsigned FLOP_LIMIT = 1024;
+
   logic             pipe_bank_q;
   logic             load_bank_q;
   logic [WIDTH-1:0] rdata       [2];
@@ -31,8 +36,9 @@ module ashl_tree_ram #(
     assign pipe_hit = pipe_en_i && (pipe_bank_i == b[0]);
 
     ashl_ram_sp #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH     (DEPTH),
+        .WIDTH     (WIDTH),
+        .FLOP_LIMIT(FLOP_LIMIT)
     ) u_ram (
         .clk_i  (clk_i),
         .en_i   (load_hit || pipe_hit),

@@ -13,7 +13,8 @@ module ashl_tree_window
     output logic                     dbe_o      [2]
 );
 
-  logic [WORD_CW_W-1:0] window_word[2];
+  logic [WORD_CW_W-1:0] window_word [2];
+  logic                 read_bank_q;
 
   always_ff @(posedge clk_i) begin
     if (load_wr_i) begin
@@ -21,10 +22,13 @@ module ashl_tree_window
     end
   end
 
-  // Read-back in step with the memories
+  // Read-back in step with the memories. Registering the bank alone is enough
+  // because a window write never comes in the same cycle as a read.
   always_ff @(posedge clk_i) begin
-    read_word_o <= window_word[load_bank_i];
+    read_bank_q <= load_bank_i;
   end
+
+  assign read_word_o = window_word[read_bank_q];
 
   for (genvar b = 0; b < 2; b++) begin : g_window
     logic [ITEM_W-1:0] data;
