@@ -13,16 +13,18 @@ module ashl_tree_ffile
     output logic [      FEAT_W-1:0]             file_o       [2][NUM_FEATURES]
 );
 
-  always_ff @(posedge clk_i) begin
-    if (file_valid_i) begin
-      for (int unsigned i = 0; i < NUM_FEATURES; i++) begin
-        if (file_wr_i[i]) begin
+  // One register per entry and copy, with constant indices, so that
+  // elaboration of the 24 engines does not build a write decoder per bit
+  for (genvar c = 0; c < 2; c++) begin : g_copy
+    for (genvar i = 0; i < NUM_FEATURES; i++) begin : g_entry
+      always_ff @(posedge clk_i) begin
+        if (file_valid_i && file_wr_i[i] && (file_copy_i == c[0])) begin
           if (file_zero_i[i]) begin
-            file_o[file_copy_i][i] <= '0;
+            file_o[c][i] <= '0;
           end else if (file_sel_b_i[i]) begin
-            file_o[file_copy_i][i] <= file_lane_b_i[i%FEAT_UNITS];
+            file_o[c][i] <= file_lane_b_i[i%FEAT_UNITS];
           end else begin
-            file_o[file_copy_i][i] <= file_lane_a_i[i%FEAT_UNITS];
+            file_o[c][i] <= file_lane_a_i[i%FEAT_UNITS];
           end
         end
       end
