@@ -1,17 +1,22 @@
 #!/usr/bin/env bash
-# Draw mutant lines once: half from control logic, half from datapath logic.
+# Draw mutant lines once, by default half from control logic and half from datapath logic.
 # Appends rows to mutants.tsv; rows already there are never redrawn.
-# Usage: dv/mutants/draw.sh COUNT UNIT...   (UNIT names a folder under rtl/)
+# Usage: [CONTROL=N] [MATCH=regex] [TEST=target] dv/mutants/draw.sh COUNT UNIT...
+#        (UNIT names a folder under rtl/; TEST overrides the test of the drawn rows)
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=$1
 shift
+# CONTROL sets how many of the rows come from control logic (default half)
+control_count=${CONTROL:-$((count / 2))}
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 pool=$(mktemp)
 
 # Candidate lines: statements with an operator the fault list can change
 for unit in "$@"; do
   for file in rtl/"$unit"/*.sv; do
+    # MATCH narrows a draw to the files of one part of a folder
+    [[ -z "${MATCH:-}" || $(basename "$file") =~ $MATCH ]] || continue
     grep -nE '(==|!=|<=|>=|&&|\|\||[^<>=!]\s[<>]\s|\+|-|&|\||~|!|1'"'"'b[01])' "$file" \
       | grep -vE '^[0-9]+:\s*(//|input|output|logic|localparam|parameter|typedef|import|module|for|\.|assert|cover|assume)' \
       | grep -vE '^[0-9]+:.*\[[^]]*-1:0\]\s+\w+\s*;' \
@@ -37,4 +42,4 @@ next=$(($(grep -o "^M[0-9]*" "$table" | tr -d M | sort -n | tail -1 | sed "s/^0*
 {
   printf '%s\n' "$control" | sed '/^$/d' | sed 's/^/control\t/'
   printf '%s\n' "$data" | sed '/^$/d' | sed 's/^/data\t/'
-} | python3 dv/mutants/fault.py "$next" $((count / 2)) $((count - count / 2)) >> "$table"
+} | python3 dv/mutants/fault.py "$next" "$control_count" $((count - control_count)) >> "$table"

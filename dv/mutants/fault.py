@@ -1,4 +1,5 @@
 """Pick each drawn line's fault from the fixed operator list and print table rows."""
+import os
 import re
 import sys
 
@@ -45,7 +46,7 @@ def main():
         new = mutate(text)
         if left[kind] == 0 or new is None or new == text:
             continue
-        test = TEST_OF_UNIT.get(unit, f"unit-{unit}")
+        test = os.environ.get("TEST") or TEST_OF_UNIT.get(unit, f"unit-{unit}")
         print(f"M{next_id:02d}\t{unit}\t{path}\t{line}\t{kind}\t{text.strip()}\t{new.strip()}\t{test}")
         next_id += 1
         left[kind] -= 1
