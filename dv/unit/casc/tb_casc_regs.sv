@@ -19,6 +19,7 @@ module tb_casc_regs
   ashl_axil_if axi ();
   ashl_csr_if csr ();
   ashl_mreq_if mreq ();
+  ashl_rreq_if rreq ();
 
   ashl_regs #(
       .CASCADE(1'b1)
@@ -28,6 +29,7 @@ module tb_casc_regs
       .axi      (axi),
       .csr      (csr),
       .mreq     (mreq),
+      .rreq     (rreq),
       .dp_rst_no(dp_rst_n),
       .irq_o    (irq)
   );
@@ -50,6 +52,9 @@ module tb_casc_regs
   assign csr.missing = 1'b0;
   assign csr.xform_flagged = 1'b0;
   assign csr.cascade_error = cascade_event;
+  assign csr.rate_done = 1'b0;
+  assign csr.spy_frozen = 1'b0;
+  assign csr.pb_done = 1'b0;
   assign mreq.ack = 1'b0;
   assign mreq.err = 1'b0;
   assign mreq.rdata = '0;
@@ -58,6 +63,13 @@ module tb_casc_regs
   assign mreq.swap_done = 1'b0;
   assign mreq.shadow_write_refused = 1'b0;
   assign mreq.swap_cancelled = 1'b0;
+
+  // The monitor pages answer every request with a refusal one cycle later
+  always_ff @(posedge clk_i) begin
+    rreq.ack <= rst_n && rreq.req && !rreq.ack;
+    rreq.err <= rst_n && rreq.req && !rreq.ack;
+  end
+  assign rreq.rdata = '0;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
