@@ -71,6 +71,12 @@ top-tests:
 	mkdir -p $(BUILD)/results
 	dv/tb/run_all.sh $(BUILD) 2>&1 | tee $(BUILD)/results/top.log; true
 
+# One standalone top-level case, for the mutants whose test is a case
+top-case-%:
+	@test -x $(BUILD)/tb/Vtb_top || $(MAKE) tb-build
+	mkdir -p $(BUILD)/results
+	SIMULATOR=$(BUILD)/tb/Vtb_top dv/tb/run_case.sh $* 2>&1 | tee $(BUILD)/results/case_$*.log; true
+
 # Deliberate test bugs, applied to copies (see dv/mutants/mutants.tsv)
 mutants:
 	dv/mutants/run.sh
