@@ -430,8 +430,9 @@ class Case:
                 if op.note:
                     out.write(f"axi.txt:{line} {op.note}\n")
         with open(folder / "expect.txt", "w") as out:
-            for slot, word, mon0, mon1, mon2 in self.block.expect:
-                out.write(f"{slot} {word:08x} {mon0:016x} {mon1:016x} {mon2:016x}\n")
+            for slot, word, mon0, mon1, mon2, beats in self.block.expect:
+                cut = f" {beats}" if beats < 3 else ""
+                out.write(f"{slot} {word:08x} {mon0:016x} {mon1:016x} {mon2:016x}{cut}\n")
         with open(folder / "irq.txt", "w") as out:
             for cycle, index, anchor, status, enable in self.block.irq_trace:
                 if index is None:

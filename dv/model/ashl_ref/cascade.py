@@ -129,7 +129,6 @@ class CascadeBlock(system.Block):
 
     def __init__(self, stream, rx_offset, latency, input_beats=(), outputs_only=False):
         self.input_beats = sorted(input_beats)
-        self.soft_entry = False
         self.open_irq = 0
         self.outputs_only = outputs_only
         self.partial = []
@@ -235,23 +234,15 @@ class CascadeBlock(system.Block):
         if partner & (1 << system.FLAG_MARKER):
             self.open_irq |= 1 << system.IRQ_MARKER_ERROR
 
-    def model_events(self, crossing):
-        return super().model_events(crossing) or bool(crossing.flags & CASCADE_BIT)
-
-    def discard_in_flight(self, when):
-        """A hardware reset cuts a partial score from its first cycle on. The
-        cycle from which a soft reset cuts is left for the generator to avoid."""
+    def discard_in_flight(self, first, hard=False):
+        """Partial-score beats due after the first reset cycle are not sent."""
         for crossing in self.in_flight:
-            if self.soft_entry and crossing.partial_at < when <= crossing.partial_at + 2:
-                raise system.ModelError(f"soft reset at {when} cuts the partial score of slot {crossing.slot}")
-            if when <= crossing.partial_at + 2:
-                crossing.cut = when
-        super().discard_in_flight(when)
+            if first < crossing.partial_at + 2:
+                crossing.cut = first + 1
+        super().discard_in_flight(first, hard)
 
     def enter_soft_reset(self, when):
-        self.soft_entry = True
         super().enter_soft_reset(when)
-        self.soft_entry = False
         self.kept = {}
         self.assembly = None
 

@@ -142,6 +142,8 @@ class Monitor:
         self.flush(now)
         self.count(crossing)
         self.record(crossing, now)
+        if getattr(self, "idle_after", None) == now:
+            self.spy_reset()
 
     def count(self, crossing):
         if not self.interval:
@@ -206,10 +208,19 @@ class Monitor:
 
     # Resets
 
-    def soft_reset(self):
+    def soft_reset(self, last_release=None):
+        """A crossing released in the first reset cycle counts in the new
+        interval, and is recorded, and can freeze the buffer, before the spy
+        buffer goes idle."""
         self.flush(self.block.now)
         self.live = self.zero_counts()
         self.seen = 0
+        self.idle_after = last_release
+        if last_release is None:
+            self.spy_reset()
+
+    def spy_reset(self):
+        self.idle_after = None
         if self.state in (ARMED, TRIGGERED):
             self.to_idle()
 

@@ -10,7 +10,6 @@ SLOT_CYCLES = 11
 L_MIN = 76
 DRAIN_CYCLES = 143
 DECIDE_AFTER_T0 = 72
-COUNT_MARGIN = 3
 
 # Register byte addresses
 ID = 0x0000
@@ -207,6 +206,9 @@ class Crossing:
         self.result = None
         self.counted = False
         self.discarded = False
+        self.reset_at = None
+        self.released = False
+        self.entry = None
         self.word = None
 
 
@@ -372,12 +374,10 @@ class Block:
         flags = 0
         events = False
 
-        # Marker check
+        # Marker check, counted with its interrupt in M + 12
         if record.marker_kind != MARKER_NORMAL:
             flags |= 1 << FLAG_MARKER
-            self.count(MARKER_ERRORS)
-            self.raise_irq(IRQ_MARKER_ERROR, marker + 12)
-            events = True
+            self.push(marker + 12, "marker_check", crossing)
 
         # Lane checks and lock
         enable = self.regs[LANE_ENABLE]
@@ -422,11 +422,11 @@ class Block:
         self.push(crossing.decide, "decide", crossing)
         self.push(crossing.release, "release", crossing)
 
-    def model_events(self, crossing):
-        return crossing.result["sbe"] or crossing.result["dbe"] or crossing.result["xform"]
-
-    def release_events(self, crossing):
-        return self.model_events(crossing) or crossing.flags & (1 << FLAG_LINK)
+    def on_marker_check(self, crossing):
+        if crossing.reset_at is not None and self.now > crossing.reset_at:
+            return
+        self.count(MARKER_ERRORS)
+        self.raise_irq(IRQ_MARKER_ERROR)
 
     def count_model_events(self, crossing):
         """SECDED and transform events count as the decision leaves, so a discarded crossing never counts."""
@@ -490,12 +490,15 @@ class Block:
     def on_release(self, crossing):
         if crossing in self.in_flight:
             self.in_flight.remove(crossing)
-        if crossing.discarded:
+        if crossing.discarded or crossing.released:
             return
+        crossing.released = True
         self.count_model_events(crossing)
         if crossing.flags & (1 << FLAG_LINK):
             self.raise_irq(IRQ_LINK_ERROR)
-        self.expect.append((crossing.slot,) + crossing.word)
+        crossing.entry = [crossing.slot, *crossing.word, 3]
+        self.expect.append(crossing.entry)
+        self.cut_record(crossing, getattr(self, "reset_first", None))
         self.monitor.release(crossing)
         self.recent.append(crossing)
         self.recent = self.recent[-4:]
@@ -505,24 +508,28 @@ class Block:
             self.draining = False
             self.raise_irq(IRQ_SWAP_DONE, self.now + 1)
 
-    def discard_in_flight(self, when):
-        """A reset reaching the output stage in cycle when drops unfinished crossings."""
-        if any(e[2] == "irq" and e[0] >= when for e in self.events):
-            raise ModelError(f"reset at {when} meets a pending interrupt event")
+    def cut_record(self, crossing, first):
+        """Monitoring beats due after the first reset cycle are discarded."""
+        if first is not None and crossing.entry is not None and crossing.release <= first:
+            crossing.entry[-1] = min(crossing.entry[-1], first - crossing.release + 1)
+
+    def discard_in_flight(self, first, hard=False):
+        """A reset whose first cycle is first lets the outputs due in that cycle
+        leave, with their counts and events, and discards every crossing due later."""
+        self.reset_first = first
+        if not hard and any(e[2] == "irq" and e[0] > first for e in self.events):
+            raise ModelError(f"reset at {first} meets a pending interrupt event")
         for crossing in self.recent:
-            if crossing.release < when <= crossing.release + 2:
-                raise ModelError(f"reset at {when} cuts the monitoring beats of slot {crossing.slot}")
-            if self.release_events(crossing) and abs(when - crossing.release) <= COUNT_MARGIN:
-                raise ModelError(f"reset at {when} meets the model error count of slot {crossing.slot}")
+            self.cut_record(crossing, first)
         for crossing in list(self.in_flight):
-            if crossing.release == when:
-                raise ModelError(f"reset at {when} cuts the monitoring beats of slot {crossing.slot}")
-            if crossing.start < when and crossing.counted and when - crossing.start < self.rx + 50:
-                raise ModelError(f"reset at {when} meets counting for slot {crossing.slot}")
-            if self.release_events(crossing) and abs(when - crossing.release) <= COUNT_MARGIN:
-                raise ModelError(f"reset at {when} meets the model error count of slot {crossing.slot}")
+            if crossing.release <= first:
+                continue
+            # When a lane error counts is not specified
+            if crossing.start < first and crossing.counted and first - crossing.start < self.rx + 50:
+                raise ModelError(f"reset at {first} meets counting for slot {crossing.slot}")
             crossing.discarded = True
-        self.in_flight = []
+            crossing.reset_at = first
+        self.in_flight = [c for c in self.in_flight if not c.discarded]
 
     def check_old_phase(self, when):
         """A locked sequencer starts a slot every 11 cycles whether or not the stream has a
@@ -536,10 +543,14 @@ class Block:
                              f"on the old marker phase")
 
     def enter_soft_reset(self, when):
+        """The write is performed in cycle when and the reset begins in when + 1."""
         self.check_old_phase(when)
-        self.discard_in_flight(when)
+        self.advance(when + 1)
+        self.now = when
+        first = when + 1
+        self.discard_in_flight(first)
         if self.draining:
-            # The write is performed in cycle when = A + 1 and the drain's end is an event in A + 3
+            # The drain's end is an event in A + 3
             self.draining = False
             self.drain_end = None
             self.raise_irq(IRQ_SWAP_DONE, when + 2)
@@ -548,17 +559,16 @@ class Block:
             self.sticky |= 4
         self.playback.soft_reset()
         self.soft_reset = 1
-        self.monitor.soft_reset()
+        self.monitor.soft_reset(first if any(c.release == first for c in self.in_flight) else None)
         self.datapath_reset()
 
     def relock(self, when, data):
-        """One cycle of soft reset in cycle when, released in when + 1."""
+        """One cycle of soft reset in cycle when + 1, so a marker from when + 2 on locks."""
         if self.soft_reset or data & 1:
             raise ModelError("RELOCK while SOFT_RESET is set")
-        if any(abs(slot_marker(k, self.stream) - when) <= 1 for k in range(len(self.stream))):
-            raise ModelError(f"RELOCK at {when} is too close to a marker")
         self.enter_soft_reset(when)
         self.soft_reset = 0
+        self.lock_from = when + 2
 
     # Host operations
 
@@ -785,7 +795,9 @@ class Block:
                 self.now = low
                 before = self.irq
                 self.check_old_phase(low)
-                self.discard_in_flight(low)
+                self.discard_in_flight(low, hard=True)
+                for crossing in [c for c in self.in_flight if c.release == low]:
+                    self.on_release(crossing)
                 self.hardware_reset()
                 self.events = [e for e in self.events if e[2] not in ("drain_end", "irq")]
                 heapq.heapify(self.events)
