@@ -63,6 +63,7 @@ class tb_expect;
   int slot;
   logic [DEC_WORD_W-1:0] word;
   logic [MON_W-1:0] mon[MON_BEATS];
+  int beats;
 endclass
 
 class tb_case;
@@ -343,11 +344,17 @@ class tb_case;
       line_number++;
       split_words(line, words);
       if (words.size() == 0) continue;
-      if (words.size() != 2 + MON_BEATS) begin
-        parse_error("expect.txt", line_number, "expected '<slot> <dec_word> <mon0> <mon1> <mon2>'");
+      if (words.size() != 2 + MON_BEATS && words.size() != 3 + MON_BEATS) begin
+        parse_error("expect.txt", line_number,
+                    "expected '<slot> <dec_word> <mon0> <mon1> <mon2> [<beats sent>]'");
         continue;
       end
       entry = new();
+      entry.beats = MON_BEATS;
+      // A reset cuts the monitoring record after the beats given
+      if (words.size() == 3 + MON_BEATS &&
+          (!parse_dec(words[2+MON_BEATS], entry.beats) || entry.beats < 1 || entry.beats >= MON_BEATS))
+        parse_error("expect.txt", line_number, "bad count of monitoring beats");
       if (!parse_dec(words[0], entry.slot) || entry.slot < 0)
         parse_error("expect.txt", line_number, "bad slot");
       if (expects.size() > 0 && entry.slot <= expects[expects.size()-1].slot)

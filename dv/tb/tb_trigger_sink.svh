@@ -32,7 +32,8 @@ class tb_trigger_sink;
     foreach (cs.expects[i]) begin
       longint cycle = cs.decision_cycle(cs.expects[i].slot);
       decision_at[cycle] = i;
-      for (int beat = 0; beat < MON_BEATS; beat++) monitor_at[cycle+beat] = i * MON_BEATS + beat;
+      for (int beat = 0; beat < cs.expects[i].beats; beat++)
+        monitor_at[cycle+beat] = i * MON_BEATS + beat;
       last_expected_cycle = cycle + MON_BEATS - 1;
     end
     if (cs.expects.size() == 0) last_expected_cycle = now_cycle;
