@@ -110,15 +110,16 @@ class tb_axi_host;
     @(negedge vif.clk_i);
     idle_bus();
 
-    // Events for coverage and throughput segments
+    // Events for coverage and throughput segments. A decision due in the
+    // first reset cycle (A + 2) still leaves and closes the old segment.
     if (op.resp == RESP_OKAY && vif.s_axi_bresp == RESP_OKAY) begin
       if (op.addr == REG_CTRL && op.data[0]) begin
         coverage.sample_event(EVENT_SOFT_RESET);
-        reset_events.put(effect_cycle);
+        reset_events.put(effect_cycle + 2);
       end
       if (op.addr == REG_CTRL && op.data[1]) begin
         coverage.sample_event(EVENT_RELOCK);
-        reset_events.put(effect_cycle);
+        reset_events.put(effect_cycle + 2);
       end
       if (op.addr == REG_SWAP_CTRL && (op.data[30] || op.data[31]))
         coverage.sample_event(EVENT_SWAP);
