@@ -352,8 +352,9 @@ class tb_case;
       entry = new();
       entry.beats = MON_BEATS;
       // A reset cuts the monitoring record after the beats given
-      if (words.size() == 3 + MON_BEATS &&
-          (!parse_dec(words[2+MON_BEATS], entry.beats) || entry.beats < 1 || entry.beats >= MON_BEATS))
+      if (words.size() == 3 + MON_BEATS && (!parse_dec(
+              words[2+MON_BEATS], entry.beats
+          ) || entry.beats < 1 || entry.beats >= MON_BEATS))
         parse_error("expect.txt", line_number, "bad count of monitoring beats");
       if (!parse_dec(words[0], entry.slot) || entry.slot < 0)
         parse_error("expect.txt", line_number, "bad slot");

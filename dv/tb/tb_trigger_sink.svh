@@ -33,7 +33,7 @@ class tb_trigger_sink;
       longint cycle = cs.decision_cycle(cs.expects[i].slot);
       decision_at[cycle] = i;
       for (int beat = 0; beat < cs.expects[i].beats; beat++)
-        monitor_at[cycle+beat] = i * MON_BEATS + beat;
+      monitor_at[cycle+beat] = i * MON_BEATS + beat;
       last_expected_cycle = cycle + MON_BEATS - 1;
     end
     if (cs.expects.size() == 0) last_expected_cycle = now_cycle;
