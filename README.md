@@ -104,7 +104,7 @@ the synthesis targets, the OpenROAD flow scripts with the ASAP7 platform.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers |
 | `make elab` | Yosys elaboration of both tops; fails on a latch, a loop, or an undriven or multiply driven net |
-| `make test` | model self-test, 12 unit testbenches and 53 top-level cases (41 on the standalone testbench, 12 on the cascade pair), all on fixed seeds from random initial state with assertions on |
+| `make test` | model self-test, 11 unit testbenches and 53 top-level cases (40 on the standalone testbench, 13 on the cascade testbench), all on fixed seeds from random initial state with assertions on |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent (outside CI) |
 | `make synth-units` | synthesis and slow-corner timing of every unit alone (outside CI) |
@@ -116,13 +116,13 @@ the synthesis targets, the OpenROAD flow scripts with the ASAP7 platform.
 |---|---|---|---|
 | intrinsic latency `L_MIN`, standalone | at most 80 | 76 | `make test` (`skew_max`, decisions at exactly `T0 + 76`) |
 | intrinsic latency `L_MIN`, cascade | at most 80 | `78 + W`: 78 at W = 0, 80 at W = 2 | `make test` (`casc_latency_w0`, `casc_latency_w2`) |
-| decision time | `T0 + L` for every crossing | exact in every case, at L = 76, 80, 82, 88 and 176 (standalone) and 78, 80 and 150 (cascade) | `make test` |
+| decision time | `T0 + L` for every crossing | exact for every crossing of every case, at L from 76 to 176 (standalone) and from 78 to 150 (cascade) | `make test` |
 | last word of any lane to decision | at most 88 | 84 at L = 76, 88 at L = 80 (standalone); 86 at L = 78, 88 at L = 80 (cascade) | `make test` (`skew_max`, `long_run`, `casc_latency_w0`, `casc_latency_w2`) |
 | throughput | one decision per crossing | 1.000, 2990 of 2990 crossings in `long_run`; 1.000, 581 of 581 results in `casc_latency_long` | `make test` |
 | order-4 logistic error over \|x\| < 8 | within 2^-10 | 1.53e-4 (0.156 of 2^-10), constant outside the range | `make test` (`unit-xform`, model self-test) |
 | scores and trigger bits | bit-exact with the model | bit-exact in every passing case; 528-tree pair sums bit-exact | `make test` (`casc_pair_random`, `casc_pair_trained`) |
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case | `make test` |
-| mutants | every one killed, at most two waived | MUTANT_FIGURE | `make mutants` |
+| mutants | every one killed, at most two waived | 40 rows: 37 killed, 2 proved equivalent (`make mutant-equiv`), 1 waived | `make mutants` |
 | CI time | about ten minutes for lint, elab and test | CI_FIGURE | `.ci/run` |
 
 Worst setup slack of every unit alone after synthesis, at the slow corner
@@ -149,4 +149,48 @@ sorter and transform figures come from an earlier run on the same RTL.
 
 ## Known issues
 
-KNOWN_ISSUES
+- `make synth` (the full-size top with one engine definition) has not
+  finished. A first run was stopped after 85 minutes while Yosys was still
+  mapping the broadcast, and the timing step of `syn/synth_top.sh` has never
+  run. SYNTH_SECOND The best figures are the per-unit ones above, and the
+  cascade top has not been run through the target.
+- `make pnr` has not been run. `doc/implementation.rst` gives the plan: one
+  engine laid out once as a hard block (about 53,000 cells and 12 macros), the
+  rest of the top flat around the 24 engines. The broadcast alone is about
+  350,000 cells and drives about 29,000 wires.
+- The feature former has only +111.4 ps of setup slack without wires (port
+  `sorted_ctx_i` to a definition register). It is likely to fail after
+  placement and has not been pipelined.
+- The monitor (rate counters, spy buffer, playback injector) is not timed by a
+  make target and has not been synthesized. The injector's per-lane CRC and
+  its select register, which fans out to about 1,000 multiplexers, are the
+  likely critical paths.
+- The coverage and formal targets are not written yet. They are due now that
+  every unit runs at the top level.
+- A host access in the first cycle after a soft reset ends cannot be made,
+  because the clearing write's own response has to be taken first. The cases
+  make the first access that the protocol allows (`soft_reset_first_cycle`),
+  and the link inputs and marker are driven in the first cycle itself.
+- The cascade testbench checks `irq_o` only through `IRQ_STATUS` reads, not in
+  every cycle. In the standalone cases `irq_o` rises at lock and stays high
+  except in `irq_sources` and `xform_flag`, which enable one source at a time,
+  and `MISSING` and `CASCADE_ERROR` are never isolated on `irq_o`.
+- The specification does not give the cycle in which a lane error counter or
+  `MARKER_ERRORS` increments. The model counts lane errors at the slot start
+  and marker errors at `M + 12`, and the generator keeps register reads and
+  resets away from those windows.
+- The model keeps whole frames for the scores of flagged crossings, so it would
+  count `SBE_COUNT` wrongly for a crossing with both a length fault and an
+  injected single-bit error. No case combines the two.
+- No case injects an uncorrectable error into a cascade partner's `XF_CTRL`,
+  and no case places a spy freeze in the cycle of a soft reset, `ARM` or
+  `STOP`. Both outcomes are specified and modelled.
+- The model cannot combine a marker phase move with playback.
+- A queued decision with another crossing ID behind the head of the latency
+  controller's queue is ruled out by the bound assertion `a_dec_not_ahead` in
+  simulation, not by a proof.
+- The receiver's unit testbench checks against a reference written by the
+  unit's designer. The top-level cases, whose model was written from the
+  specification alone, cover the receiver independently.
+- Mutant M13 is waived: it only adds writes of a context entry that is read
+  after its slot ends (reason in `dv/mutants/waived.tsv`).
