@@ -189,8 +189,8 @@ sorter and transform figures come from an earlier run on the same RTL.
 - A queued decision with another crossing ID behind the head of the latency
   controller's queue is ruled out by the bound assertion `a_dec_not_ahead` in
   simulation, not by a proof.
-- The receiver's unit testbench checks against a reference written by the
-  unit's designer. The top-level cases, whose model was written from the
-  specification alone, cover the receiver independently.
+- The receiver's unit testbench checks against a reference written together
+  with the unit. The top-level cases, whose model was written from the
+  specification alone, check the receiver independently.
 - Mutant M13 is waived: it only adds writes of a context entry that is read
   after its slot ends (reason in `dv/mutants/waived.tsv`).
