@@ -34,7 +34,7 @@ elab:
 
 # Unit testbenches, then the top-level cases; the builds run side by side
 test: model-selftest
-	$(MAKE) -j 4 JOBS=2 unit-tests tb-build tb-casc-build
+	$(MAKE) -j 4 JOBS=2 tb-build tb-casc-build unit-tests
 	$(MAKE) top-tests
 	@dv/summary.sh $(BUILD)/results
 

@@ -42,6 +42,20 @@ opt_clean
 use sat
 depth 4
 EQY
+# Identical netlists after elaboration and clean-up settle it at once; eqy
+# proves the rest partition by partition
+for side in gold gate; do
+  base=$PWD
+  [ "$side" = gold ] || base=$PWD/$work/copy
+  TMPDIR=/tmp yosys -q -p "read_slang --top $top $PWD/$work/macros.sv $(for f in $files; do printf '%s ' "$base/$f"; done);
+    prep -flatten -top $top; memory -nomap; opt_clean -purge; attrmap -remove src; attrmap -modattr -remove src;
+    write_rtlil $PWD/$work/$side.il" > "$work/$side.log" 2>&1 || { tail -5 "$work/$side.log"; echo "$id: not proved"; exit 1; }
+done
+if cmp -s "$work/gold.il" "$work/gate.il"; then
+  echo "$id: proved equivalent ($top, identical netlists after clean-up)"
+  exit 0
+fi
+
 (cd "$work" && TMPDIR=/tmp timeout 1800 eqy -f equiv.eqy > eqy.log 2>&1) || true
 if grep -q "Successfully proved designs equivalent" "$work"/equiv/logfile.txt "$work/eqy.log" 2>/dev/null; then
   echo "$id: proved equivalent ($top)"

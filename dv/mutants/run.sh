@@ -53,8 +53,9 @@ mkdir -p "$work"
 if [ $# -gt 0 ]; then
   ids=("$@")
 else
-  mapfile -t ids < <(awk -F'\t' 'NR == FNR { ci[$1] = 1; next } /^M/ && ci[$2] { print $1 }' \
-    dv/mutants/ci_units.txt "$table")
+  # Rows whose test is a top-level case build the whole testbench, so they start first
+  mapfile -t ids < <(awk -F'\t' 'NR == FNR { ci[$1] = 1; next } /^M/ && ci[$2] { print ($8 ~ /^top-/ ? 0 : 1) "\t" $1 }' \
+    dv/mutants/ci_units.txt "$table" | sort -k1,1n -s | cut -f2)
 fi
 results=$(printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-4}" -n 1 "$0" --one | sort)
 printf '%s\n' "$results"

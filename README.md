@@ -122,8 +122,8 @@ the synthesis targets, the OpenROAD flow scripts with the ASAP7 platform.
 | order-4 logistic error over \|x\| < 8 | within 2^-10 | 1.53e-4 (0.156 of 2^-10), constant outside the range | `make test` (`unit-xform`, model self-test) |
 | scores and trigger bits | bit-exact with the model | bit-exact in every passing case; 528-tree pair sums bit-exact | `make test` (`casc_pair_random`, `casc_pair_trained`) |
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case | `make test` |
-| mutants | every one killed, at most two waived | 40 rows: 37 killed, 2 proved equivalent (`make mutant-equiv`), 1 waived | `make mutants` |
-| CI time | about ten minutes for lint, elab and test | CI_FIGURE | `.ci/run` |
+| mutants | every one killed, at most two waived | 40 rows: 37 killed, 2 proved equivalent (`make mutant-equiv`), 1 waived | `make mutants`, `make mutant-equiv` |
+| CI time | about ten minutes for lint, elab and test | 43.6 min for the whole `.ci/run` on a clean clone, on 8 cores shared with a synthesis run: `make lint` and `make elab` 6.3, unit tests and the two testbench builds 19.2, the 53 cases 2.7, the mutants 15.4 | `.ci/run` |
 
 Worst setup slack of every unit alone after synthesis, at the slow corner
 (WC) and 2273 ps, without wires and with every port given a fifth of the
@@ -152,8 +152,10 @@ sorter and transform figures come from an earlier run on the same RTL.
 - `make synth` (the full-size top with one engine definition) has not
   finished. A first run was stopped after 85 minutes while Yosys was still
   mapping the broadcast, and the timing step of `syn/synth_top.sh` has never
-  run. SYNTH_SECOND The best figures are the per-unit ones above, and the
-  cascade top has not been run through the target.
+  run. A second run synthesized the engine in 5 minutes and had mapped the
+  broadcast and was mapping the feature former after 72 minutes, when it was
+  stopped. The best figures are the per-unit ones above, and the cascade top
+  has not been run through the target.
 - `make pnr` has not been run. `doc/implementation.rst` gives the plan: one
   engine laid out once as a hard block (about 53,000 cells and 12 macros), the
   rest of the top flat around the 24 engines. The broadcast alone is about
@@ -165,6 +167,9 @@ sorter and transform figures come from an earlier run on the same RTL.
   make target and has not been synthesized. The injector's per-lane CRC and
   its select register, which fans out to about 1,000 multiplexers, are the
   likely critical paths.
+- CI takes about 44 minutes on a shared machine, well over the aim of ten
+  minutes for lint, elab and test. The testbench builds and the mutants take
+  most of it.
 - The coverage and formal targets are not written yet. They are due now that
   every unit runs at the top level.
 - A host access in the first cycle after a soft reset ends cannot be made,
