@@ -290,11 +290,15 @@ The timing of the whole top by ``make synth`` has not completed. The engine
 part ran (88,360 cells for the engine before the size work, the same count as
 ``make synth-units``), but the synthesis of the rest of the top was stopped
 after 85 minutes, still mapping the broadcast, on a machine shared with other
-builds. The mapping of each kept unit runs one after the other in one yosys
+builds. A second run on the current RTL synthesized the engine in 5 minutes
+and had mapped the broadcast and started on the feature former after 72
+minutes, when it was stopped as well. The mapping of each kept unit runs one after the other in one yosys
 process, and the broadcast, the feature former, the sorter and the transform
 each take tens of minutes. Synthesizing those units in parallel runs needs
 them as tops of their own, which yosys cannot elaborate while they have
 interface ports, so flat-port shells or the hierarchical netlists of
 ``make synth-units`` would have to be stitched in.
 
-The cascade top has not been run, because its file list does not exist yet.
+The cascade top has not been run through ``make synth``. Its file list
+(``rtl/ashl_bdt_cascade_top.f``) exists, and the cascade score path alone is
+timed by ``make synth-units``.
