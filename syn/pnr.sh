@@ -1,0 +1,22 @@
+#!/usr/bin/env bash
+# Place and route one piece with the stock ASAP7 flow, then tabulate its reports.
+# Usage: syn/pnr.sh TOP FILELIST [flow target]   (flow target defaults to finish)
+set -euo pipefail
+top=$1
+filelist=$2
+target=${3:-finish}
+root=$(cd "$(dirname "$0")/.." && pwd)
+work=$root/build/pnr_$top
+mkdir -p "$work"
+cd "$root"
+
+files=$(grep -v -e '^\s*$' -e '^\s*//' -e '^\s*#' "$filelist" | sed "s|^|$root/|" | tr '\n' ' ')
+export TOP=$top SYN_FILES="$files" SYN_DIR=$root/syn TMPDIR=/tmp
+export WORK_HOME=$work FLOW_VARIANT=pnr NUM_CORES=${NUM_CORES:-$(nproc)}
+
+make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" "$target" > "$work/flow.log" 2>&1 || {
+  tail -30 "$work/flow.log"
+  echo "pnr: flow for $top stopped before $target"
+  exit 1
+}
+echo "pnr: $top reached $target, reports in $work/reports/asap7/$top/pnr"
