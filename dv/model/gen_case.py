@@ -439,6 +439,16 @@ class Case:
                     out.write(f"I {cycle} {status:04x} {enable:04x}\n")
                 else:
                     out.write(f"{anchor} {index + 1} {cycle} {status:04x} {enable:04x}\n")
+        self.write_cover(folder)
+
+    def write_cover(self, folder):
+        with open(folder / "cover.txt", "w") as out:
+            for crossing in self.block.released:
+                mode, order, classes, leaves, depths, windows = crossing.shape
+                fields = [getattr(crossing, name, 0) for name in ("candidates", "passed", "spy_causes")]
+                out.write(f"D {crossing.slot} {mode} {order} {classes} {leaves:x} {depths:x} {windows:x} "
+                          f"{fields[0]:x} {fields[1]:x} {fields[2]:x} {getattr(crossing, 'rate_end', 0)} "
+                          f"{getattr(crossing, 'partner', 0)}\n")
 
     def generate(self, folder):
         self.build_stream()

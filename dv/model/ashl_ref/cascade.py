@@ -19,6 +19,10 @@ XFORM_BIT = 1 << system.FLAG_XFORM
 PARTIAL_FLAGS = (1 << system.FLAG_LINK) | (1 << system.FLAG_LOCK) | (1 << system.FLAG_MARKER)
 PARTNER_FLAGS = PARTIAL_FLAGS | (1 << system.FLAG_MODEL)
 
+# Partner conditions at a crossing's deadline, for functional coverage
+(PARTNER_NONE, PARTNER_ON_TIME, PARTNER_LATE, PARTNER_MISSING, PARTNER_OTHER_ID,
+ PARTNER_OTHER_GENERATION, PARTNER_FLAGGED, PARTNER_IGNORED) = range(8)
+
 # Registers the cascade top does not have
 RATE_FIRST = 0x0300
 RATE_LAST = 0x0354
@@ -140,6 +144,8 @@ class CascadeBlock(system.Block):
     def hardware_reset(self):
         self.kept = {}
         self.assembly = None
+        self.completed = []
+        self.missed = {}
         super().hardware_reset()
 
     # Crossings
@@ -173,15 +179,22 @@ class CascadeBlock(system.Block):
         crossing.partner_flags = 0
         if crossing.ignore:
             scores = own["scores"]
+            crossing.partner = PARTNER_IGNORED
         else:
             if word is None:
                 flags |= CASCADE_BIT
+                others = [xid for cycle, xid in self.completed
+                          if cycle > crossing.deadline - system.SLOT_CYCLES and xid != crossing.xid]
+                crossing.partner = PARTNER_OTHER_ID if others else PARTNER_MISSING
+                self.missed[crossing.xid] = crossing
             else:
                 partner = word.flags & PARTNER_FLAGS
                 crossing.partner_flags = partner
                 flags |= partner
                 if partner or word.generation != own["generation"]:
                     flags |= CASCADE_BIT
+                crossing.partner = (PARTNER_FLAGGED if partner else PARTNER_OTHER_GENERATION
+                                    if word.generation != own["generation"] else PARTNER_ON_TIME)
             scores = [xform.sat(own["sums"][c] + (word.sums[c] if word else 0), 16) for c in range(4)]
         config = self.xform_config(crossing.bank)
         outputs, scores_out, xform_flag = xform.transform(scores, config)
@@ -273,7 +286,16 @@ class CascadeBlock(system.Block):
         word.next_beat += 1
         if beat == 2:
             self.assembly = None
+            self.note_word(word)
             self.complete(word)
+
+    def note_word(self, word):
+        """Partner condition for coverage: a word within four slots after its
+        crossing's deadline was late."""
+        self.completed = self.completed[-8:] + [(self.now, word.xid)]
+        missed = self.missed.pop(word.xid, None)
+        if missed is not None and self.now - missed.deadline <= KEEP * system.SLOT_CYCLES:
+            missed.partner = PARTNER_LATE
 
     def complete(self, word):
         """Keep rule for a word complete in the current cycle."""

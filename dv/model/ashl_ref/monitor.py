@@ -161,6 +161,7 @@ class Monitor:
             live["post_accept"] += word >> 8 & 1
         self.seen += 1
         if self.seen == self.interval:
+            crossing.rate_end = self.interval
             self.snapshot = live
             self.live = self.zero_counts()
             self.seen = 0
@@ -179,12 +180,13 @@ class Monitor:
             if self.force_from is not None and self.force_from == now:
                 refuse_case(f"FORCE takes effect in the release cycle {now} of slot {crossing.slot}")
             forced = self.force_from is not None and self.force_from < now
-            hit = ((word & self.trig & 0xFF) != 0
-                   or (self.trig >> 8 & 1 and crossing.flags != 0)
-                   or (self.trig >> 9 & 1 and crossing.xid == (self.trig >> 16) & 0xFFF)
-                   or forced)
-            if not hit:
+            causes = (int((word & self.trig & 0xFF) != 0)
+                      | int(bool(self.trig >> 8 & 1 and crossing.flags != 0)) << 1
+                      | int(bool(self.trig >> 9 & 1 and crossing.xid == (self.trig >> 16) & 0xFFF)) << 2
+                      | int(forced) << 3)
+            if not causes:
                 return
+            crossing.spy_causes = causes
             self.state = TRIGGERED
             self.post_left = self.post
             self.force_from = None

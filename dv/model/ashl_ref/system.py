@@ -4,7 +4,7 @@ import heapq
 
 import numpy as np
 
-from . import datapath, image, monitor, playback, secded, xform
+from . import datapath, image, monitor, playback, secded, shape, xform
 
 SLOT_CYCLES = 11
 L_MIN = 76
@@ -227,6 +227,7 @@ class Block:
         self.playback = playback.Playback(self)
         self.refresh_lanes()
         self.expect = []
+        self.released = []
         self.events = []
         self.sequence = 0
         self.now = None
@@ -235,6 +236,7 @@ class Block:
         self.irq_trace = []
         self.irq_seen = (0, 0)
         self.irq_windows = []
+        self.shapes = [None, None]
         for k in range(len(stream)):
             self.push(slot_marker(k, stream), "slot", k)
         self.hardware_reset()
@@ -457,6 +459,7 @@ class Block:
         flags = crossing.flags
         result = crossing.result
         crossing.candidates = 0
+        crossing.passed = 0
         if flags:
             default = self.regs[DEFAULT_DECISION]
             trig, accept = default & 0xFF, (default >> 8) & 1
@@ -472,6 +475,7 @@ class Block:
                 crossing.candidates |= int(bool(candidate)) << bit
                 passed = candidate and ((ctrl >> 8) & 0xF & crossing.veto) == 0
                 if passed:
+                    crossing.passed |= 1 << bit
                     self.accumulators[bit] += 256
                     factor = max(prescale & 0xFFFF, 256)
                     if self.accumulators[bit] >= factor:
@@ -497,11 +501,19 @@ class Block:
         if crossing.flags & (1 << FLAG_LINK):
             self.raise_irq(IRQ_LINK_ERROR)
         crossing.entry = [crossing.slot, *crossing.word, 3]
+        crossing.shape = self.shape_of(crossing.bank)
         self.expect.append(crossing.entry)
+        self.released.append(crossing)
         self.cut_record(crossing, getattr(self, "reset_first", None))
         self.monitor.release(crossing)
         self.recent.append(crossing)
         self.recent = self.recent[-4:]
+
+    def shape_of(self, bank):
+        if self.shapes[bank] is None:
+            view = self.views[bank]
+            self.shapes[bank] = shape.model_shape(lambda address: view.decoded(address)[0])
+        return self.shapes[bank]
 
     def on_drain_end(self, time):
         if self.draining and self.drain_end == time:
@@ -668,6 +680,7 @@ class Block:
         self.regs[MODEL_INJECT_HI] = 0
         shadow = self.active_bank ^ 1
         self.stored[shadow][address] = (value, check)
+        self.shapes[shadow] = None
         self.views[shadow].invalidate(address)
         self.regs[MODEL_ADDR] = (address + 1) & 0xFFFF
         return OKAY
