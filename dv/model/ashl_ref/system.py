@@ -686,6 +686,8 @@ class Block:
         return OKAY
 
     def swap_write(self, data):
+        if data >> 30 & 3 == 3:
+            return self.refuse()
         if data >> 31 & 1:
             if not self.soft_reset or self.armed:
                 return self.refuse()
