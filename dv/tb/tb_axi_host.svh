@@ -13,6 +13,11 @@ class tb_axi_host;
   // The next operation follows the response at once
   bit prompt_next;
 
+  // CTRL.SOFT_RESET and PB_CFG.COUNT as written, for coverage
+  bit soft_reset = 1;
+  int playback_count;
+  tb_reset_note held_reset;
+
   function new(virtual tb_bdt_if vif, tb_case cs, tb_cover coverage, tb_trigger_sink sink,
                std::mailbox#(longint) reset_events);
     this.vif = vif;
@@ -106,6 +111,8 @@ class tb_axi_host;
 
     if (vif.s_axi_bvalid && vif.s_axi_bready && vif.s_axi_bresp != op.resp)
       report_error($sformatf("%s: bresp %0d, expected %0d", where(op), vif.s_axi_bresp, op.resp));
+    if (vif.s_axi_bvalid && vif.s_axi_bready && vif.s_axi_bresp != RESP_OKAY)
+      coverage.sample_refusal(1, op.addr, op.data, soft_reset);
     done_cycle = now_cycle;
     @(negedge vif.clk_i);
     idle_bus();
@@ -123,8 +130,33 @@ class tb_axi_host;
       end
       if (op.addr == REG_SWAP_CTRL && (op.data[30] || op.data[31]))
         coverage.sample_event(EVENT_SWAP);
+      if (op.addr == REG_SWAP_CTRL && op.data[30] && !op.data[31])
+        coverage.sample_arm(cs, op.accepted);
+      if (op.addr == REG_PB_CFG) playback_count = int'(op.data[31:16]);
+      if (op.addr == REG_PB_CTRL && op.data[30] && !op.data[31])
+        coverage.sample_playback(playback_count);
+      if (op.addr == REG_CTRL) note_ctrl(op);
     end
   endtask
+
+  // The first reset cycle is A + 2, and the first cycle after a RELOCK or a clearing write is
+  // A + 3 or A + 2
+  local function void note_ctrl(tb_axi_op op);
+    if (op.data[1] && !soft_reset) begin
+      coverage.note_reset(RESET_RELOCK, op.accepted + 2, op.accepted + 3);
+    end else if (op.data[0] && !soft_reset) begin
+      held_reset = new();
+      held_reset.kind = RESET_SOFT;
+      held_reset.first = op.accepted + 2;
+      held_reset.after = -1;
+      coverage.resets.push_back(held_reset);
+      soft_reset = 1;
+    end else if (!op.data[0] && soft_reset) begin
+      if (held_reset != null) held_reset.after = op.accepted + 2;
+      held_reset = null;
+      soft_reset = 0;
+    end
+  endfunction
 
   local task do_read(tb_axi_op op);
     bit address_done = 0;
@@ -167,6 +199,8 @@ class tb_axi_host;
       end
     end
 
+    if (answered && vif.s_axi_rresp != RESP_OKAY)
+      coverage.sample_refusal(0, op.addr, '0, soft_reset);
     if (answered) begin
       if (vif.s_axi_rresp != op.resp)
         report_error($sformatf("%s: rresp %0d, expected %0d", where(op), vif.s_axi_rresp, op.resp));
@@ -238,6 +272,10 @@ class tb_axi_host;
           op.presented = now_cycle;
           op.accepted  = now_cycle;
           hard_reset(op.cycles);
+          coverage.note_reset(RESET_HARD, op.accepted, now_cycle);
+          soft_reset = 1;
+          held_reset = null;
+          playback_count = 0;
         end
         OP_SETUP_END: setup_end();
         OP_END: begin

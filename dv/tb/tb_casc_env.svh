@@ -45,6 +45,7 @@ class tb_casc_env;
     this.cvif_partner = cvif_partner;
     this.dir = dir;
     coverage = new();
+    coverage.cascade = 1;
     sync = new();
   endfunction
 
@@ -103,6 +104,8 @@ class tb_casc_env;
       if (chip.cs.num_slots != chips[0].cs.num_slots || chip.cs.rx_offset != chips[0].cs.rx_offset)
         report_error($sformatf("chip %s: stream differs from chip a", chip.name));
       chip.sink = new(chip.vif, chip.cs, link, chip.reset_events);
+      chip.sink.coverage = coverage;
+      coverage.sample_irq_trace(chip.cs);
       chip.host = new(chip.vif, chip.cs, coverage, chip.sink, chip.reset_events, sync);
       report_info($sformatf(
                   "case %s chip %s: R %0d L %0d, %0d slots, %0d operations, %0d results, %0d beats expected",
@@ -137,6 +140,7 @@ class tb_casc_env;
     fork
       link.run();
       marker.run();
+      coverage.watch(vif_a);
     join_none
     if (!pair)
       fork

@@ -66,6 +66,21 @@ class tb_expect;
   int beats;
 endclass
 
+// Model facts of one released crossing, from cover.txt
+class tb_cover_record;
+  int mode;
+  int order;
+  int classes;
+  int leaf_levels;
+  int depths;
+  int windows;
+  int candidates;
+  int passed;
+  int spy_causes;
+  int rate_end;
+  int partner;
+endclass
+
 class tb_case;
   string dir;
   int rx_offset;
@@ -76,6 +91,7 @@ class tb_case;
   tb_expect expects[$];
   tb_irq_change irq_changes[$];
   tb_axi_op op_at_line[int];
+  tb_cover_record cover_at[int];
 
   // First marker cycle, chosen by the host at SETUP_END
   longint m0 = -1;
@@ -129,7 +145,7 @@ class tb_case;
   endfunction
 
   function bit load();
-    return load_xings() && load_axi() && load_expect() && load_irq();
+    return load_xings() && load_axi() && load_expect() && load_irq() && load_cover();
   endfunction
 
   // xings.txt
@@ -421,6 +437,52 @@ class tb_case;
       irq_changes.push_back(change);
     end
     $fclose(fd);
+    return error_count == 0;
+  endfunction
+
+  // cover.txt
+  local function bit load_cover();
+    int fd;
+    string line;
+    string words[$];
+    int line_number = 0;
+    if (!open_file("cover.txt", fd)) return 0;
+
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      tb_cover_record record;
+      logic [63:0] hex[6];
+      int slot;
+      bit ok;
+      line_number++;
+      split_words(line, words);
+      if (words.size() == 0) continue;
+      if (words[0] != "D" || words.size() != 13) begin
+        parse_error("cover.txt", line_number, "expected 'D <slot>' and 11 fields");
+        continue;
+      end
+      record = new();
+      ok = parse_dec(words[1], slot) && parse_dec(words[2], record.mode) &&
+          parse_dec(words[3], record.order) && parse_dec(words[4], record.classes) &&
+          parse_dec(words[11], record.rate_end) && parse_dec(words[12], record.partner);
+      for (int i = 0; i < 6; i++) ok &= parse_hex(words[5+i], hex[i]);
+      if (!ok || cover_at.exists(slot)) begin
+        parse_error("cover.txt", line_number, "bad or repeated record");
+        continue;
+      end
+      record.leaf_levels = int'(hex[0]);
+      record.depths = int'(hex[1]);
+      record.windows = int'(hex[2]);
+      record.candidates = int'(hex[3]);
+      record.passed = int'(hex[4]);
+      record.spy_causes = int'(hex[5]);
+      cover_at[slot] = record;
+    end
+    $fclose(fd);
+    if (cover_at.num() != expects.size())
+      parse_error("cover.txt", line_number, $sformatf(
+                  "%0d records for %0d decisions", cover_at.num(), expects.size()));
     return error_count == 0;
   endfunction
 

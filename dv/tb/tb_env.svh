@@ -26,6 +26,8 @@ class tb_env;
     sink   = new(vif, cs, link, reset_events);
     host   = new(vif, cs, coverage, sink, reset_events);
     irq    = new(vif, cs);
+    sink.coverage = coverage;
+    irq.coverage = coverage;
     report_info($sformatf(
                 "case %s: R %0d L %0d, %0d slots, %0d operations, %0d decisions expected",
                 case_name,
@@ -44,6 +46,7 @@ class tb_env;
       marker.run();
       sink.run();
       irq.run();
+      coverage.watch(vif);
     join_none
     host.run();
   endtask

@@ -3,6 +3,7 @@
 class tb_irq_check;
   virtual tb_bdt_if vif;
   tb_case cs;
+  tb_cover coverage;
 
   int next;
   logic [AXI_DATA_W-1:0] status;
@@ -56,6 +57,7 @@ class tb_irq_check;
                          now_cycle
                      )
                      ));
+      if (coverage != null) coverage.sample_irq(status, change.status);
       status = change.status;
       enable = change.enable;
       next++;

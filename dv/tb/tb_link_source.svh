@@ -142,7 +142,7 @@ class tb_link_source;
       if (slot >= 0 && phase == 0) begin
         record = cs.slots[slot];
         for (int lane = 0; lane < NUM_LANES; lane++)
-        coverage.sample_lane(record.fault[lane], record.skew[lane]);
+        coverage.sample_lane(lane, record.fault[lane], record.skew[lane]);
       end
       @(negedge vif.clk_i);
     end

@@ -4,6 +4,7 @@ class tb_trigger_sink;
   virtual tb_bdt_if vif;
   tb_case cs;
   tb_link_source link;
+  tb_cover coverage;
   std::mailbox #(longint) reset_events;
 
   bit armed;
@@ -19,6 +20,7 @@ class tb_trigger_sink;
   int matched;
   bit reset_before;
   bit reset_flagged;
+  int last_bank = -1;
 
   function new(virtual tb_bdt_if vif, tb_case cs, tb_link_source link,
                std::mailbox#(longint) reset_events);
@@ -111,6 +113,10 @@ class tb_trigger_sink;
       end
       matched++;
       matched_expects.push_back(decision_at[now_cycle]);
+      if (coverage != null)
+        coverage.sample_decision(cs, entry.slot, vif.dec_word_o,
+                                 last_bank >= 0 && last_bank != int'(vif.dec_word_o[9]));
+      last_bank = int'(vif.dec_word_o[9]);
       if (vif.dec_word_o != entry.word)
         report_error($sformatf(
                      "slot %0d decision %08h (%s), expected %08h (%s)",
