@@ -87,6 +87,12 @@ def random_windows(rng, kind):
         return base_a, len_a, (base_a + len_a) % 64, 64 - len_a
     if kind == "narrow":
         return base_a, int(rng.integers(1, 9)), int(rng.integers(0, 64)), int(rng.integers(0, 9))
+    if kind == "a_only":
+        return base_a, int(rng.integers(1, 65)), int(rng.integers(0, 64)), 0
+    if kind == "b_only":
+        return base_a, 0, int(rng.integers(0, 64)), int(rng.integers(1, 65))
+    if kind == "zero":
+        return base_a, 0, int(rng.integers(0, 64)), 0
     if kind == "wide":
         return base_a, int(rng.integers(20, 65)), int(rng.integers(0, 64)), int(rng.integers(20, 65))
     if kind == "overlap":
