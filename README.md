@@ -68,8 +68,10 @@ ensemble.
 
 The ports, registers and timing are specified in
 [doc/interface.rst](doc/interface.rst), the reviews of the plan are kept in
-[doc/design_review.rst](doc/design_review.rst), and synthesis and the layout
-plan are described in [doc/implementation.rst](doc/implementation.rst).
+[doc/design_review.rst](doc/design_review.rst), synthesis and the layout
+plan are described in [doc/implementation.rst](doc/implementation.rst), and
+the functional cover points and the cases that hit them are listed in
+[doc/test_plan.rst](doc/test_plan.rst).
 Software uses the C header [sw/ashl_bdt_regs.h](sw/ashl_bdt_regs.h).
 
 ## Layout
@@ -104,7 +106,7 @@ the synthesis targets, the OpenROAD flow scripts with the ASAP7 platform.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers |
 | `make elab` | Yosys elaboration of both tops; fails on a latch, a loop, or an undriven or multiply driven net |
-| `make test` | model self-test, 11 unit testbenches and 53 top-level cases (40 on the standalone testbench, 13 on the cascade testbench), all on fixed seeds from random initial state with assertions on |
+| `make test` | model self-test, 11 unit testbenches and 55 top-level cases (42 on the standalone testbench, 13 on the cascade testbench), all on fixed seeds from random initial state with assertions on |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent (outside CI) |
 | `make synth-units` | synthesis and slow-corner timing of every unit alone (outside CI) |
