@@ -5,9 +5,9 @@ The block is checked by the top-level cases of ``dv/tests/cases`` on two
 testbenches, ``tb_top`` for the standalone top and ``tb_casc_top`` for a
 cascade pair or one cascade chip facing a partner model, and by the unit
 testbenches under ``dv/unit``. Every case compares each decision, monitoring
-beat, partial-score beat and ``irq_o`` cycle with the reference model, so a
-cover point only says that a situation was reached and checked. It does not
-add a check of its own.
+beat and partial-score beat with the reference model, and on the standalone
+testbench ``irq_o`` in every cycle, so a cover point only says that a
+situation was reached and checked. It does not add a check of its own.
 
 Both testbenches share one coverage class (``dv/tb/tb_cover.svh``) with a
 covergroup per feature below. Points seen at the ports are sampled by the
@@ -28,16 +28,17 @@ Collecting coverage
 
 Coverage needs the testbenches built with ``--coverage-user`` added to the
 usual Verilator flags. ``dv/tb/run_case.sh`` passes
-``+verilator+coverage+file+build/cases/<case>/coverage.dat`` to every run,
-so each case writes its own file, and the files are merged and checked with::
+``+verilator+coverage+file+build/cases/<case>/coverage.dat`` to every run
+(a cascade case writes one file for both chips), so each case writes its own
+file, and the files are merged and checked with::
 
-   verilator_coverage --write build/coverage/merged.dat build/cases/*/coverage.dat build/cases/*/*/coverage.dat
+   verilator_coverage --write build/coverage/merged.dat build/cases/*/coverage.dat
    dv/coverage/cover_points.py build/coverage/merged.dat
 
 ``cover_points.py`` lists every covergroup bin with its count. It fails when
 a bin is unhit and not listed in ``dv/coverage/cover_misses.txt`` with its
-reason, and when the file is missing, cannot be parsed or holds no
-covergroup bin. Bins of the cascade-only points stay at zero in a run of the
+reason, when a listed miss names no bin, and when the file is missing,
+cannot be parsed or holds no covergroup bin. Bins of the cascade-only points stay at zero in a run of the
 standalone cases alone, so the check is meant for the merged data of both
 testbenches.
 
