@@ -139,8 +139,8 @@ class tb_axi_host;
     end
   endtask
 
-  // The first reset cycle is A + 2, and the first cycle after a RELOCK or a clearing write is
-  // A + 3 or A + 2
+  // A reset set by a write accepted in A begins in A + 2. The first cycle after it is A + 3 for
+  // RELOCK, and A + 2 of the write that clears SOFT_RESET.
   local function void note_ctrl(tb_axi_op op);
     if (op.data[1] && !soft_reset) begin
       coverage.note_reset(RESET_RELOCK, op.accepted + 2, op.accepted + 3);
