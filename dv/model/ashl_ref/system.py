@@ -698,21 +698,24 @@ class Block:
             xid = data & 0xFFF
             if not self.locked or self.soft_reset or self.armed or self.draining:
                 return self.refuse()
-            current = self.current_slot_xid()
-            ahead = (xid - current) % 4096
-            if ahead < 4 or ahead > 2047:
+            outcomes = {4 <= (xid - current) % 4096 <= 2047 for current in self.arm_slot_xids()}
+            if len(outcomes) > 1:
+                raise ModelError("arm outcome depends on the slot that takes it")
+            if not outcomes.pop():
                 return self.refuse()
             self.armed = True
             self.armed_xid = xid
             return OKAY
         raise ModelError("SWAP_CTRL write without ARM or NOW")
 
-    def current_slot_xid(self):
-        """Sequencer ID of the slot holding the current cycle."""
+    def arm_slot_xids(self):
+        """Sequencer IDs of the slots that can take an arm performed now (A + 1). The
+        model store takes it by A + 3, so a slot that starts by then is a candidate too."""
         last = max(k for k in range(len(self.stream)) if slot_marker(k, self.stream) <= self.now)
-        if self.now - slot_marker(last, self.stream) > 9:
-            raise ModelError("arm too close to a slot boundary")
-        return self.stream[last].true_xid if self.locked else None
+        current = self.stream[last].true_xid
+        if self.now - slot_marker(last, self.stream) >= SLOT_CYCLES - 2:
+            return [current, (current + 1) % 4096]
+        return [current]
 
     def read(self, addr):
         regs = self.regs
