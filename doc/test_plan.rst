@@ -81,7 +81,7 @@ their own value. Fault kinds use the codes of ``xings.txt`` (0 none, 1 CRC,
      - ``xform_shapes`` (the only case with zero-length windows), ``swap``, ``softmax``
    * - bank swap
      - ``arm_cg``: an accepted arm in each phase of the slot; ``swap_cg``: a swap slot with clean frames and with a CRC error
-     - ``xform_shapes`` (phases 0 to 8), ``swap``, ``swap_crc``
+     - ``xform_shapes`` (phases 0 to 10), ``swap``, ``swap_crc``
    * - trigger bits
      - ``trigger_cg``: each of the 8 bits fired, vetoed and held back by the prescaler
      - ``lane_fault_grid`` (all 24), ``vetoes_menu``, ``rate_counters``
@@ -118,7 +118,6 @@ written. The arm phase is the phase of the slot in which the arm write is
 accepted. A swap is seen at the decision port as the first decision with the
 other bank tag, so a ``SWAP_CTRL.NOW`` in soft reset counts as well.
 
-Bins that no case can hit are listed in ``dv/coverage/cover_misses.txt``:
-the ``MISSING`` flag and interrupt source, which need a crossing released
-without its decision, and arms in phases 9 and 10, whose outcome the
-specification leaves open.
+Bins that no case can hit are listed in ``dv/coverage/cover_misses.txt``.
+They are the ``MISSING`` flag and interrupt source, which need a crossing
+released without its decision.
