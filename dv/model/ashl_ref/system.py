@@ -4,7 +4,7 @@ import heapq
 
 import numpy as np
 
-from . import datapath, image, monitor, playback, secded, xform
+from . import datapath, image, monitor, playback, secded, shape, xform
 
 SLOT_CYCLES = 11
 L_MIN = 76
@@ -227,6 +227,7 @@ class Block:
         self.playback = playback.Playback(self)
         self.refresh_lanes()
         self.expect = []
+        self.released = []
         self.events = []
         self.sequence = 0
         self.now = None
@@ -235,6 +236,7 @@ class Block:
         self.irq_trace = []
         self.irq_seen = (0, 0)
         self.irq_windows = []
+        self.shapes = [None, None]
         for k in range(len(stream)):
             self.push(slot_marker(k, stream), "slot", k)
         self.hardware_reset()
@@ -457,6 +459,7 @@ class Block:
         flags = crossing.flags
         result = crossing.result
         crossing.candidates = 0
+        crossing.passed = 0
         if flags:
             default = self.regs[DEFAULT_DECISION]
             trig, accept = default & 0xFF, (default >> 8) & 1
@@ -472,6 +475,7 @@ class Block:
                 crossing.candidates |= int(bool(candidate)) << bit
                 passed = candidate and ((ctrl >> 8) & 0xF & crossing.veto) == 0
                 if passed:
+                    crossing.passed |= 1 << bit
                     self.accumulators[bit] += 256
                     factor = max(prescale & 0xFFFF, 256)
                     if self.accumulators[bit] >= factor:
@@ -497,11 +501,19 @@ class Block:
         if crossing.flags & (1 << FLAG_LINK):
             self.raise_irq(IRQ_LINK_ERROR)
         crossing.entry = [crossing.slot, *crossing.word, 3]
+        crossing.shape = self.shape_of(crossing.bank)
         self.expect.append(crossing.entry)
+        self.released.append(crossing)
         self.cut_record(crossing, getattr(self, "reset_first", None))
         self.monitor.release(crossing)
         self.recent.append(crossing)
         self.recent = self.recent[-4:]
+
+    def shape_of(self, bank):
+        if self.shapes[bank] is None:
+            view = self.views[bank]
+            self.shapes[bank] = shape.model_shape(lambda address: view.decoded(address)[0])
+        return self.shapes[bank]
 
     def on_drain_end(self, time):
         if self.draining and self.drain_end == time:
@@ -668,11 +680,14 @@ class Block:
         self.regs[MODEL_INJECT_HI] = 0
         shadow = self.active_bank ^ 1
         self.stored[shadow][address] = (value, check)
+        self.shapes[shadow] = None
         self.views[shadow].invalidate(address)
         self.regs[MODEL_ADDR] = (address + 1) & 0xFFFF
         return OKAY
 
     def swap_write(self, data):
+        if data >> 30 & 3 == 3:
+            return self.refuse()
         if data >> 31 & 1:
             if not self.soft_reset or self.armed:
                 return self.refuse()
@@ -683,21 +698,24 @@ class Block:
             xid = data & 0xFFF
             if not self.locked or self.soft_reset or self.armed or self.draining:
                 return self.refuse()
-            current = self.current_slot_xid()
-            ahead = (xid - current) % 4096
-            if ahead < 4 or ahead > 2047:
+            outcomes = {4 <= (xid - current) % 4096 <= 2047 for current in self.arm_slot_xids()}
+            if len(outcomes) > 1:
+                raise ModelError("arm outcome depends on the slot that takes it")
+            if not outcomes.pop():
                 return self.refuse()
             self.armed = True
             self.armed_xid = xid
             return OKAY
         raise ModelError("SWAP_CTRL write without ARM or NOW")
 
-    def current_slot_xid(self):
-        """Sequencer ID of the slot holding the current cycle."""
+    def arm_slot_xids(self):
+        """Sequencer IDs of the slots that can take an arm performed now (A + 1). The
+        model store takes it by A + 3, so a slot that starts by then is a candidate too."""
         last = max(k for k in range(len(self.stream)) if slot_marker(k, self.stream) <= self.now)
-        if self.now - slot_marker(last, self.stream) > 9:
-            raise ModelError("arm too close to a slot boundary")
-        return self.stream[last].true_xid if self.locked else None
+        current = self.stream[last].true_xid
+        if self.now - slot_marker(last, self.stream) >= SLOT_CYCLES - 2:
+            return [current, (current + 1) % 4096]
+        return [current]
 
     def read(self, addr):
         regs = self.regs
