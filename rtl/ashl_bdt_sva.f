@@ -13,3 +13,4 @@ rtl/sva/ashl_mon_chk.sv
 rtl/sva/ashl_mon_rate_chk.sv
 rtl/sva/ashl_mon_spy_chk.sv
 rtl/sva/ashl_play_chk.sv
+rtl/sva/ashl_secded_chk.sv
