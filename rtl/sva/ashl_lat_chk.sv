@@ -13,10 +13,12 @@ module ashl_lat_chk
     input logic             slot_push_i,
     input logic             slot_pop_i,
     input logic             slot_empty_i,
+    input logic [XID_W-1:0] slot_head_xid_i,
     input logic             dec_push_i,
     input logic [XID_W-1:0] dec_push_xid_i,
     input logic             dec_pop_i,
     input logic             dec_empty_i,
+    input logic             matched_i,
     input logic             dec_valid_i,
     input logic [XID_W-1:0] dec_xid_i,
     input logic             mon_valid_i,
@@ -103,6 +105,27 @@ module ashl_lat_chk
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
       dec_push_i |-> ref_valid && (push_ahead == '0 || push_ahead[XID_W-1]));
 
+  // A slot whose own decision has arrived is released with it. We keep the
+  // ID of the last decision pushed for each low ID nibble, which is unique
+  // among the at most 16 slots waiting.
+  logic [SLOT_DEPTH-1:0]            decided;
+  logic [SLOT_DEPTH-1:0][XID_W-1:0] decided_xid;
+
+  always_ff @(posedge clk_i) begin
+    if (!dp_rst_ni) begin
+      decided <= '0;
+    end else begin
+      if (slot_pop_i) decided[slot_head_xid_i[3:0]] <= 1'b0;
+      if (dec_push_i) decided[dec_push_xid_i[3:0]] <= 1'b1;
+    end
+    if (dec_push_i) decided_xid[dec_push_xid_i[3:0]] <= dec_push_xid_i;
+  end
+
+  a_release_matched :
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
+      slot_pop_i && decided[slot_head_xid_i[3:0]]
+      && decided_xid[slot_head_xid_i[3:0]] == slot_head_xid_i |-> matched_i);
+
   // One release per T0, exactly L cycles later, with its own ID
   a_release_at_latency :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) dec_valid_i == t0_history[back]);
@@ -149,10 +172,12 @@ bind ashl_lat ashl_lat_chk #(
     .slot_push_i(slot_push),
     .slot_pop_i(slot_pop),
     .slot_empty_i(slot_empty),
+    .slot_head_xid_i(slot_head.xid),
     .dec_push_i(dec_push),
     .dec_push_xid_i(dec.ctx.xid),
     .dec_pop_i(dec_pop),
     .dec_empty_i(dec_empty),
+    .matched_i(matched),
     .dec_valid_i(dec_valid_o),
     .dec_xid_i(dec_word_o[DEC_WORD_W-1-:XID_W]),
     .mon_valid_i(mon_valid_o),

@@ -6,7 +6,11 @@ module ashl_model_chk
     input logic rst_ni,
     ashl_mreq_if.store mreq,
     ashl_bank_if.store bank,
-    ashl_load_if.store load
+    ashl_load_if.store load,
+    input logic soft_reset_i,
+    input logic [XID_W-1:0] arm_xid_i,
+    input logic now_taken_i,
+    input logic data_write_i
 );
 
   logic model_open;
@@ -48,6 +52,33 @@ module ashl_model_chk
       bank.slot_start && bank.tag != bank.active |=> bank.active == $past(
       bank.tag
   ) && mreq.swap_draining);
+  // The swap happens at the armed crossing and nowhere else, and otherwise the
+  // active bank moves only by SWAP_CTRL.NOW
+  logic armed_slot;
+
+  assign armed_slot = mreq.swap_armed && !soft_reset_i && bank.slot_start
+      && bank.slot_xid == arm_xid_i;
+
+  a_swap_only_armed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (bank.tag != bank.active) == armed_slot);
+
+  a_active_moves :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && !$stable(
+      bank.active
+  ) |-> $past(
+      armed_slot
+  ) || $past(
+      now_taken_i
+  ));
+
+  // A shadow write while armed or draining is refused and disarms
+  a_write_refused_disarms :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      data_write_i && (mreq.swap_armed || mreq.swap_draining) |=>
+      mreq.ack && mreq.err && !load.wr_valid && !mreq.swap_armed);
+
   a_done_after_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mreq.swap_done |-> $past(
       mreq.swap_draining
@@ -56,9 +87,13 @@ module ashl_model_chk
 endmodule
 
 bind ashl_model ashl_model_chk u_model_chk (
-    .clk_i (clk_i),
+    .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .mreq  (mreq),
-    .bank  (bank),
-    .load  (load)
+    .mreq(mreq),
+    .bank(bank),
+    .load(load),
+    .soft_reset_i(csr.soft_reset),
+    .arm_xid_i(arm_xid_q),
+    .now_taken_i(swap_now && !now_refused),
+    .data_write_i(data_access && op_we_q)
 );

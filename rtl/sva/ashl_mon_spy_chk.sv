@@ -18,7 +18,10 @@ module ashl_mon_spy_chk
     input logic             soft_reset_start_i,
     input logic             feat_write_i,
     input logic             tail_write_i,
-    input logic             read_i
+    input logic             read_i,
+    input logic             feat_half_i,
+    input logic [     15:0] record_half_i,
+    input logic [XID_W-1:0] newest_i
 );
 
   localparam logic [1:0] Idle = 2'd0;
@@ -115,6 +118,32 @@ module ashl_mon_spy_chk
       ctrl_write_i
   ) |-> state_i == Frozen);
 
+  // A frozen record is never written, and its position and count stay until
+  // a control write
+  logic [SPY_RECORDS-1:0] in_record;
+
+  always_comb begin
+    for (int n = 0; n < SPY_RECORDS; n++) begin
+      in_record[n] = 5'(newest_i[3:0] - 4'(n)) < count_i;
+    end
+  end
+
+  a_frozen_ring_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_i == Frozen && feat_valid_i && in_record[feat_nibble] |->
+      feat_half_i != record_half_i[feat_nibble]);
+
+  a_frozen_record_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      state_i
+  ) == Frozen && state_i == Frozen |-> $stable(
+      record_half_i
+  ) && $stable(
+      newest_i
+  ) && $stable(
+      count_i
+  ));
+
   a_soft_reset_stops :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       soft_reset_start_i
@@ -139,5 +168,8 @@ bind ashl_mon_spy ashl_mon_spy_chk u_spy_chk (
     .soft_reset_start_i(soft_reset_start),
     .feat_write_i      (feat.valid),
     .tail_write_i      (recording),
-    .read_i            (read_issue)
+    .read_i            (read_issue),
+    .feat_half_i       (feat_half),
+    .record_half_i     (record_half_q),
+    .newest_i          (newest_q)
 );

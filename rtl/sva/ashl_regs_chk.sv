@@ -5,7 +5,9 @@ module ashl_regs_chk
     input logic clk_i,
     input logic rst_ni,
     ashl_axil_if.slave axi,
-    ashl_mreq_if.regs mreq
+    ashl_mreq_if.regs mreq,
+    input logic write_refused_i,
+    input logic read_refused_i
 );
 
   logic aw_open;
@@ -75,6 +77,30 @@ module ashl_regs_chk
   a_one_response :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(axi.bvalid && axi.rvalid));
 
+  // The other half of a write is taken in either order
+  a_w_after_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_open && !w_open |-> axi.wready);
+  a_aw_after_w :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_open && !aw_open |-> axi.awready);
+
+  // Refusals answer SLVERR: a partial strobe, and every access the block or
+  // a page refuses
+  logic [3:0] strb_open;
+
+  always_ff @(posedge clk_i) begin
+    if (axi.wvalid && axi.wready) strb_open <= axi.wstrb;
+  end
+
+  a_partial_strobe_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi.bvalid && strb_open != 4'hF |-> axi.bresp == 2'b10);
+  a_write_refused_slverr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_refused_i |=> axi.bvalid && axi.bresp == 2'b10);
+  a_read_refused_slverr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_refused_i |=> axi.rvalid && axi.rresp == 2'b10);
+
   // Model requests
   a_model_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mreq.req |-> !model_open);
@@ -84,8 +110,14 @@ module ashl_regs_chk
 endmodule
 
 bind ashl_regs ashl_regs_chk u_regs_chk (
-    .clk_i (clk_i),
+    .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .axi   (axi),
-    .mreq  (mreq)
+    .axi(axi),
+    .mreq(mreq),
+    .write_refused_i((state_q == StWrite && wr_refuse)
+        || (state_q == StModel && mreq.ack && mreq.err && model_we_q)
+        || (state_q == StMon && rreq.err && rreq_we_q)),
+    .read_refused_i((state_q == StRead && rd_refuse)
+        || (state_q == StModel && mreq.ack && mreq.err && !model_we_q)
+        || (state_q == StMon && rreq.err && !rreq_we_q))
 );
