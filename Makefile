@@ -77,6 +77,12 @@ top-case-%:
 	mkdir -p $(BUILD)/results
 	SIMULATOR=$(BUILD)/tb/Vtb_top dv/tb/run_case.sh $* 2>&1 | tee $(BUILD)/results/case_$*.log; true
 
+.PHONY: formal
+
+# SymbiYosys proofs in dv/formal, two at a time; an undecided proof fails
+formal:
+	dv/formal/run.sh
+
 # Deliberate test bugs, applied to copies (see dv/mutants/mutants.tsv)
 mutants:
 	dv/mutants/run.sh

@@ -1,0 +1,156 @@
+// Sequencer, one lane and its elastic buffer under free link input, for the ebuf proof
+module ashl_rx_ebuf_formal
+  import ashl_pkg::*;
+#(
+    parameter int unsigned PTR_W = 4
+) (
+    input logic                   clk_i,
+    input logic                   dp_rst_ni,
+    input logic                   marker_i,
+    input logic [      XID_W-1:0] marker_xid_i,
+    input logic [RX_OFFSET_W-1:0] rx_offset_i,
+    input logic [     LANE_W-1:0] link_data_i,
+    input logic                   link_valid_i,
+    input logic                   link_sof_i
+);
+
+  localparam int unsigned Depth = 2 ** PTR_W;
+
+  logic                  win_run;
+  logic [   PHASE_W-1:0] win_phase;
+  logic [     XID_W-1:0] win_xid;
+  logic [     PTR_W-1:0] win_base;
+  logic                  rd_active;
+  logic [WORD_IDX_W-1:0] rd_word;
+  logic [     PTR_W-1:0] rd_base;
+  logic [     XID_W-1:0] rd_xid;
+  logic                  wr_en;
+  logic [     PTR_W-1:0] wr_base;
+  logic [WORD_IDX_W-1:0] wr_word;
+  obj_t                  wr_obj;
+  obj_t                  rd_obj;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ashl_rx_seq #(
+      .PTR_W(PTR_W)
+  ) u_seq (
+      .clk_i         (clk_i),
+      .rst_ni        (dp_rst_ni),
+      .marker_i      (marker_i),
+      .marker_xid_i  (marker_xid_i),
+      .rx_offset_i   (rx_offset_i),
+      .lane_enable_i ('1),
+      .bank_tag_i    (1'b0),
+      .locked_o      (),
+      .locked_evt_o  (),
+      .slot_start_o  (),
+      .slot_xid_o    (),
+      .marker_error_o(),
+      .win_run_o     (win_run),
+      .win_phase_o   (win_phase),
+      .win_xid_o     (win_xid),
+      .win_base_o    (win_base),
+      .rd_active_o   (rd_active),
+      .rd_word_o     (rd_word),
+      .rd_base_o     (rd_base),
+      .rd_xid_o      (rd_xid),
+      .rd_bank_o     (),
+      .rd_enable_o   (),
+      .rd_marker_o   (),
+      .t0_o          (),
+      .t0_xid_o      ()
+  );
+
+  ashl_rx_lane #(
+      .PTR_W(PTR_W)
+  ) u_lane (
+      .clk_i       (clk_i),
+      .rst_ni      (dp_rst_ni),
+      .link_data_i (link_data_i),
+      .link_valid_i(link_valid_i),
+      .link_sof_i  (link_sof_i),
+      .win_run_i   (win_run),
+      .win_phase_i (win_phase),
+      .win_xid_i   (win_xid),
+      .win_base_i  (win_base),
+      .judge_i     (rd_active && rd_word == WORD_IDX_W'(FRAME_WORDS - 1)),
+      .judge_half_i(rd_xid[0]),
+      .enable_i    (1'b1),
+      .lock_good_i (8'd1),
+      .lock_bad_i  (8'd1),
+      .wr_en_o     (wr_en),
+      .wr_base_o   (wr_base),
+      .wr_word_o   (wr_word),
+      .wr_obj_o    (wr_obj),
+      .error_o     (),
+      .unlocked_o  (),
+      .lock_lost_o (),
+      .locked_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  ashl_rx_ebuf #(
+      .PTR_W(PTR_W)
+  ) u_ebuf (
+      .clk_i    (clk_i),
+      .rst_ni   (dp_rst_ni),
+      .wr_en_i  (wr_en),
+      .wr_base_i(wr_base),
+      .wr_word_i(wr_word),
+      .wr_obj_i (wr_obj),
+      .rd_en_i  (rd_active),
+      .rd_base_i(rd_base),
+      .rd_word_i(rd_word),
+      .rd_obj_o (rd_obj)
+  );
+
+  // Start in reset; the receive offset is written only in soft reset
+  logic                   started_q = 1'b0;
+  logic [RX_OFFSET_W-1:0] rx_offset_q;
+
+  always_ff @(posedge clk_i) begin
+    started_q   <= 1'b1;
+    rx_offset_q <= rx_offset_i;
+  end
+
+  always_comb begin
+    if (!started_q) assume (!dp_rst_ni);
+    assume (rx_offset_i >= RX_OFFSET_W'(RX_OFFSET_MIN));
+    if (started_q && dp_rst_ni) assume (rx_offset_i == rx_offset_q);
+  end
+
+  // Shadow of every entry with the crossing base that wrote it
+  logic [Depth-1:0]            held_q;
+  logic [Depth-1:0][PTR_W-1:0] owner_q;
+  logic [PTR_W-1:0]            wr_ptr;
+  logic [PTR_W-1:0]            rd_ptr;
+
+  assign wr_ptr = wr_base + PTR_W'(wr_word);
+  assign rd_ptr = rd_base + PTR_W'(rd_word);
+
+  always_ff @(posedge clk_i) begin
+    if (!dp_rst_ni) begin
+      held_q <= '0;
+    end else begin
+      if (rd_active) held_q[rd_ptr] <= 1'b0;
+      if (wr_en) begin
+        held_q[wr_ptr]  <= 1'b1;
+        owner_q[wr_ptr] <= wr_base;
+      end
+    end
+  end
+
+  always_comb begin
+    if (started_q && dp_rst_ni) begin
+      // Overflow: a word overwrites one of another crossing not yet read
+      assert (!(wr_en && held_q[wr_ptr] && owner_q[wr_ptr] != wr_base));
+
+      // Underflow: a word arrives after its read
+      assert (!(wr_en && rd_active && wr_base == rd_base && wr_word <= rd_word));
+
+      // A read finds a word of another crossing
+      assert (!(rd_active && held_q[rd_ptr] && owner_q[rd_ptr] != rd_base));
+    end
+  end
+
+endmodule
