@@ -78,7 +78,8 @@ test or run that covers the case. Test cases are the JSON files in
      - A refused shadow write disarms the swap and sets a sticky error. A
        model write is acknowledged only after it lands. The soft reset leaves
        the load path alone.
-     - ``arm_mid_load``, ``soft_reset_swap``
+     - ``arm_mid_load``, ``soft_reset_swap``; ``model`` proofs (a refused
+       write disarms, no load into the drained bank)
    * - Writing the cascade wait point under traffic moved the path, so a
        crossing reached the adder twice or not at all.
      - medium
@@ -123,7 +124,7 @@ test or run that covers the case. Test cases are the JSON files in
      - Every banked item is stored with SECDED and checked in the unit that
        uses it.
      - ``global_item_errors``, ``model_errors``; feature, tree and
-       transform unit tests
+       transform unit tests; ``secded_item`` and ``secded_pair`` proofs
 
 Cascade variant and monitor
 ---------------------------
@@ -161,7 +162,8 @@ stood, and the specification now carries the fix.
      - The freeze happens first; a soft reset keeps the buffer frozen, and
        ``ARM`` or ``STOP`` discards it.
      - specified and followed by the model; no case places the two in one
-       cycle
+       cycle; ``spy`` proof (a frozen record stays until a ``SPY_CTRL``
+       write)
    * - An ``ARM`` written while the soft reset was held could be kept or
        lost.
      - medium

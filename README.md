@@ -106,6 +106,7 @@ the synthesis targets, the OpenROAD flow scripts with the ASAP7 platform.
 | `make elab` | Yosys elaboration of both tops; fails on a latch, a loop, or an undriven or multiply driven net |
 | `make test` | model self-test, 11 unit testbenches and 53 top-level cases (40 on the standalone testbench, 13 on the cascade testbench), all on fixed seeds from random initial state with assertions on |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
+| `make formal` | SymbiYosys proofs of SECDED, the model store, the register block, the cascade alignment buffer and the spy buffer (see `dv/README.rst`) |
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent (outside CI) |
 | `make synth-units` | synthesis and slow-corner timing of every unit alone (outside CI) |
 | `make synth` | full-size synthesis of a top with one engine definition, and its timing (outside CI) |
@@ -193,7 +194,9 @@ sorter and transform figures come from an earlier run on the same RTL.
 - The model cannot combine a marker phase move with playback.
 - A queued decision with another crossing ID behind the head of the latency
   controller's queue is ruled out by the bound assertion `a_dec_not_ahead` in
-  simulation, not by a proof.
+  simulation, not by a proof. The latency controller and elastic buffer
+  proofs in `dv/formal` are not decided in a time that CI can spend, so
+  `make formal` does not run them (see `dv/README.rst`).
 - The receiver's unit testbench checks against a reference written together
   with the unit. The top-level cases, whose model was written from the
   specification alone, check the receiver independently.
