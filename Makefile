@@ -8,34 +8,51 @@ CASC_F := rtl/ashl_bdt_cascade_top.f
 CASC_SVA_F := rtl/ashl_bdt_cascade_sva.f
 MACROS := dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv
 UNITS := secded rx sort feat tree xform lat regs casc mon play
-SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
-	-j $(JOBS) --build-jobs $(JOBS) -O1
+CASES := $(basename $(notdir $(wildcard dv/tests/cases/*.json)))
 export TMPDIR := /tmp
 
-.PHONY: ci all lint elab test unit-tests tb-build tb-casc-build top-tests model-selftest mutants mutant-equiv synth-units synth clean
+# Simulation builds, instrumented for coverage
+# Verilator only writes the C++, and the compile runs as a sub-make so that every build
+# shares the job limit of the calling make (make -j) and goes through ccache. The unit
+# benches run for seconds, so their C++ is compiled without optimization, which takes
+# about 40% less compile time.
+COVERAGE ?= --coverage-line --coverage-user
+UNIT_OPT ?= -O0
+SIM_FLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial unique -Wno-fatal -O1 $(COVERAGE)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_NOHASHDIR := 1
+OBJCACHE := $(shell command -v ccache)
+SIM_CXX = $(MAKE) -C $(1) -f V$(2).mk OBJCACHE=$(OBJCACHE) $(3)
+
+.PHONY: ci all lint elab test unit-tests tb-build tb-casc-build top-tests model-selftest coverage mutants mutant-equiv synth-units synth clean
 
 all: lint elab test
 
-# Verilator -Wall and slang on both shipped tops; waivers live in dv/lint/verilator.vlt
-lint:
-	verilator --lint-only -Wall dv/lint/verilator.vlt -f $(RTL_F) $(MACROS) --top-module ashl_bdt_top
-	verilator --lint-only -Wall dv/lint/verilator.vlt -f $(RTL_F) -f $(SVA_F) $(MACROS) --top-module ashl_bdt_top
-	slang --top ashl_bdt_top -f $(RTL_F) $(MACROS)
-	slang --top ashl_bdt_top -f $(RTL_F) -f $(SVA_F) $(MACROS)
-	verilator --lint-only -Wall dv/lint/verilator.vlt -f $(CASC_F) $(MACROS) --top-module ashl_bdt_cascade_top
-	verilator --lint-only -Wall dv/lint/verilator.vlt -f $(CASC_F) -f $(CASC_SVA_F) $(MACROS) --top-module ashl_bdt_cascade_top
-	slang --top ashl_bdt_cascade_top -f $(CASC_F) $(MACROS)
-	slang --top ashl_bdt_cascade_top -f $(CASC_F) -f $(CASC_SVA_F) $(MACROS)
+# Verilator -Wall and slang on both shipped tops, with and without the checkers;
+# waivers live in dv/lint/verilator.vlt
+LINT_TOP_bdt := ashl_bdt_top
+LINT_TOP_casc := ashl_bdt_cascade_top
+LINT_FILES_bdt := -f $(RTL_F) $(MACROS)
+LINT_FILES_bdt-sva := -f $(RTL_F) -f $(SVA_F) $(MACROS)
+LINT_FILES_casc := -f $(CASC_F) $(MACROS)
+LINT_FILES_casc-sva := -f $(CASC_F) -f $(CASC_SVA_F) $(MACROS)
+LINT_SETS := bdt bdt-sva casc casc-sva
+
+lint: $(addprefix lint-verilator-,$(LINT_SETS)) $(addprefix lint-slang-,$(LINT_SETS))
+
+lint-verilator-%:
+	verilator --lint-only -Wall dv/lint/verilator.vlt $(LINT_FILES_$*) --top-module $(LINT_TOP_$(subst -sva,,$*))
+
+lint-slang-%:
+	slang --top $(LINT_TOP_$(subst -sva,,$*)) $(LINT_FILES_$*)
 
 # Yosys elaboration of both tops: no latch, loop, undriven or multiply driven net
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 
-# Unit testbenches, then the top-level cases; the builds run side by side
-test: model-selftest
-	$(MAKE) -j 4 JOBS=2 tb-build tb-casc-build unit-tests
-	$(MAKE) top-tests
+# Model self-test, unit benches and both testbench builds side by side, then the top-level cases
+test: top-tests unit-tests model-selftest
 	@dv/summary.sh $(BUILD)/results
 
 model-selftest:
@@ -45,16 +62,20 @@ model-selftest:
 unit-tests: $(addprefix unit-,$(UNITS))
 
 unit-%:
-	@mkdir -p $(BUILD)/results
+	@mkdir -p $(BUILD)/results $(BUILD)/coverage
 	@echo "building unit testbench $*"
-	@verilator $(SIM_FLAGS) -Mdir $(BUILD)/unit_$* -f dv/unit/$*/tb.f --top-module tb_$* > $(BUILD)/unit_$*.build.log 2>&1 \
+	@{ verilator $(SIM_FLAGS) -Mdir $(BUILD)/unit_$* -f dv/unit/$*/tb.f --top-module tb_$* \
+	  && $(call SIM_CXX,$(BUILD)/unit_$*,tb_$*,OPT_FAST=$(UNIT_OPT) OPT_GLOBAL=$(UNIT_OPT)); } > $(BUILD)/unit_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit_$*.build.log; echo "$*: 0 passed, 1 failed (build)" > $(BUILD)/results/unit_$*.log; exit 0; }
-	$(BUILD)/unit_$*/Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 2>&1 | tee $(BUILD)/results/unit_$*.log; true
+	@rm -f $(BUILD)/coverage/unit_$*.dat
+	$(BUILD)/unit_$*/Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 +verilator+coverage+file+$(BUILD)/coverage/unit_$*.dat \
+	  2>&1 | tee $(BUILD)/results/unit_$*.log; true
 
 tb-build:
 	@mkdir -p $(BUILD)/tb
 	@echo "building top-level testbench"
-	@verilator $(SIM_FLAGS) -Mdir $(BUILD)/tb -f $(RTL_F) -f $(SVA_F) $(MACROS) -f dv/tb/tb.f --top-module tb_top > $(BUILD)/tb/build.log 2>&1 \
+	@{ verilator $(SIM_FLAGS) -Mdir $(BUILD)/tb -f $(RTL_F) -f $(SVA_F) $(MACROS) -f dv/tb/tb.f --top-module tb_top \
+	  && $(call SIM_CXX,$(BUILD)/tb,tb_top); } > $(BUILD)/tb/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/tb/build.log; exit 1; }
 
 # A failed build leaves no simulator, so every cascade case fails
@@ -62,14 +83,23 @@ tb-casc-build:
 	@mkdir -p $(BUILD)/tb_casc
 	@rm -f $(BUILD)/tb_casc/Vtb_casc_top
 	@echo "building cascade testbench"
-	@verilator $(SIM_FLAGS) -Mdir $(BUILD)/tb_casc -f $(CASC_F) -f $(CASC_SVA_F) $(MACROS) -f dv/tb/tb_casc.f --top-module tb_casc_top > $(BUILD)/tb_casc/build.log 2>&1 \
+	@{ verilator $(SIM_FLAGS) -Mdir $(BUILD)/tb_casc -f $(CASC_F) -f $(CASC_SVA_F) $(MACROS) -f dv/tb/tb_casc.f --top-module tb_casc_top \
+	  && $(call SIM_CXX,$(BUILD)/tb_casc,tb_casc_top); } > $(BUILD)/tb_casc/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/tb_casc/build.log; echo "cascade testbench not built, see $(BUILD)/tb_casc/build.log"; }
 
-top-tests:
-	@test -x $(BUILD)/tb/Vtb_top || $(MAKE) tb-build
-	@test -x $(BUILD)/tb_casc/Vtb_casc_top || $(MAKE) tb-casc-build
+top-tests: tb-build tb-casc-build
 	mkdir -p $(BUILD)/results
 	dv/tb/run_all.sh $(BUILD) 2>&1 | tee $(BUILD)/results/top.log; true
+
+# Line, branch and covergroup coverage of the instrumented runs of make test, merged
+COVERAGE_DATA := $(UNITS:%=$(BUILD)/coverage/unit_%.dat) $(CASES:%=$(BUILD)/cases/%/coverage.dat)
+
+coverage:
+	@for data in $(COVERAGE_DATA); do [ -s $$data ] || { echo "coverage: $$data is missing, run make test first"; exit 1; }; done
+	@echo "merging $(words $(COVERAGE_DATA)) coverage files"
+	@verilator_coverage --write $(BUILD)/coverage/merged.dat $(COVERAGE_DATA)
+	python3 dv/coverage/report.py $(BUILD)/coverage/merged.dat dv/coverage/exclusions.txt $(BUILD)/coverage
+	python3 dv/coverage/cover_points.py $(BUILD)/coverage/merged.dat
 
 # One standalone top-level case, for the mutants whose test is a case
 top-case-%:
@@ -79,7 +109,7 @@ top-case-%:
 
 # Deliberate test bugs, applied to copies (see dv/mutants/mutants.tsv)
 mutants:
-	dv/mutants/run.sh
+	+dv/mutants/run.sh
 
 # Equivalence proofs of the mutants listed in dv/mutants/equivalent.tsv (outside CI)
 mutant-equiv:
@@ -112,9 +142,12 @@ clean:
 	rm -rf $(BUILD)
 
 
-# Everything CI runs, in order
+# Everything CI runs, in order, each stage timed. Lint and elab run side by side. The
+# mutants come last because their builds take the unchanged C++ from the compiler cache
+# that the test builds filled.
 ci:
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) test
-	$(MAKE) mutants
+	time $(MAKE) -j$(JOBS) -Otarget lint elab
+	time $(MAKE) -j$(JOBS) test
+	time $(MAKE) coverage
+	time $(MAKE) formal
+	time $(MAKE) -j$(JOBS) mutants

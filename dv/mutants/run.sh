@@ -27,8 +27,9 @@ run_one() {
     return
   fi
   log=$copy/run.log
-  timeout 1200 make -C "$copy" BUILD=build JOBS=2 "$test" > "$log" 2>&1
+  timeout 3600 make -C "$copy" BUILD=build "$test" > "$log" 2>&1
   status=$?
+  rm -rf "$copy"/build/{unit_*,tb,tb_casc}
   if [ $status -eq 124 ]; then
     echo "$id: ERROR wall-clock time-out ($unit, $test)"
   elif grep -qs '(build)' "$copy"/build/results/*.log; then
@@ -49,6 +50,9 @@ if [ "${1:-}" = --one ]; then
   exit 0
 fi
 
+# Every copy compiles through the main compiler cache, and most of a mutant's
+# C++ is the same as in the main build of its test
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 mkdir -p "$work"
 if [ $# -gt 0 ]; then
   ids=("$@")
@@ -57,7 +61,7 @@ else
   mapfile -t ids < <(awk -F'\t' 'NR == FNR { ci[$1] = 1; next } /^M/ && ci[$2] { print ($8 ~ /^top-/ ? 0 : 1) "\t" $1 }' \
     dv/mutants/ci_units.txt "$table" | sort -k1,1n -s | cut -f2)
 fi
-results=$(printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-4}" -n 1 "$0" --one | sort)
+results=$(printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-${JOBS:-$(nproc)}}" -n 1 "$0" --one | sort)
 printf '%s\n' "$results"
 
 killed=$(grep -c ': killed' <<< "$results")

@@ -34,8 +34,9 @@ for argument in "$@"; do
   # takes a zero seed as a request for a random one
   seed=$(python3 -c 'import json, sys; print(int(json.load(open(sys.argv[1])).get("seed", 1)) & 0x7fffffff)' "$json")
   [ "$seed" -ne 0 ] || seed=1
+  rm -f "$out/coverage.dat"
   "$simulator" +case="$out" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    >"$out/sim.log" 2>&1
+    +verilator+coverage+file+"$out/coverage.dat" >"$out/sim.log" 2>&1
   result=$(grep -m1 "^case $name: " "$out/sim.log")
   [ -n "$result" ] || result="case $name: FAIL (no result line, see $out/sim.log)"
   echo "$result"
