@@ -63,11 +63,11 @@ unit-tests: $(addprefix unit-,$(UNITS))
 
 unit-%:
 	@mkdir -p $(BUILD)/results $(BUILD)/coverage
+	@rm -f $(BUILD)/coverage/unit_$*.dat
 	@echo "building unit testbench $*"
 	@{ verilator $(SIM_FLAGS) -Mdir $(BUILD)/unit_$* -f dv/unit/$*/tb.f --top-module tb_$* \
 	  && $(call SIM_CXX,$(BUILD)/unit_$*,tb_$*,OPT_FAST=$(UNIT_OPT) OPT_GLOBAL=$(UNIT_OPT)); } > $(BUILD)/unit_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit_$*.build.log; echo "$*: 0 passed, 1 failed (build)" > $(BUILD)/results/unit_$*.log; exit 0; }
-	@rm -f $(BUILD)/coverage/unit_$*.dat
 	$(BUILD)/unit_$*/Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 +verilator+coverage+file+$(BUILD)/coverage/unit_$*.dat \
 	  2>&1 | tee $(BUILD)/results/unit_$*.log; true
 

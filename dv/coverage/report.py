@@ -53,7 +53,7 @@ def read_points(path):
 
             # One point per source location, summed over instances and runs
             key = (fields["f"], int(fields["l"]), fields["n"], fields["t"], fields.get("o", ""),
-                   fields.get("S", fields["l"]))
+                   fields["l"] + "," + fields.get("S", fields["l"]))
             points[key] += int(match.group(2))
     return points
 
@@ -75,7 +75,7 @@ def main():
     rules = read_exclusions(exclusion_file)
     points = read_points(merged)
 
-    # Lines are counted from the spans of line and branch points, branches from branch points
+    # A point covers its own line and its span
     lines = defaultdict(int)
     branches = defaultdict(lambda: [0, 0])
     for (path, line, _, kind, _, spans), count in points.items():

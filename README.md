@@ -95,16 +95,29 @@ The test command is
 make ci
 ```
 
-It runs `make lint`, `make elab`, `make test` and `make mutants` in turn, and
-`.ci/run` installs the Python packages and calls it. The tools are Verilator
-5.052, slang, Yosys with `read_slang`, Python 3 with NumPy and SciPy, and, for
-the synthesis targets, the OpenROAD flow scripts with the ASAP7 platform.
+It runs `make lint` and `make elab` side by side, then `make test`,
+`make coverage`, `make formal` and `make mutants`, and prints the time of each
+stage. `.ci/run` installs the Python packages and ccache and calls it. The
+tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy
+and SciPy, ccache, and, for the synthesis targets, the OpenROAD flow scripts
+with the ASAP7 platform.
+
+Every simulation build writes its C++ with Verilator and compiles it in a
+sub-make through ccache, so all builds share the job limit of the calling make
+(`JOBS`, the number of cores by default) and a single cache in `build/ccache`.
+Run the test targets with `-j`, for example `make -j8 test`, or they build one
+file at a time. The builds are instrumented for coverage, so `make test` also
+leaves the coverage data that `make coverage` merges. A mutant copy builds
+with the same flags and finds most of its C++ in the cache (36 of 37 files
+for a receiver mutant), so `make mutants` must run after `make test` to be
+fast.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers |
 | `make elab` | Yosys elaboration of both tops; fails on a latch, a loop, or an undriven or multiply driven net |
 | `make test` | model self-test, 11 unit testbenches and 53 top-level cases (40 on the standalone testbench, 13 on the cascade testbench), all on fixed seeds from random initial state with assertions on |
+| `make coverage` | merged line, branch and covergroup coverage of the runs of `make test`; fails below 90% of lines or branches of `rtl/` or on an unhit covergroup bin that is not a known miss |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent (outside CI) |
 | `make synth-units` | synthesis and slow-corner timing of every unit alone (outside CI) |
@@ -123,7 +136,7 @@ the synthesis targets, the OpenROAD flow scripts with the ASAP7 platform.
 | scores and trigger bits | bit-exact with the model | bit-exact in every passing case; 528-tree pair sums bit-exact | `make test` (`casc_pair_random`, `casc_pair_trained`) |
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case | `make test` |
 | mutants | every one killed, at most two waived | 40 rows: 37 killed, 2 proved equivalent (`make mutant-equiv`), 1 waived | `make mutants`, `make mutant-equiv` |
-| CI time | about ten minutes for lint, elab and test | 43.6 min for the whole `.ci/run` on a clean clone, on 8 cores shared with a synthesis run: `make lint` and `make elab` 6.3, unit tests and the two testbench builds 19.2, the 53 cases 2.7, the mutants 15.4 | `.ci/run` |
+| CI time | about ten minutes for lint, elab and test | not measured in full, because the machine was shared with a load of 30 to 40 processes: on 8 cores, `make lint` and `make elab` side by side 657 s (455 CPU-s), and `make test` was stopped after 45 min with the unit benches done and 68 of the 435 testbench C++ files compiled; on 2 cores (`taskset -c 0,1`, `JOBS=2`), lint and elab 2253 s (393 CPU-s); 37 mutant rows with the cache of the test builds MUTANT_FIGURE | `make ci` stages, run one by one on a clean clone |
 
 Worst setup slack of every unit alone after synthesis, at the slow corner
 (WC) and 2273 ps, without wires and with every port given a fifth of the
@@ -167,11 +180,25 @@ sorter and transform figures come from an earlier run on the same RTL.
   make target and has not been synthesized. The injector's per-lane CRC and
   its select register, which fans out to about 1,000 multiplexers, are the
   likely critical paths.
-- CI takes about 44 minutes on a shared machine, well over the aim of ten
-  minutes for lint, elab and test. The testbench builds and the mutants take
-  most of it.
-- The coverage and formal targets are not written yet. They are due now that
-  every unit runs at the top level.
+- The CI time has not been measured in full since the builds were reorganized.
+  Both timing runs were stopped in `make test` while the two coverage-instrumented
+  testbenches were still compiling, on a machine with a load of 30 to 40. The
+  instrumented standalone testbench is 94 MB of C++ in 170 files, and its
+  compile time is the largest unknown. If it is too slow, its C++ can be built
+  at `-O1` instead of Verilator's `-Os`, which needs a measurement of the case
+  run times as well.
+- `make coverage` has not completed a run, for the same reason. The data of
+  the 11 unit benches alone, from the same builds, gives 99.8% of lines (2205
+  of 2209) and 97.8% of branches (671 of 686) of the RTL files that the unit
+  benches hold. The files in `rtl/top`, the standalone score path and the
+  monitor wrapper are only simulated by the top-level cases and are not in
+  these figures.
+- Verilator 5.052 never counts the `if` arm of an `if` whose body is a
+  `return`, even when the arm runs, as a small example shows. All 15 unhit
+  branches of the unit data are of this kind, in `is_valid_item` of
+  `ashl_model` and `count_next` of `ashl_regs`. They stay in the branch figure.
+- `make ci` calls `make formal`, which is not written yet, so CI fails at that
+  stage until it is.
 - A host access in the first cycle after a soft reset ends cannot be made,
   because the clearing write's own response has to be taken first. The cases
   make the first access that the protocol allows (`soft_reset_first_cycle`),
