@@ -136,7 +136,7 @@ fast.
 | scores and trigger bits | bit-exact with the model | bit-exact in every passing case; 528-tree pair sums bit-exact | `make test` (`casc_pair_random`, `casc_pair_trained`) |
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case | `make test` |
 | mutants | every one killed, at most two waived | 40 rows: 37 killed, 2 proved equivalent (`make mutant-equiv`), 1 waived | `make mutants`, `make mutant-equiv` |
-| CI time | about ten minutes for lint, elab and test | not measured in full, because the machine was shared with a load of 30 to 40 processes: on 8 cores, `make lint` and `make elab` side by side 657 s (455 CPU-s), and `make test` was stopped after 45 min with the unit benches done and 68 of the 435 testbench C++ files compiled; on 2 cores (`taskset -c 0,1`, `JOBS=2`), lint and elab 2253 s (393 CPU-s); 37 mutant rows with the cache of the test builds MUTANT_FIGURE | `make ci` stages, run one by one on a clean clone |
+| CI time | about ten minutes for lint, elab and test | Not measured in full, because the machine was shared with a load of 30 to 40. On 8 cores, `make lint` and `make elab` side by side took 657 s (455 CPU-s), and `make test` was stopped after 45 min with the unit benches done and 68 of the 435 testbench C++ files compiled. The 39 mutant rows other than M32, using the cache of those unit builds, took 1716 s (1749 CPU-s). On 2 cores (`taskset -c 0,1`, `JOBS=2`), lint and elab took 2253 s (393 CPU-s). | `make ci` stages run one by one on a clean clone |
 
 Worst setup slack of every unit alone after synthesis, at the slow corner
 (WC) and 2273 ps, without wires and with every port given a fifth of the
@@ -182,11 +182,14 @@ sorter and transform figures come from an earlier run on the same RTL.
   likely critical paths.
 - The CI time has not been measured in full since the builds were reorganized.
   Both timing runs were stopped in `make test` while the two coverage-instrumented
-  testbenches were still compiling, on a machine with a load of 30 to 40. The
-  instrumented standalone testbench is 94 MB of C++ in 170 files, and its
-  compile time is the largest unknown. If it is too slow, its C++ can be built
-  at `-O1` instead of Verilator's `-Os`, which needs a measurement of the case
-  run times as well.
+  testbenches were still compiling, on a machine with a load of 30 to 40, and
+  mutant M32 (a top-level case) was left out of the mutant timing. The
+  instrumented standalone testbench is 94 MB of C++ in 170 files and the
+  cascade testbench 191 MB in 265 files. The optimized part compiled at about
+  13 CPU-s per MB, so the two need at least 37 CPU-min, which is the largest
+  part of CI. If that is too slow, they can be compiled at `-O1` instead of
+  Verilator's `-Os`, which needs a measurement of the case run times as well.
+  The switch of the tree unit bench back to `-Os` was not timed.
 - `make coverage` has not completed a run, for the same reason. The data of
   the 11 unit benches alone, from the same builds, gives 99.8% of lines (2205
   of 2209) and 97.8% of branches (671 of 686) of the RTL files that the unit
