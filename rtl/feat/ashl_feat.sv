@@ -1,13 +1,16 @@
 // Feature former. Each of the 32 units computes feature u for beat 0 and
 // feature u+32 for beat 1, one cycle apart, so the sorted crossing is held for
-// the second beat. Definitions are decoded per unit from the crossing's bank,
-// and model errors are gathered so that beat 1 carries the final flags.
+// the second beat. The bank tag is taken from the last word the receiver hands
+// to the sorter, which is exactly LAT_SORT cycles ahead of the sorted crossing,
+// so every unit decodes its definition in the cycle before each pick. Model
+// errors are gathered so that beat 1 carries the final flags.
 module ashl_feat
   import ashl_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
     input logic dp_rst_ni,
+    ashl_obj_if.snk obj,
     ashl_sorted_if.snk sorted,
     ashl_load_if.feat load,
     ashl_feat_if.src feat
@@ -61,6 +64,31 @@ module ashl_feat
   assign src_sum   = second_q ? hold_sum_q : sorted.sum;
   assign src_count = second_q ? hold_count_q : sorted.count;
 
+  // Bank look-ahead
+  logic [LAT_SORT-1:0] ahead_valid_q;
+  logic [LAT_SORT-1:0] ahead_bank_q;
+  logic def_en;
+  logic def_beat;
+  logic def_bank;
+
+  always_ff @(posedge clk_i) begin
+    if (!dp_rst_ni) begin
+      ahead_valid_q <= '0;
+    end else begin
+      ahead_valid_q <= {ahead_valid_q[LAT_SORT-2:0], obj.valid && obj.eof};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ahead_bank_q <= {ahead_bank_q[LAT_SORT-2:0], obj.ctx.bank};
+  end
+
+  // Beat 1 is decoded in the cycle the sorter presents the crossing. The
+  // select uses our own copy of that valid to keep the port off the path.
+  assign def_beat = ahead_valid_q[LAT_SORT-1];
+  assign def_en   = ahead_valid_q[LAT_SORT-2] || def_beat;
+  assign def_bank = def_beat ? ahead_bank_q[LAT_SORT-1] : ahead_bank_q[LAT_SORT-2];
+
   // Stage control and context
   logic pick_valid_q;
   logic mult_valid_q;
@@ -104,9 +132,10 @@ module ashl_feat
 
     ashl_feat_unit u_unit (
         .clk_i     (clk_i),
+        .def_en_i  (def_en),
+        .def_beat_i(def_beat),
+        .def_bank_i(def_bank),
         .stage_en_i({add_valid_q, mult_valid_q, pick_valid_q, pick_en}),
-        .beat_i    (second_q),
-        .bank_i    (src_ctx.bank),
         .top_i     (src_top),
         .sum_i     (src_sum),
         .count_i   (src_count),

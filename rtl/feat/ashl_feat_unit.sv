@@ -1,15 +1,17 @@
 // One feature unit, two features per crossing in consecutive cycles.
-// The definition words of the crossing's bank are decoded in the cycle the
-// raw value is picked. The 24x16 product is formed as two partial products and
-// summed in the next cycle, and the last stage does the rounding shift, offset
-// and saturation together, with the round bit entering the offset add as a carry.
+// The definition words of the next pick are selected and decoded a cycle ahead
+// into a definition register, so the pick cycle only selects the raw value.
+// The 24x16 product is formed as two partial products and summed in the next
+// cycle, and the last stage does the rounding shift, offset and saturation
+// together, with the round bit entering the offset add as a carry.
 module ashl_feat_unit
   import ashl_pkg::*;
 (
     input logic clk_i,
+    input logic def_en_i,
+    input logic def_beat_i,
+    input logic def_bank_i,
     input logic [3:0] stage_en_i,
-    input logic beat_i,
-    input logic bank_i,
     input obj_t [NUM_TYPES-1:0][TOP_N-1:0] top_i,
     input logic [NUM_TYPES-1:0][SUM_W-1:0] sum_i,
     input logic [NUM_TYPES-1:0][COUNT_W-1:0] count_i,
@@ -49,7 +51,7 @@ module ashl_feat_unit
     logic signed [FEAT_W-1:0] offset;
   } def_b_t;
 
-  // Definition decode
+  // Definition decode, one cycle ahead of the pick
   logic [WORD_CW_W-1:0] cw_a;
   logic [WORD_CW_W-1:0] cw_b;
   def_a_t def_a;
@@ -59,8 +61,8 @@ module ashl_feat_unit
   logic dbe_a;
   logic dbe_b;
 
-  assign cw_a = def_a_i[bank_i][beat_i];
-  assign cw_b = def_b_i[bank_i][beat_i];
+  assign cw_a = def_a_i[def_bank_i][def_beat_i];
+  assign cw_b = def_b_i[def_bank_i][def_beat_i];
 
   ashl_secded_dec #(
       .DATA_W(ITEM_W)
@@ -82,24 +84,39 @@ module ashl_feat_unit
       .dbe_o  (dbe_b)
   );
 
+  // Definition register
+  def_a_t def_a_q;
+  def_b_t def_b_q;
+  logic   def_sbe_q;
+  logic   def_dbe_q;
+
+  always_ff @(posedge clk_i) begin
+    if (def_en_i) begin
+      def_a_q   <= def_a;
+      def_b_q   <= def_b;
+      def_sbe_q <= sbe_a || sbe_b;
+      def_dbe_q <= dbe_a || dbe_b;
+    end
+  end
+
   // Raw value pick
   obj_t picked;
   logic signed [RAW_W-1:0] field_value;
   logic signed [RAW_W-1:0] raw;
 
-  assign picked = top_i[def_a.obj_type][def_a.rank];
+  assign picked = top_i[def_a_q.obj_type][def_a_q.rank];
 
   always_comb begin
-    case (def_a.field)
+    case (def_a_q.field)
       FieldPt:  field_value = RAW_W'(picked.pt);
       FieldEta: field_value = RAW_W'(picked.eta);
       FieldPhi: field_value = RAW_W'(picked.phi);
       default:  field_value = RAW_W'(picked.quality);
     endcase
-    case (def_a.source)
+    case (def_a_q.source)
       SrcObject: raw = field_value;
-      SrcSum: raw = RAW_W'(sum_i[def_a.obj_type]);
-      SrcCount: raw = RAW_W'(count_i[def_a.obj_type]);
+      SrcSum: raw = RAW_W'(sum_i[def_a_q.obj_type]);
+      SrcCount: raw = RAW_W'(count_i[def_a_q.obj_type]);
       default: raw = '0;
     endcase
   end
@@ -113,12 +130,12 @@ module ashl_feat_unit
   always_ff @(posedge clk_i) begin
     if (stage_en_i[0]) begin
       raw_q        <= raw;
-      scale_q      <= def_a.scale;
-      pick_shift_q <= def_a.shift;
-      pick_def_b_q <= def_b;
-      pick_empty_q <= def_a.source == SrcObject && !picked.valid;
-      sbe_o        <= sbe_a || sbe_b;
-      dbe_o        <= dbe_a || dbe_b;
+      scale_q      <= def_a_q.scale;
+      pick_shift_q <= def_a_q.shift;
+      pick_def_b_q <= def_b_q;
+      pick_empty_q <= def_a_q.source == SrcObject && !picked.valid;
+      sbe_o        <= def_sbe_q;
+      dbe_o        <= def_dbe_q;
     end
   end
 
@@ -194,6 +211,6 @@ module ashl_feat_unit
   end
 
   logic unused_def_a;
-  assign unused_def_a = ^def_a.unused_hi;
+  assign unused_def_a = ^def_a_q.unused_hi;
 
 endmodule

@@ -6,6 +6,9 @@ module ashl_feat_chk
     input logic rst_ni,
     input logic dp_rst_ni,
     input logic sorted_valid_i,
+    input logic sorted_bank_i,
+    input logic ahead_valid_i,
+    input logic ahead_bank_i,
     input logic feat_valid_i,
     input logic feat_beat_i,
     input xing_ctx_t feat_ctx_i,
@@ -24,6 +27,14 @@ module ashl_feat_chk
   // The held crossing must survive until the second beat is picked
   a_sorted_spacing :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) sorted_valid_i |=> !sorted_valid_i);
+
+  // The look-ahead decodes for the crossing that the sorter then delivers
+  a_ahead_valid :
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) sorted_valid_i == ahead_valid_i);
+
+  a_ahead_bank :
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
+      sorted_valid_i |-> sorted_bank_i == ahead_bank_i);
 
   // Beat 0 four cycles after the sorted crossing, beat 1 right behind it
   a_beat0_after_sorted :
@@ -79,6 +90,9 @@ bind ashl_feat ashl_feat_chk u_feat_chk (
     .rst_ni         (rst_ni),
     .dp_rst_ni      (dp_rst_ni),
     .sorted_valid_i (sorted.valid),
+    .sorted_bank_i  (sorted.ctx.bank),
+    .ahead_valid_i  (ahead_valid_q[LAT_SORT-1]),
+    .ahead_bank_i   (ahead_bank_q[LAT_SORT-1]),
     .feat_valid_i   (feat.valid),
     .feat_beat_i    (feat.beat),
     .feat_ctx_i     (feat.ctx),

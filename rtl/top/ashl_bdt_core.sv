@@ -107,6 +107,7 @@ module ashl_bdt_core
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .dp_rst_ni(dp_rst_n),
+      .obj      (unpacked),
       .sorted   (sorted),
       .load     (load),
       .feat     (feat)

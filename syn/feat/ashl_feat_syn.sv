@@ -5,6 +5,12 @@ module ashl_feat_syn
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  logic                                     dp_rst_ni,
+    input  logic                                     obj_valid_i,
+    input  logic                                     obj_sof_i,
+    input  logic                                     obj_eof_i,
+    input  logic      [ WORD_IDX_W-1:0]              obj_word_i,
+    input  xing_ctx_t                                obj_ctx_i,
+    input  obj_t      [  NUM_LANES-1:0]              obj_obj_i,
     input  logic                                     sorted_valid_i,
     input  xing_ctx_t                                sorted_ctx_i,
     input  obj_t      [  NUM_TYPES-1:0][  TOP_N-1:0] sorted_top_i,
@@ -24,9 +30,17 @@ module ashl_feat_syn
     output logic      [ FEAT_UNITS-1:0][ FEAT_W-1:0] feat_feature_o
 );
 
+  ashl_obj_if obj_bus ();
   ashl_sorted_if sorted_bus ();
   ashl_load_if load_bus ();
   ashl_feat_if feat_bus ();
+
+  assign obj_bus.valid = obj_valid_i;
+  assign obj_bus.sof = obj_sof_i;
+  assign obj_bus.eof = obj_eof_i;
+  assign obj_bus.word = obj_word_i;
+  assign obj_bus.ctx = obj_ctx_i;
+  assign obj_bus.obj = obj_obj_i;
 
   assign sorted_bus.valid = sorted_valid_i;
   assign sorted_bus.ctx = sorted_ctx_i;
@@ -52,6 +66,7 @@ module ashl_feat_syn
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .dp_rst_ni(dp_rst_ni),
+      .obj      (obj_bus),
       .sorted   (sorted_bus),
       .load     (load_bus),
       .feat     (feat_bus)

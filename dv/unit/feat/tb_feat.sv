@@ -15,6 +15,7 @@ module tb_feat;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  ashl_obj_if obj_bus ();
   ashl_sorted_if sorted_bus ();
   ashl_load_if load_bus ();
   ashl_feat_if feat_bus ();
@@ -23,6 +24,7 @@ module tb_feat;
       .clk_i    (clk),
       .rst_ni   (rst_ni),
       .dp_rst_ni(dp_rst_ni),
+      .obj      (obj_bus),
       .sorted   (sorted_bus),
       .load     (load_bus),
       .feat     (feat_bus)
@@ -254,18 +256,46 @@ module tb_feat;
     return FEAT_W'(v);
   endfunction
 
+  // Sorter stand-in: the crossing leaves LAT_SORT cycles after its last word
+  // on the receiver bus, and a datapath reset drops what is inside
+  typedef struct {
+    int unsigned due;
+    crossing_t   x;
+  } sorting_t;
+
+  sorting_t sorting[$];
+
+  always @(negedge clk) begin
+    if (!dp_rst_ni) sorting.delete();
+    if (sorting.size() > 0 && sorting[0].due == cycle) begin
+      sorting_t head;
+      head = sorting.pop_front();
+      sorted_bus.valid = 1'b1;
+      sorted_bus.ctx = head.x.ctx;
+      sorted_bus.top = head.x.top;
+      sorted_bus.sum = head.x.pt_sum;
+      sorted_bus.count = head.x.obj_count;
+    end else begin
+      sorted_bus.valid = 1'b0;
+      sorted_bus.ctx   = xing_ctx_t'($urandom());
+      sorted_bus.top   = {(NUM_TYPES * TOP_N) {obj_t'({$urandom(), $urandom()})}};
+    end
+  end
+
+  // Last word on the receiver bus, then a cycle of other words whose bank
+  // tags must not reach the definitions
   task automatic drive(crossing_t x);
     expect_t e[2];
     logic sbe = x.ctx.sbe;
     logic dbe = x.ctx.flags[FLAG_MODEL];
     @(negedge clk);
-    sorted_bus.valid = 1'b1;
-    sorted_bus.ctx   = x.ctx;
-    sorted_bus.top   = x.top;
-    sorted_bus.sum   = x.pt_sum;
-    sorted_bus.count = x.obj_count;
+    obj_bus.valid = 1'b1;
+    obj_bus.sof   = 1'b0;
+    obj_bus.eof   = 1'b1;
+    obj_bus.ctx   = x.ctx;
+    sorting.push_back('{due: cycle + LAT_SORT, x: x});
     for (int unsigned beat = 0; beat < FEAT_BEATS; beat++) begin
-      e[beat].due  = cycle + LAT_FEAT - 1 + beat;
+      e[beat].due  = cycle + LAT_SORT + LAT_FEAT - 1 + beat;
       e[beat].beat = 1'(beat);
       for (int unsigned u = 0; u < FEAT_UNITS; u++) begin
         int unsigned f = beat * FEAT_UNITS + u;
@@ -282,8 +312,10 @@ module tb_feat;
       expected.push_back(e[beat]);
     end
     @(negedge clk);
-    sorted_bus.valid = 1'b0;
-    sorted_bus.top   = {(NUM_TYPES * TOP_N) {obj_t'({$urandom(), $urandom()})}};
+    obj_bus.valid = 1'($urandom());
+    obj_bus.sof   = 1'($urandom());
+    obj_bus.eof   = 1'b0;
+    obj_bus.ctx   = xing_ctx_t'($urandom());
   endtask
 
   task automatic idle(int unsigned cycles);
@@ -321,6 +353,14 @@ module tb_feat;
       end
     end
   end
+
+  task automatic soft_reset();
+    dp_rst_ni = 1'b0;
+    expected.delete();
+    idle(2);
+    dp_rst_ni = 1'b1;
+    idle(4);
+  endtask
 
   task automatic wait_drained();
     while (expected.size() > 0) @(negedge clk);
@@ -394,10 +434,13 @@ module tb_feat;
 
   initial begin
     void'($urandom(Seed));
-    sorted_bus.valid = 1'b0;
-    sorted_bus.ctx   = '0;
-    sorted_bus.top   = '0;
-    sorted_bus.sum   = '0;
+    obj_bus.valid = 1'b0;
+    obj_bus.sof = 1'b0;
+    obj_bus.eof = 1'b0;
+    obj_bus.word = '0;
+    obj_bus.ctx = '0;
+    obj_bus.obj = '0;
+    sorted_bus.sum = '0;
     sorted_bus.count = '0;
     repeat (4) @(negedge clk);
     rst_ni = 1'b1;
@@ -470,14 +513,14 @@ module tb_feat;
     end
     wait_drained();
 
-    // Soft reset with both beats in flight, after which neither leaves
+    // Soft reset with a crossing still in the sorter, then with both beats
+    // in flight, after which nothing of either leaves
     drive(make_crossing(80));
     idle(1);
-    dp_rst_ni = 1'b0;
-    expected.delete();
-    idle(2);
-    dp_rst_ni = 1'b1;
-    idle(4);
+    soft_reset();
+    drive(make_crossing(80));
+    idle(LAT_SORT + 1);
+    soft_reset();
     drive(make_crossing(80));
     wait_drained();
 
