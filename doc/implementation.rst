@@ -189,6 +189,96 @@ middle, because every level stage reads all 2,048 file bits. The feature
 read multiplexers are the largest logic in the block, so the file copies
 should be placed as two columns between the stages rather than in one corner.
 
+Feature former
+--------------
+
+The feature former has 32 units. Each unit forms one feature of beat 0 and
+one of beat 1 in consecutive cycles, through four stages: pick, partial
+products, product, and the shift with offset and saturation. The definition
+words (``FEATDEF_A`` and ``FEATDEF_B``, 128 per bank) are held in
+flip-flops next to the units.
+
+In the first version the bank tag of the sorted crossing selected the
+definition words in the pick cycle, and their SECDED decode and the 32-to-1
+object pick followed in the same cycle. That path, from the port
+``sorted_ctx_i`` through the decode and the pick, had +111.4 ps of slack,
+which would not survive placement.
+
+The bank of a crossing is known well before its sorted objects arrive. The
+receiver attaches the bank tag to every word it hands to the sorter, and the
+sorter delivers a crossing exactly ``LAT_SORT`` (4) cycles after its last
+word. The feature former therefore also reads the receiver bus
+(``ashl_obj_if``, connected in ``ashl_bdt_core``) and shifts the valid bit
+and bank tag of each last word through four registers. One cycle before each
+pick, every unit selects and decodes the words of that pick into a
+definition register: beat 0 three cycles after the last word, and
+beat 1 in the cycle in which beat 0 is picked. The pick cycle then starts
+from decoded fields.
+
+Latency, port timing and the error flags are unchanged. The words are
+decoded one cycle earlier than before, which gives the same result because
+the words of a crossing's bank cannot change while the crossing is in
+flight: loads reach only the shadow bank, and after a swap the old bank is
+locked until the drain ends. The bound checker asserts that every sorted
+crossing arrives in the cycle and with the bank that the look-ahead
+predicted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - pick-cycle decode
+     - decode one cycle ahead
+   * - cells
+     - 307,097
+     - 311,604
+   * - area (um2)
+     - 35,671
+     - 36,733
+   * - worst setup slack (ps)
+     - +111.4
+     - +452.3
+   * - worst path
+     - port ``sorted_ctx_i``, bank decode and pick
+     - ``scale_q`` to ``high_q`` in a unit
+
+Both columns are from ``make synth-units``. The look-ahead adds 4,507
+cells, among them 2,048 flip-flops of definition registers (64 per unit).
+
+The worst paths now sit in the arithmetic stages of the units. The table
+gives the worst slack per stage in the same run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - endpoint
+     - worst setup slack (ps)
+   * - high partial product (24 x 8, signed)
+     - ``high_q``
+     - +452.3
+   * - low partial product (24 x 9)
+     - ``low_q``
+     - +466.1
+   * - shift, offset and saturation
+     - ``feature_o``
+     - +481.8
+   * - product sum
+     - ``product_q``
+     - +717.4
+   * - definition select and decode
+     - ``def_a_q``, ``def_b_q``
+     - +1012.5
+   * - pick, from port ``sorted_top_i``
+     - ``raw_q``
+     - +1250.5
+
+The first three stages end within 30 ps of a fifth of the period and were
+not split further. Yosys passes ABC the whole period as its delay target
+(``-D 2273``), and the adders on these paths come out as ripple chains of
+``MAJx2`` cells. We think ABC gives back delay for area up to its target, so
+a split stage would likely land near the same figure.
+
 Feature broadcast
 -----------------
 
@@ -234,9 +324,9 @@ not changed and keep the figures of their earlier runs.
      - not recorded
      - +1079.4
    * - feature former
-     - 307,097
-     - 35,671
-     - +111.4
+     - 311,604
+     - 36,733
+     - +452.3
    * - feature broadcast, 24 engines
      - 353,546
      - 43,205

@@ -133,7 +133,7 @@ period on the far side. These are not sign-off figures.
 |---|---|---|---|
 | link receiver | 68,011 | +1065.8 | `make synth-units` |
 | sorter | 136,974 | +1079.4 | `make synth-units` |
-| feature former | 307,097 | +111.4 | `make synth-units` |
+| feature former | 311,604 | +452.3 | `make synth-units` |
 | broadcast to 24 engines | 353,546 | +1125.3 | `make synth-units` |
 | one tree engine | 53,412 | +1285.2 | `make synth-units` |
 | score accumulator, standalone | 12,799 | +1097.3 | `make synth-units` |
@@ -160,9 +160,11 @@ sorter and transform figures come from an earlier run on the same RTL.
   engine laid out once as a hard block (about 53,000 cells and 12 macros), the
   rest of the top flat around the 24 engines. The broadcast alone is about
   350,000 cells and drives about 29,000 wires.
-- The feature former has only +111.4 ps of setup slack without wires (port
-  `sorted_ctx_i` to a definition register). It is likely to fail after
-  placement and has not been pipelined.
+- The feature former's worst paths after synthesis (`make synth-units`) are
+  in the arithmetic stages of its units: +452.3 ps in the high partial
+  product, +466.1 ps in the low one and +481.8 ps in the shift, offset and
+  saturation stage, all reg-to-reg and without wires. They are not split
+  further, and they are the unit's likely failures after placement.
 - The monitor (rate counters, spy buffer, playback injector) is not timed by a
   make target and has not been synthesized. The injector's per-lane CRC and
   its select register, which fans out to about 1,000 multiplexers, are the
