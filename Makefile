@@ -12,7 +12,7 @@ SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wn
 	-j $(JOBS) --build-jobs $(JOBS) -O1
 export TMPDIR := /tmp
 
-.PHONY: ci all lint elab test unit-tests tb-build tb-casc-build top-tests model-selftest mutants mutant-equiv synth-units synth clean
+.PHONY: ci all lint elab test unit-tests tb-build tb-casc-build top-tests model-selftest mutants mutant-equiv synth-units synth pnr clean
 
 all: lint elab test
 
@@ -107,6 +107,34 @@ TOP_F ?= rtl/$(TOP).f
 
 synth:
 	syn/synth_top.sh $(TOP) $(TOP_F)
+
+# Layout of every piece in turn, smallest first (outside CI). A third field
+# sets the core utilization of a piece whose pins need a larger die.
+PNR_PIECES := \
+	ashl_model_syn:syn/model/model.f \
+	ashl_dec_syn:syn/dec/dec.f \
+	ashl_rx_slice:syn/pnr/rx_slice.f \
+	ashl_regs_syn:syn/regs/regs.f \
+	ashl_score_syn:syn/score/score.f \
+	ashl_bcast_slice:syn/pnr/bcast_slice.f \
+	ashl_lat_syn:syn/lat/lat.f \
+	ashl_score_casc_syn:syn/score/score_casc.f \
+	ashl_xform_slice:syn/pnr/xform_slice.f \
+	ashl_sort_type:syn/pnr/sort_type.f \
+	ashl_feat_slice:syn/pnr/feat_slice.f \
+	ashl_mon_syn:syn/mon/mon.f \
+	ashl_tree_engine:syn/tree/engine.f
+
+pnr:
+	@status=0; \
+	for piece in $(PNR_PIECES); do \
+	  IFS=: read -r top list util <<< "$$piece"; \
+	  CORE_UTILIZATION=$${util:-40} syn/pnr.sh $$top $$list || status=1; \
+	done; \
+	for piece in $(PNR_PIECES); do \
+	  sed -n 2,3p $(BUILD)/pnr_$${piece%%:*}/summary.txt 2>/dev/null || { echo "$${piece%%:*}: no figures"; status=1; }; \
+	done; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -1,22 +1,27 @@
 #!/usr/bin/env bash
-# Place and route one piece with the stock ASAP7 flow, then tabulate its reports.
+# Place and route one piece with the stock ASAP7 flow, then tabulate its sign-off figures.
 # Usage: syn/pnr.sh TOP FILELIST [flow target]   (flow target defaults to finish)
+# CORE_UTILIZATION and PLACE_DENSITY may be set in the environment for a piece.
 set -euo pipefail
 top=$1
 filelist=$2
 target=${3:-finish}
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=$root/build/pnr_$top
+rm -rf "$work"
 mkdir -p "$work"
 cd "$root"
 
 files=$(grep -v -e '^\s*$' -e '^\s*//' -e '^\s*#' "$filelist" | sed "s|^|$root/|" | tr '\n' ' ')
 export TOP=$top SYN_FILES="$files" SYN_DIR=$root/syn TMPDIR=/tmp
-export WORK_HOME=$work FLOW_VARIANT=pnr NUM_CORES=${NUM_CORES:-$(nproc)}
+export WORK_HOME=$work FLOW_VARIANT=pnr NUM_CORES=${NUM_CORES:-2}
 
+echo "pnr: $top started $(date +%H:%M), utilization ${CORE_UTILIZATION:-default}, density ${PLACE_DENSITY:-default}"
 make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" "$target" > "$work/flow.log" 2>&1 || {
   tail -30 "$work/flow.log"
   echo "pnr: flow for $top stopped before $target"
   exit 1
 }
-echo "pnr: $top reached $target, reports in $work/reports/asap7/$top/pnr"
+echo "pnr: $top reached $target at $(date +%H:%M)"
+[ "$target" = finish ] || exit 0
+"$root/syn/pnr_report.sh" "$top"
