@@ -4,25 +4,25 @@ module ashl_feat_slice
 #(
     parameter int unsigned UNITS = 2
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic [                 3:0]                     stage_en_i,
-    input  logic                                            beat_i,
-    input  logic                                            bank_i,
-    input  obj_t [       NUM_TYPES-1:0][  TOP_N-1:0]        top_i,
-    input  logic [       NUM_TYPES-1:0][  SUM_W-1:0]        sum_i,
-    input  logic [       NUM_TYPES-1:0][COUNT_W-1:0]        count_i,
-    input  logic                                            load_wr_valid_i,
-    input  logic                                            load_rd_valid_i,
-    input  logic                                            load_bank_i,
-    input  logic [     ITEM_ADDR_W-1:0]                     load_addr_i,
-    input  logic [          ITEM_W-1:0]                     load_wdata_i,
-    input  logic [         CHECK_W-1:0]                     load_wcheck_i,
-    output logic [          PAIR_W-1:0]                     load_rdata_o,
-    output logic [         CHECK_W-1:0]                     load_rcheck_o,
-    output logic [           UNITS-1:0]                     sbe_o,
-    output logic [           UNITS-1:0]                     dbe_o,
-    output logic [           UNITS-1:0][ FEAT_W-1:0]        feature_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic [            3:0]              stage_en_i,
+    input  logic                                beat_i,
+    input  logic                                bank_i,
+    input  obj_t [  NUM_TYPES-1:0][  TOP_N-1:0] top_i,
+    input  logic [  NUM_TYPES-1:0][  SUM_W-1:0] sum_i,
+    input  logic [  NUM_TYPES-1:0][COUNT_W-1:0] count_i,
+    input  logic                                load_wr_valid_i,
+    input  logic                                load_rd_valid_i,
+    input  logic                                load_bank_i,
+    input  logic [ITEM_ADDR_W-1:0]              load_addr_i,
+    input  logic [     ITEM_W-1:0]              load_wdata_i,
+    input  logic [    CHECK_W-1:0]              load_wcheck_i,
+    output logic [     PAIR_W-1:0]              load_rdata_o,
+    output logic [    CHECK_W-1:0]              load_rcheck_o,
+    output logic [      UNITS-1:0]              sbe_o,
+    output logic [      UNITS-1:0]              dbe_o,
+    output logic [      UNITS-1:0][ FEAT_W-1:0] feature_o
 );
 
   localparam int unsigned NumItems = 2 * FEAT_BEATS * UNITS;
