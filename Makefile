@@ -132,7 +132,7 @@ pnr:
 	  CORE_UTILIZATION=$${util:-40} syn/pnr.sh $$top $$list || status=1; \
 	done; \
 	for piece in $(PNR_PIECES); do \
-	  sed -n 2,3p $(BUILD)/pnr_$${piece%%:*}/summary.txt 2>/dev/null || { echo "$${piece%%:*}: no figures"; status=1; }; \
+	  cat $(BUILD)/pnr_$${piece%%:*}/summary.txt 2>/dev/null || { echo "$${piece%%:*}: no figures"; status=1; }; \
 	done; \
 	exit $$status
 

@@ -49,7 +49,6 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts "result nets \$signal"
 puts "result unrouted \$unrouted"
-puts "result instances [llength [get_cells *]]"
 puts "result macros [llength [get_cells -filter "ref_name =~ fakeram*"]]"
 report_design_area
 report_power -scene WC
@@ -73,16 +72,16 @@ wc_hold=$(field wc_hold)
 nets=$(field nets)
 unrouted=$(field unrouted)
 macros=$(field macros)
-read -r area util < <(awk '/^Design area/ { sub("%", "", $5); print $3, $5 }' "$work/signoff.log")
+read -r area util < <(awk '/^Design area/ { sub("%", "", $5); print $3, $5 }' "$work/signoff.log") || true
 [ -n "${util:-}" ] || fail "no design area line in $work/signoff.log"
 power=$(awk '$1 == "Total" && NF >= 5 { print $(NF-1) }' "$work/signoff.log" | head -1)
 [ -n "$power" ] || fail "no total power line in $work/signoff.log"
 
 # Router violations after the last detailed route iteration
-drc=$(grep -E 'Number of violations = [0-9]+' "$logs/5_2_route.log" | tail -1 | grep -oE '[0-9]+\.?$' | tr -d .)
+drc=$( (grep -E 'Number of violations = [0-9]+' "$logs/5_2_route.log" || true) | tail -1 | sed -E 's/.*violations = ([0-9]+).*/\1/')
 [ -n "$drc" ] || fail "no violation count in $logs/5_2_route.log"
 
-cells=$(grep -E '^ +[0-9]+ +[0-9.E+]+ cells$' "$reports/synth_stat.txt" | tail -1 | awk '{print $1}')
+cells=$( (grep -E '^ +[0-9]+ +[0-9.E+]+ cells$' "$reports/synth_stat.txt" || true) | tail -1 | awk '{print $1}')
 [ -n "$cells" ] || fail "no cell count in $reports/synth_stat.txt"
 
 verdict=met
@@ -93,7 +92,7 @@ awk -v a="$wc_setup" -v b="$bc_hold" 'BEGIN { exit !(a < 0 || b < 0) }' && verdi
   printf '%-24s %8s %6s %6s %10s %9s %9s %9s %9s %7s %6s %10s %s\n' piece cells macros util% area_um2 \
     wc_setup bc_hold bc_setup wc_hold nets unrt drc power_W
   printf '%-24s %8s %6s %6s %10s %9s %9s %9s %9s %7s %6s %10s %s\n' "$top" "$cells" "$macros" "$util" \
-    "$area" "$wc_setup" "$bc_hold" "$bc_setup" "$wc_hold" "$nets" "$unrouted" "$drc" "$power" 
+    "$area" "$wc_setup" "$bc_hold" "$bc_setup" "$wc_hold" "$nets" "$unrouted" "$drc" "$power"
   echo "verdict $verdict"
 } > "$summary"
 cat "$summary"
