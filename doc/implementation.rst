@@ -280,11 +280,214 @@ against 2.12 million cells and 192 macros before. The worst engine path runs
 from the file strobe at the engine port through the issue logic to the root
 read registers.
 
+Layout
+------
+
+The whole block does not fit one layout run on the machine we share, so
+``make pnr`` takes it through the stock OpenROAD flow piece by piece. A unit
+under about 40,000 cells goes whole, the tree engine goes whole as the hard
+block it will be at the top, and each larger unit goes as one slice of its
+repeated part. Every piece is a flat-port top (``syn/<unit>/`` for a whole
+unit, ``syn/pnr/`` for a slice), and every piece uses the same
+``syn/config.mk`` and ``syn/constraints.sdc``. The target runs the pieces in
+turn, smallest first, and prints one row of figures per piece.
+
+.. code-block:: sh
+
+   make pnr                                        # every piece, outside CI
+   syn/pnr.sh ashl_dec_syn syn/dec/dec.f           # one piece
+   syn/pnr_report.sh ashl_dec_syn                  # its figures again
+
+The per-piece settings are kept to two. ``CORE_UTILIZATION`` (default 40)
+sets the die from the cell area and can be lowered for a piece whose pins do
+not fit round a small die, through a third field in ``PNR_PIECES`` in the
+Makefile. ``NUM_CORES`` (default 2) sets the threads of each step.
+
+Constraints and corners
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The clock is 2273 ps on ``clk_i``. Every other input, the resets
+included, has a maximum delay of 454.6 ps and a minimum of 0 ps, and every
+output has the same pair. The flow loads both corners (``CORNERS = WC BC``)
+so that the repairs after placement, clock tree synthesis and routing see
+setup and hold at both.
+
+The input delays count from the clock arrival at one of the piece's own
+flops (``-reference_pin``), because a unit's inputs come from flops on the same
+clock tree. We started with the inputs at the ideal clock edge. The
+decision unit then failed hold at 676 endpoints by up to 114 ps, close to
+the insertion delay of its clock tree, and the hold repair stopped at its
+buffer limit after 1,451 buffers. Counting from a flop's clock also removes the insertion
+delay from the setup budget of every input path, so the change makes setup
+harder, not easier. There are no other timing exceptions.
+
+Sign-off figures
+~~~~~~~~~~~~~~~~
+
+The flow's finish report gives one worst hold slack over both corners, so
+``syn/pnr_report.sh`` times the routed database (``6_final.odb`` with the
+extracted ``6_final.spef``) again in OpenROAD. It reads the libraries that
+the flow read for each corner and the committed constraints, and reports
+setup and hold at each corner. A signal net counts as routed when it has a
+wire in the final database. The DRC figure is the violation count after the
+last detailed-route iteration (``5_2_route.log``). Area and utilization come
+from ``report_design_area`` and power from ``report_power`` at WC. The script
+stops with an error when a figure cannot be read.
+
+A piece meets sign-off when every net is routed, the router reports no
+violation, the worst setup slack at WC is not negative and the worst hold
+slack at BC is not negative.
+
+Pieces
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - piece (top)
+     - contents
+     - left out
+   * - ``ashl_model_syn``
+     - model store, whole
+     -
+   * - ``ashl_dec_syn``
+     - decision unit, whole
+     -
+   * - ``ashl_rx_slice``
+     - crossing sequencer, lane 0 with its CRC checker and elastic buffer
+     - lanes 1 to 15 and their buffers, the beat registers, flag gathering
+       and the lane event outputs of ``ashl_rx``
+   * - ``ashl_regs_syn``
+     - register block, whole
+     -
+   * - ``ashl_score_syn``
+     - score accumulator, standalone build, whole
+     -
+   * - ``ashl_bcast_slice``
+     - broadcast entry register and copy flag, and the filter of one engine
+       (window decode, two rotators, lane and entry-control registers)
+     - the filters of the other 23 engines and the fan-out of the
+       registered beat to them
+   * - ``ashl_lat_syn``
+     - latency controller, whole
+     -
+   * - ``ashl_score_casc_syn``
+     - score accumulator, cascade build, with the cascade score path
+       (``ashl_score_casc``: partial word out, partner alignment and sum)
+     -
+   * - ``ashl_xform_slice``
+     - one class lane (numerator and denominator Horner chains) and its
+       ratio divider
+     - the other three lanes and ratio dividers, the four normalizing
+       dividers, the banked items, the magnitude and clamp stages and the
+       side buffer
+   * - ``ashl_sort_type``
+     - one object type of the sorter, whole (rank network, merge, sum and
+       count)
+     - the other three types, the threshold items and the output registers
+       of ``ashl_sort``
+   * - ``ashl_feat_slice``
+     - two feature units and their eight definition items per bank
+     - the other 30 units and their items, the crossing hold registers, the
+       bank look-ahead and the stage control, whose enables and definition
+       selects come in on ports
+   * - ``ashl_mon_syn``
+     - monitor, standalone build, whole (8 spy and 16 playback macros)
+     -
+   * - ``ashl_tree_engine``
+     - one tree engine, whole, with its 12 macros
+     -
+
+A slice leaves out copies of what it contains, so its worst paths are the
+unit's worst paths, except those that run between copies or across the
+unit's full width (for example the receiver's flags gathered over 16 lanes, or
+the broadcast's fan-out to 24 engines). Those are top-level paths.
+
+Results
+~~~~~~~
+
+The table holds every run that reached the end of the flow, with the
+figures of ``syn/pnr_report.sh``. Slack is in ps, and the cell count is the
+synthesized count before buffering.
+
+.. list-table::
+   :header-rows: 1
+
+   * - piece
+     - cells
+     - macros
+     - utilization
+     - WC setup
+     - BC hold
+     - DRC
+     - routed nets
+     - measured by
+   * - ``ashl_model_syn``
+     - 2,067
+     - 0
+     - 50%
+     - +750.7
+     - +49.6
+     - 0
+     - 3,125 of 3,125
+     - ``make pnr`` (``syn/pnr.sh``)
+
+The model store meets sign-off. Its die is 28.9 um square at the default
+utilization, and its 521 pins fill almost half of the pin slots, so the
+detailed router took 44 minutes and four iterations to reach zero
+violations on a machine with a load average of about 30 on 8 cores. Its run had
+started before the change of the input delays, so its hold repair answered
+the stricter ideal-edge constraints (449 hold buffers) and the figures
+above are those of the committed constraints on the routed database. Area
+and utilization include those buffers. Power is 0.33 mW at WC.
+
+Runs that did not reach the end of the flow:
+
+.. list-table::
+   :header-rows: 1
+
+   * - piece
+     - cells
+     - where it stands
+   * - ``ashl_tree_engine``
+     - 53,412
+     - second run in global routing (repair after routing) at 21:05
+   * - ``ashl_dec_syn``
+     - 6,352
+     - second run in its second detailed-route iteration at 21:05, after 1,210 violations and 42 minutes in the first
+   * - ``ashl_rx_slice``
+     - 4,860
+     - stopped in global routing at 20:00, so that only one small piece ran beside the engine
+
+The first engine run (committed configuration, started at 19:00) stopped in
+clock tree synthesis. With the inputs at the ideal clock edge, 3,179
+endpoints failed hold, and the repair gave up at its buffer limit (RSZ-0060)
+after 11,023 buffers. The first run of the decision unit stopped the same
+way (676 endpoints, 1,451 buffers). The second engine run continued from
+the placed database of the first, with the committed constraints put in
+before clock tree synthesis. Before clock tree synthesis the clock is ideal
+and the reference pin sits at the clock edge, so both versions of the
+constraints give the same placement. After clock tree synthesis the engine
+had 110 hold endpoints, repaired with 241 buffers, and a worst setup slack
+of +549.9 ps at WC (``4_cts_final.rpt`` of the ``make pnr`` flow).
+
+The other pieces of ``make pnr`` (register block, both score accumulator
+builds, broadcast slice, latency controller, transform slice, sorter type,
+feature former slice and monitor) have not been laid out. While the engine
+was in routing we ran one small piece at a time beside it, and on this
+machine one detailed route of a few thousand cells takes most of an hour.
+The feature former slice is written against the feature unit with the
+look-ahead definition decode (ports ``def_en_i``, ``def_beat_i`` and
+``def_bank_i``), which was committed on its own branch while these runs
+went. The slice elaborates once that change is merged, and it has not been
+laid out.
+
 Not run yet
 -----------
 
-Nothing has been placed or routed. There are no clock trees, no wire
-parasitics and no hold check at the fast corner, and no power figure.
+Layout sign-off exists for the model store only. The engine, the decision
+unit and the receiver slice had not finished routing, and nine pieces have
+not been run (see Results above).
 
 The timing of the whole top by ``make synth`` has not completed. The engine
 part ran (88,360 cells for the engine before the size work, the same count as

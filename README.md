@@ -109,6 +109,7 @@ the synthesis targets, the OpenROAD flow scripts with the ASAP7 platform.
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent (outside CI) |
 | `make synth-units` | synthesis and slow-corner timing of every unit alone (outside CI) |
 | `make synth` | full-size synthesis of a top with one engine definition, and its timing (outside CI) |
+| `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures (outside CI) |
 
 ## Measured results
 
@@ -147,6 +148,22 @@ period on the far side. These are not sign-off figures.
 Each unit was run on its own with the command that the target runs. The
 sorter and transform figures come from an earlier run on the same RTL.
 
+Layout goes piece by piece (`make pnr`, outside CI), because the whole
+block does not fit one run on the machine we share. Units under about
+40,000 cells go whole, the tree engine goes whole as the hard block it will
+be at the top, and the receiver, sorter, feature former, broadcast and
+transform go as one slice of their repeated part (one lane with the
+sequencer, one object type, two feature units with their items, the filter of
+one engine, one class lane with its divider). Every piece uses the same
+`syn/config.mk` and `syn/constraints.sdc`, and only the core utilization may
+change per piece. `doc/implementation.rst` lists what each slice leaves out.
+A piece meets sign-off with every net routed, no router violation, and no
+negative setup slack at WC or hold slack at BC at 2273 ps.
+
+| piece | cells | WC setup slack (ps) | BC hold slack (ps) | router violations | unrouted nets | measured by |
+|---|---|---|---|---|---|---|
+| model store, whole | 2,067 | +750.7 | +49.6 | 0 | 0 of 3,125 | `make pnr` |
+
 ## Known issues
 
 - `make synth` (the full-size top with one engine definition) has not
@@ -156,10 +173,20 @@ sorter and transform figures come from an earlier run on the same RTL.
   broadcast and was mapping the feature former after 72 minutes, when it was
   stopped. The best figures are the per-unit ones above, and the cascade top
   has not been run through the target.
-- `make pnr` has not been run. `doc/implementation.rst` gives the plan: one
-  engine laid out once as a hard block (about 53,000 cells and 12 macros), the
-  rest of the top flat around the 24 engines. The broadcast alone is about
-  350,000 cells and drives about 29,000 wires.
+- `make pnr` has been run to the end for the model store only, which meets
+  sign-off. At 21:05 the second tree engine run was in global routing, the
+  second decision unit run was in its second detailed-route iteration, and
+  the receiver slice had been stopped in global routing so that only one
+  small piece ran beside the engine. The register block, both score accumulator builds, the
+  broadcast, transform, sorter and feature former slices, the latency
+  controller and the monitor have not been laid out. Detailed routing on
+  the shared machine took most of an hour per small piece.
+- With every input at the ideal clock edge, the first engine and decision
+  unit runs failed hold at 3,179 and 676 endpoints, and the hold repair
+  gave up at its buffer limit. The input delays now count from the clock of
+  one of the piece's own flops (`syn/constraints.sdc` gives the reason).
+  The model store was laid out with the earlier constraints and re-timed
+  with the committed ones.
 - The feature former has only +111.4 ps of setup slack without wires (port
   `sorted_ctx_i` to a definition register). It is likely to fail after
   placement and has not been pipelined.
