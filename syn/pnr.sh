@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Place and route one piece with the stock ASAP7 flow, then tabulate its sign-off figures.
 # Usage: syn/pnr.sh TOP FILELIST [flow target]   (flow target defaults to finish)
-# CORE_UTILIZATION and PLACE_DENSITY may be set in the environment for a piece.
+# CORE_UTILIZATION (default 40) and NUM_CORES (default 2) may be set for a piece.
 set -euo pipefail
 top=$1
 filelist=$2
@@ -16,7 +16,7 @@ files=$(grep -v -e '^\s*$' -e '^\s*//' -e '^\s*#' "$filelist" | sed "s|^|$root/|
 export TOP=$top SYN_FILES="$files" SYN_DIR=$root/syn TMPDIR=/tmp
 export WORK_HOME=$work FLOW_VARIANT=pnr NUM_CORES=${NUM_CORES:-2}
 
-echo "pnr: $top started $(date +%H:%M), utilization ${CORE_UTILIZATION:-default}, density ${PLACE_DENSITY:-default}"
+echo "pnr: $top started $(date +%H:%M), core utilization ${CORE_UTILIZATION:-40}"
 make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" "$target" > "$work/flow.log" 2>&1 || {
   tail -30 "$work/flow.log"
   echo "pnr: flow for $top stopped before $target"
