@@ -451,13 +451,13 @@ Runs that did not reach the end of the flow:
      - where it stands
    * - ``ashl_tree_engine``
      - 53,412
-     - second run in global routing (repair after routing) at 21:05
+     - second run at the end of global routing (antenna repair) at 21:03
    * - ``ashl_dec_syn``
      - 6,352
-     - second run in its second detailed-route iteration at 21:05, after 1,210 violations and 42 minutes in the first
+     - second run in its second detailed-route iteration at 21:03, after 1,210 violations and 42 minutes in the first
    * - ``ashl_rx_slice``
      - 4,860
-     - stopped in global routing at 20:00, so that only one small piece ran beside the engine
+     - paused in global routing at 19:55 so that only one small piece ran beside the engine, and ended at 21:03
 
 The first engine run (committed configuration, started at 19:00) stopped in
 clock tree synthesis. With the inputs at the ideal clock edge, 3,179

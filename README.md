@@ -174,9 +174,9 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   stopped. The best figures are the per-unit ones above, and the cascade top
   has not been run through the target.
 - `make pnr` has been run to the end for the model store only, which meets
-  sign-off. At 21:05 the second tree engine run was in global routing, the
+  sign-off. At 21:03 the second tree engine run was ending global routing, the
   second decision unit run was in its second detailed-route iteration, and
-  the receiver slice had been stopped in global routing so that only one
+  the receiver slice had been paused in global routing so that only one
   small piece ran beside the engine. The register block, both score accumulator builds, the
   broadcast, transform, sorter and feature former slices, the latency
   controller and the monitor have not been laid out. Detailed routing on
