@@ -177,10 +177,13 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   sign-off. At 21:03 the second tree engine run was ending global routing, the
   second decision unit run was in its second detailed-route iteration, and
   the receiver slice had been paused in global routing so that only one
-  small piece ran beside the engine. The register block, both score accumulator builds, the
+  small piece ran beside the engine, and was then ended. The register block, both score accumulator builds, the
   broadcast, transform, sorter and feature former slices, the latency
   controller and the monitor have not been laid out. Detailed routing on
-  the shared machine took most of an hour per small piece.
+  the shared machine took most of an hour per small piece. The feature
+  former slice (`syn/pnr/ashl_feat_slice.sv`) uses the ports of the
+  look-ahead definition decode and elaborates only once that change is
+  merged.
 - With every input at the ideal clock edge, the first engine and decision
   unit runs failed hold at 3,179 and 676 endpoints, and the hold repair
   gave up at its buffer limit. The input delays now count from the clock of
