@@ -86,22 +86,26 @@ mutant-equiv:
 	dv/mutants/equiv.sh M17 ashl_xform_syn syn/xform/xform.f
 	dv/mutants/equiv.sh M30 ashl_tree_engine syn/tree/engine.f
 
-# Post-synthesis timing of every unit alone (slow corner)
+# Post-synthesis timing of every unit alone (slow corner), with a timing model per unit for make synth
 synth-units:
-	syn/unit_timing.sh ashl_rx_syn syn/rx/rx.f
-	syn/unit_timing.sh ashl_sort_syn syn/sort/sort.f
-	syn/unit_timing.sh ashl_feat_syn syn/feat/feat.f
-	syn/unit_timing.sh ashl_bcast_syn syn/bcast/bcast.f
+	syn/unit_timing.sh ashl_rx_syn syn/rx/rx.f ashl_rx
+	syn/unit_timing.sh ashl_sort_syn syn/sort/sort.f ashl_sort
+	syn/unit_timing.sh ashl_feat_syn syn/feat/feat.f ashl_feat
+	syn/unit_timing.sh ashl_bcast_syn syn/bcast/bcast.f ashl_bcast
 	syn/unit_timing.sh ashl_tree_engine syn/tree/engine.f
-	syn/unit_timing.sh ashl_score_syn syn/score/score.f
-	syn/unit_timing.sh ashl_xform_syn syn/xform/xform.f
-	syn/unit_timing.sh ashl_score_casc_syn syn/score/score_casc.f
-	syn/unit_timing.sh ashl_dec_syn syn/dec/dec.f
-	syn/unit_timing.sh ashl_lat_syn syn/lat/lat.f
-	syn/unit_timing.sh ashl_model_syn syn/model/model.f
-	syn/unit_timing.sh ashl_regs_syn syn/regs/regs.f
+	syn/unit_timing.sh ashl_score_syn syn/score/score.f ashl_score
+	syn/unit_timing.sh ashl_score_casc_syn syn/score/score_casc.f ashl_score
+	syn/unit_timing.sh ashl_xform_syn syn/xform/xform.f ashl_xform
+	syn/unit_timing.sh ashl_dec_syn syn/dec/dec.f ashl_dec
+	syn/unit_timing.sh ashl_lat_syn syn/lat/lat.f ashl_lat
+	syn/unit_timing.sh ashl_model_syn syn/model/model.f ashl_model
+	CASCADE=1 syn/unit_timing.sh ashl_model_syn syn/model/model.f ashl_model
+	syn/unit_timing.sh ashl_regs_syn syn/regs/regs.f ashl_regs
+	CASCADE=1 syn/unit_timing.sh ashl_regs_syn syn/regs/regs.f ashl_regs
+	syn/unit_timing.sh ashl_mon_syn syn/mon/mon.f ashl_mon
+	CASCADE=1 syn/unit_timing.sh ashl_mon_syn syn/mon/mon.f ashl_mon
 
-# Full-size synthesis and slow-corner timing of a top (outside CI); the file list defaults to rtl/$(TOP).f
+# Full-size synthesis and slow-corner timing of a top, stitched from the unit netlists (outside CI); the file list defaults to rtl/$(TOP).f
 TOP ?= ashl_bdt_top
 TOP_F ?= rtl/$(TOP).f
 

@@ -1,114 +1,138 @@
 #!/usr/bin/env bash
-# Full-size synthesis and slow-corner timing of a top, one tree engine definition at a time.
-# Usage: syn/synth_top.sh TOP FILELIST
+# Full-size synthesis and slow-corner timing of a top, stitched from one netlist per unit.
+# Usage: syn/synth_top.sh TOP FILELIST [glue]   (glue: stop after the glue netlist)
 set -euo pipefail
 top=$1
 filelist=$2
-engine=ashl_tree_engine
-units="rx sort feat bcast tree score xform dec lat model regs mon"
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=$root/build/synth_$top
 platform=$FLOW_HOME/platforms/asap7
 cd "$root"
-
 [ -f "$filelist" ] || { echo "synth: file list $filelist for $top not found"; exit 1; }
-rm -rf "$work"
+
+# Unit module, shell, file list and CASCADE setting of each distinct unit
+units="ashl_rx ashl_rx_syn syn/rx/rx.f 0
+ashl_sort ashl_sort_syn syn/sort/sort.f 0
+ashl_feat ashl_feat_syn syn/feat/feat.f 0
+ashl_bcast ashl_bcast_syn syn/bcast/bcast.f 0
+ashl_tree_engine ashl_tree_engine syn/tree/engine.f 0
+ashl_xform ashl_xform_syn syn/xform/xform.f 0
+ashl_lat ashl_lat_syn syn/lat/lat.f 0"
+case $top in
+  ashl_bdt_top)
+    units="$units
+ashl_score ashl_score_syn syn/score/score.f 0
+ashl_dec ashl_dec_syn syn/dec/dec.f 0
+ashl_model ashl_model_syn syn/model/model.f 0
+ashl_regs ashl_regs_syn syn/regs/regs.f 0
+ashl_mon ashl_mon_syn syn/mon/mon.f 0" ;;
+  ashl_bdt_cascade_top)
+    units="$units
+ashl_score ashl_score_casc_syn syn/score/score_casc.f 0
+ashl_model ashl_model_syn syn/model/model.f 1
+ashl_regs ashl_regs_syn syn/regs/regs.f 1
+ashl_mon ashl_mon_syn syn/mon/mon.f 1" ;;
+  *) echo "synth: no unit list for $top"; exit 1 ;;
+esac
 mkdir -p "$work"
 
-files=$(grep -v -e '^\s*$' -e '^\s*//' -e '^\s*#' "$filelist" | sed "s|^|$root/|" | tr '\n' ' ')
-export SYN_FILES="$files" SYN_DIR=$root/syn TMPDIR=/tmp NUM_CORES=${NUM_CORES:-2}
+# Two yosys runs of this worktree at a time, and only with 8 GB free
+available_gb() { awk '/^MemAvailable:/ {print int($2 / 1048576)}' /proc/meminfo; }
+running() {
+  for pid in $(pgrep -f 'yosys.bin .*synth'); do
+    readlink "/proc/$pid/cwd" || true
+  done | grep -c "^$root/build/" || true
+}
+wait_for_slot() {
+  while [ "$(running)" -ge 2 ] || [ "$(available_gb)" -le 8 ]; do sleep 20; done
+}
 
-# Run one ORFS yosys step; the flow variant names the result folder
-flow() {
+# Glue: the top with every unit as a black box. The engine has flat ports and
+# is left out by slang, the others are elaborated and then emptied.
+glue_units=$(awk '$1 != "ashl_tree_engine" {print $1}' <<< "$units" | tr '\n' ' ')
+export TOP=$top SYN_DIR=$root/syn TMPDIR=/tmp NUM_CORES=2 WORK_HOME=$work FLOW_VARIANT=glue
+expand() {
+  grep -v -e '^\s*$' -e '^\s*//' -e '^\s*#' "$1" | while read -r line; do
+    case $line in
+      -f\ *) expand "${line#-f }" ;;
+      *) echo "$root/$line" ;;
+    esac
+  done
+}
+SYN_FILES=$(expand "$filelist" | tr '\n' ' ')
+export SYN_FILES
+export SYNTH_BLACKBOXES=ashl_tree_engine SYN_UNITS="$glue_units" SYN_UNIT_MODE=blackbox
+export SYNTH_CANONICALIZE_TCL=$root/syn/unit_names.tcl
+glue=$work/results/asap7/$top/glue/1_2_yosys.v
+if [ -s "$glue" ] && [ -z "$(find $SYN_FILES "$root"/syn/unit_names.tcl "$root"/syn/config.mk -newer "$glue")" ]; then
+  echo "synth: $top glue netlist is up to date, synthesis not run again"
+else
+  wait_for_slot
+  rm -rf "$work/results" "$work/logs" "$work/reports" "$work/objects"
   make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-    WORK_HOME="$work" FLOW_VARIANT="$1" TOP="$2" "${@:3}"
-}
+    do-yosys-canonicalize do-yosys > "$work/glue.log" 2>&1 || {
+    tail -30 "$work/glue.log"
+    echo "synth: synthesis of the $top glue failed"
+    exit 1
+  }
+fi
+[ "${3:-}" = glue ] && exit 0
 
-# The engine is synthesized once, flat, and the rest of the top keeps
-# one level of hierarchy per unit so that the cell counts can be split.
-# Both yosys runs go side by side.
-flow engine $engine do-yosys-canonicalize do-yosys > "$work/engine.log" 2>&1 &
-engine_job=$!
+# Units. An up-to-date netlist of make synth-units is used as it is.
+while read -r unit shell list cascade; do
+  wait_for_slot
+  CASCADE=$cascade NUM_CORES=2 syn/unit_timing.sh "$shell" "$list" "$unit" > "$work/$unit.log" 2>&1 &
+  sleep 10
+done <<< "$units"
+wait
+failed=0
+while read -r unit shell list cascade; do
+  tail -1 "$work/$unit.log"
+  grep -q "^unit_timing: $unit cells" "$work/$unit.log" || failed=1
+done <<< "$units"
+[ $failed = 0 ] || { echo "synth: a unit run failed, see $work/<unit>.log"; exit 1; }
 
-export SYNTH_BLACKBOXES=$engine
-flow top "$top" do-yosys-canonicalize > "$work/top.log" 2>&1 || {
-  tail -30 "$work/top.log"
-  echo "synth: elaboration of $top failed"
-  exit 1
-}
-top_results=$work/results/asap7/$top/top
-keep=$(grep -o -E "^module \\\\ashl_($(echo $units | tr ' ' '|'))\\\$[^ ]*" "$top_results/1_1_yosys_canonicalize.rtlil" |
-  sed 's/^module \\//' | tr '\n' ' ')
-echo "synth: units kept as hierarchy: $keep" > "$work/summary.txt"
-
-SYNTH_KEEP_MODULES="$keep" flow top "$top" do-yosys >> "$work/top.log" 2>&1 || {
-  tail -30 "$work/top.log"
-  echo "synth: synthesis of $top failed"
-  exit 1
-}
-
-wait $engine_job || {
-  tail -30 "$work/engine.log"
-  echo "synth: synthesis of $engine failed"
-  exit 1
-}
-engine_results=$work/results/asap7/$engine/engine
-
-# Engine alone: internal paths, then a timing model of its ports; the
-# model generation ignores the port delays of the constraints.
+# Stitched top: the glue netlist with a timing model per unit
+models=$(while read -r unit shell list cascade; do
+  variant=unit
+  [ "$cascade" = 1 ] && variant=casc
+  echo "$root/build/syn_${shell}_$variant/$unit.lib"
+done <<< "$units" | tr '\n' ' ')
 cat > "$work/sta.tcl" <<TCL
-foreach lib [glob $platform/lib/NLDM/*_RVT_SS_nldm*.lib* $platform/lib/NLDM/fakeram7_128x64.lib $platform/lib/NLDM/fakeram_256x64.lib] {
+foreach lib [glob $platform/lib/NLDM/*_RVT_SS_nldm*.lib*] {
   read_liberty \$lib
 }
-read_verilog $engine_results/1_2_yosys.v
-link_design $engine
-read_sdc $root/syn/constraints.sdc
-puts "== $engine register to register"
-report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] -group_path_count 3 -digits 1
-puts "== $engine worst internal slack"
-report_worst_slack -max -digits 1
-write_timing_model -library_name ${engine}_model $work/$engine.lib
-
-puts "== $top"
-read_liberty $work/$engine.lib
-read_verilog $top_results/1_2_yosys.v
+foreach lib {$models} {
+  read_liberty \$lib
+}
+read_verilog $glue
 link_design $top
 read_sdc $root/syn/constraints.sdc
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -unique_paths_to_endpoint -digits 1
-report_checks -path_delay min -group_path_count 3 -digits 1
 puts "worst setup slack [format %.1f [worst_slack -max]]"
-puts "worst hold slack [format %.1f [worst_slack -min]]"
 puts "setup tns [format %.1f [total_negative_slack -max]]"
-puts "engine instances [llength [get_cells -hierarchical -filter "ref_name == $engine"]]"
+puts "glue cells [llength [get_cells -hierarchical -filter {ref_name =~ *_ASAP7_*}]]"
+foreach unit {$(awk '{print $1}' <<< "$units" | tr '\n' ' ')} {
+  puts "instances \$unit [llength [get_cells -hierarchical -filter "ref_name == \$unit"]]"
+}
 TCL
 sta -no_init -exit "$work/sta.tcl" > "$work/sta.log" 2>&1 || { tail -20 "$work/sta.log"; echo "synth: sta failed"; exit 1; }
+grep -q "^worst setup slack" "$work/sta.log" || { echo "synth: no slack figure in $work/sta.log"; exit 1; }
 
-# Cell counts per unit from the yosys statistics of each run
-count() {
-  awk -v module="$2" '
-    /^=== / { name = $2; next }
-    name == module && /^ +[0-9]+ +[0-9.E+-]+ +cells$/ { print $1; exit }
-    name == module && /Number of cells:/ { print $NF; exit }
-  ' "$1"
-}
-engine_stat=$work/reports/asap7/$engine/engine/synth_stat.txt
-top_stat=$work/reports/asap7/$top/top/synth_stat.txt
-engine_cells=$(count "$engine_stat" "$engine")
-instances=$(awk '/^engine instances/ {print $3}' "$work/sta.log")
-[ -n "$engine_cells" ] && [ -n "$instances" ] || { echo "synth: no engine cell count"; exit 1; }
+# Cells: each unit times its instances, plus the glue
 {
-  echo "unit cells"
-  echo "$engine $engine_cells each, $instances instances"
-  total=$((engine_cells * instances))
-  for module in $top $keep; do
-    cells=$(count "$top_stat" "$module")
-    [ -n "$cells" ] || { echo "synth: no cell count for $module in $top_stat"; exit 1; }
-    echo "${module%%\$*} $cells"
-    total=$((total + cells))
-  done
-  echo "total $total"
-  grep -E "^worst|^setup tns" "$work/sta.log"
-  awk '/== .* worst internal slack/ {getline; print "engine internal " $0}' "$work/sta.log"
-} >> "$work/summary.txt"
-grep -q "^worst setup slack" "$work/summary.txt" || { echo "synth: no slack figure in $work/sta.log"; exit 1; }
-cat "$work/summary.txt"
+  printf "%-18s %9s %9s %10s %15s %9s\n" unit instances cells total "unit slack ps" "syn min"
+  total=$(awk '/^glue cells/ {print $3}' "$work/sta.log")
+  glue_cells=$total
+  while read -r unit shell list cascade; do
+    count=$(awk -v unit="$unit" '$1 == "instances" && $2 == unit {print $3}' "$work/sta.log")
+    read -r cells slack minutes < <(awk '/^unit_timing: .* cells/ {print $4, $11, $(NF-1)}' "$work/$unit.log")
+    [ "$count" -ge 1 ] || { echo "synth: no instance of $unit in the $top glue"; exit 1; }
+    printf "%-18s %9d %9d %10d %15s %9s\n" "$unit" "$count" "$cells" $((count * cells)) "$slack" "$minutes"
+    total=$((total + count * cells))
+  done <<< "$units"
+  printf "%-18s %9d %9d %10d\n" glue 1 "$glue_cells" "$glue_cells"
+  printf "%-18s %9s %9s %10d\n" total "" "" "$total"
+  grep -E "^worst setup slack|^setup tns" "$work/sta.log"
+  awk '/^Startpoint:/ {print "worst path from " $2} /^Endpoint:/ {print "worst path to " $2; exit}' "$work/sta.log"
+} | tee "$work/summary.txt"

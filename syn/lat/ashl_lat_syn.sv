@@ -24,12 +24,19 @@ module ashl_lat_syn
     output logic      [ DEC_WORD_W-1:0]              dec_word_o,
     output logic                                     mon_valid_o,
     output logic                                     mon_sop_o,
-    output logic      [      MON_W-1:0]              mon_data_o
+    output logic      [      MON_W-1:0]              mon_data_o,
+    output logic                                     rel_valid_o,
+    output logic      [ DEC_WORD_W-1:0]              rel_word_o,
+    output logic      [      GEN_W-1:0]              rel_gen_o,
+    output logic      [   NUM_TRIG-1:0]              rel_candidate_o,
+    output logic      [NUM_CLASSES-1:0][SCORE_W-1:0] rel_score_o,
+    output logic      [NUM_CLASSES-1:0][  OUT_W-1:0] rel_out_o
 );
 
   ashl_csr_if csr_bus ();
   ashl_seq_if seq_bus ();
   ashl_dec_if dec_bus ();
+  ashl_rel_if rel_bus ();
 
   assign csr_bus.cfg = cfg_i;
   assign link_flagged_o = csr_bus.link_flagged;
@@ -50,6 +57,13 @@ module ashl_lat_syn
   assign dec_bus.score = dec_score_i;
   assign dec_bus.out = dec_out_i;
 
+  assign rel_valid_o = rel_bus.valid;
+  assign rel_word_o = rel_bus.word;
+  assign rel_gen_o = rel_bus.gen;
+  assign rel_candidate_o = rel_bus.candidate;
+  assign rel_score_o = rel_bus.score;
+  assign rel_out_o = rel_bus.out;
+
   ashl_lat u_lat (
       .clk_i      (clk_i),
       .dp_rst_ni  (dp_rst_ni),
@@ -60,7 +74,8 @@ module ashl_lat_syn
       .dec_word_o (dec_word_o),
       .mon_valid_o(mon_valid_o),
       .mon_sop_o  (mon_sop_o),
-      .mon_data_o (mon_data_o)
+      .mon_data_o (mon_data_o),
+      .rel        (rel_bus)
   );
 
 endmodule

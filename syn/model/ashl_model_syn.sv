@@ -1,7 +1,9 @@
 // Flat-port shell around ashl_model for synthesis
 module ashl_model_syn
   import ashl_pkg::*;
-(
+#(
+    parameter bit CASCADE = 1'b0
+) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  cfg_t                   cfg_i,
@@ -87,7 +89,9 @@ module ashl_model_syn
   assign load_bus.rcheck_xform = load_rcheck_xform_i;
   assign load_bus.gen_active = load_gen_active_i;
 
-  ashl_model u_model (
+  ashl_model #(
+      .CASCADE(CASCADE)
+  ) u_model (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .csr   (csr_bus),

@@ -1,7 +1,9 @@
 // Flat-port shell around ashl_regs for synthesis
 module ashl_regs_syn
   import ashl_pkg::*;
-(
+#(
+    parameter bit CASCADE = 1'b0
+) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  logic                       axi_awvalid_i,
@@ -54,6 +56,13 @@ module ashl_regs_syn
     input  logic                       swap_done_i,
     input  logic                       shadow_write_refused_i,
     input  logic                       swap_cancelled_i,
+    output logic                       rreq_req_o,
+    output logic                       rreq_we_o,
+    output logic      [AXI_ADDR_W-1:0] rreq_addr_o,
+    output logic      [AXI_DATA_W-1:0] rreq_wdata_o,
+    input  logic                       rreq_ack_i,
+    input  logic                       rreq_err_i,
+    input  logic      [AXI_DATA_W-1:0] rreq_rdata_i,
     output logic                       dp_rst_no,
     output logic                       irq_o
 );
@@ -61,6 +70,7 @@ module ashl_regs_syn
   ashl_axil_if axi_bus ();
   ashl_csr_if csr_bus ();
   ashl_mreq_if mreq_bus ();
+  ashl_rreq_if rreq_bus ();
 
   assign axi_bus.awvalid = axi_awvalid_i;
   assign axi_awready_o = axi_bus.awready;
@@ -115,12 +125,23 @@ module ashl_regs_syn
   assign mreq_bus.shadow_write_refused = shadow_write_refused_i;
   assign mreq_bus.swap_cancelled = swap_cancelled_i;
 
-  ashl_regs u_regs (
+  assign rreq_req_o = rreq_bus.req;
+  assign rreq_we_o = rreq_bus.we;
+  assign rreq_addr_o = rreq_bus.addr;
+  assign rreq_wdata_o = rreq_bus.wdata;
+  assign rreq_bus.ack = rreq_ack_i;
+  assign rreq_bus.err = rreq_err_i;
+  assign rreq_bus.rdata = rreq_rdata_i;
+
+  ashl_regs #(
+      .CASCADE(CASCADE)
+  ) u_regs (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .axi      (axi_bus),
       .csr      (csr_bus),
       .mreq     (mreq_bus),
+      .rreq     (rreq_bus),
       .dp_rst_no(dp_rst_no),
       .irq_o    (irq_o)
   );
