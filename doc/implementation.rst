@@ -21,24 +21,51 @@ no wire load, so the figures are not sign-off figures.
 
    * - target
      - what it does
-   * - ``make synth``
-     - full-size synthesis of ``TOP`` (default ``ashl_bdt_top``) from the file
-       list ``TOP_F`` (default ``rtl/<TOP>.f``), then timing of the whole top
    * - ``make synth-units``
      - synthesis and timing of every unit alone, each through a flat-port
-       shell in ``syn/<unit>/`` where the unit has interface ports
+       shell in ``syn/<unit>/`` where the unit has interface ports, and a
+       timing model of each unit
+   * - ``make synth``
+     - the unit runs that ``TOP`` (default ``ashl_bdt_top``) needs, the glue
+       of the top from the file list ``TOP_F`` (default ``rtl/<TOP>.f``), and
+       timing of the top stitched from the glue and the unit models
 
 A flat synthesis of the top would hold about two million cells, which does
-not fit the memory we share. ``make synth`` therefore synthesizes
-``ashl_tree_engine`` once, flat, and the rest of the top with the engine as a
-black box and one level of hierarchy kept per unit, so that the cells can be
-counted per unit. OpenSTA then times the engine alone and writes a timing
-model of its ports (``write_timing_model``, which ignores the port delays of
-the constraints), and times the top netlist with that model in place of the
-24 engines. Paths inside an engine are covered by the first run and paths
-through engine ports by the second. The cascade top is run the same way with
-``make synth TOP=ashl_bdt_cascade_top``, and the target stops with a message
-when the file list is missing.
+not fit the memory we share, and one yosys process maps the big units one
+after the other. ``make synth`` therefore works from one netlist per distinct
+unit and stitches the top from them:
+
+#. Every distinct unit is synthesized once, as ``make synth-units`` does it,
+   two runs at a time and only while more than 8 GB of memory is free. A
+   netlist of ``make synth-units`` that is newer than its sources is used as
+   it is. The 24 engines are one definition (``ashl_tree_engine``), so the
+   engine is synthesized once.
+#. Each unit run keeps the unit as a module of its own inside its flat-port
+   shell, renamed from the slang name (``ashl_feat$ashl_feat_syn.u_feat``) to
+   the source name (``ashl_feat``) by ``syn/unit_names.tcl``. OpenSTA times
+   that module with every port given the port delays, and writes a timing
+   model of its ports (``write_timing_model``) to
+   ``build/syn_<shell>_<variant>/<unit>.lib``.
+#. The glue of the top (the top, the core, ``ashl_tree`` around the engines
+   and, in the cascade top, ``ashl_casc_result``) is synthesized with every
+   unit as a black box. Slang leaves the engine out because it has flat
+   ports, and the other units are elaborated and then emptied by
+   ``syn/unit_names.tcl``, because slang refuses a black box with interface
+   ports. The black boxes then carry the same module and port names as the
+   unit netlists (``feat.valid``, ``load.addr`` and so on).
+#. OpenSTA links the glue netlist with the unit models and times the top.
+
+Paths inside a unit are timed by the unit run, and paths between units and
+through the top ports by the stitched top. The cascade top needs its own
+netlists of the register block, the model store, the score accumulator and
+the monitor, which take ``CASCADE = 1``. We build them with ``CASCADE=1
+syn/unit_timing.sh`` (folder suffix ``casc``) and with the cascade shell of the
+score accumulator.
+
+Note that a unit is synthesized without the constants that the top ties to
+its inputs (the partial-score inputs of the standalone build, for example),
+so a unit netlist can be a little larger than a flat synthesis of the top
+would make it.
 
 Tree engine
 -----------
@@ -208,15 +235,18 @@ engine next to them, and the 52 window bits come back the same short way.
 Moving the filter inside the engine block would save the separate placement,
 but it changes the engine ports, so it is left for a later revision.
 
-The broadcast alone maps to 353,546 cells (``make synth-units``), about
+The broadcast alone maps to 351,952 cells (``make synth-units``), about
 14,700 per engine, so the per-engine filters are the bulk of it.
 
 Measured figures
 ----------------
 
-All figures below are after synthesis at the slow corner with a 2273 ps
-clock, measured by ``make synth-units``. The sorter and the transform were
-not changed and keep the figures of their earlier runs.
+Every figure below is after synthesis at the slow corner with a 2273 ps
+clock and no wires. The unit figures are measured by ``make synth-units`` on
+the unit module alone, with every port given a fifth of the period on the far
+side, and the synthesis time is the wall time of the two yosys steps on the
+shared machine with two runs side by side. The feature former is the RTL of
+this revision, before its definitions are decoded a cycle ahead.
 
 .. list-table::
    :header-rows: 1
@@ -225,60 +255,223 @@ not changed and keep the figures of their earlier runs.
      - cells
      - area (um2)
      - worst setup slack (ps)
+     - synthesis (min)
    * - link receiver
-     - 68,011
-     - 10,879
-     - +1065.8
+     - 68,478
+     - 10,940
+     - +1072.8
+     - 9.9
    * - sorter
-     - 136,974
-     - not recorded
-     - +1079.4
+     - 137,038
+     - 17,933
+     - +1113.3
+     - 34.0
    * - feature former
-     - 307,097
-     - 35,671
-     - +111.4
+     - 304,203
+     - 35,570
+     - +225.8
+     - 58.4
    * - feature broadcast, 24 engines
-     - 353,546
-     - 43,205
-     - +1125.3
-   * - one tree engine, before the size work
-     - 88,360
-     - 16,364
-     - +1087.7
+     - 351,952
+     - 43,271
+     - +1124.4
+     - 59.8
    * - one tree engine
      - 53,412
      - 12,677
      - +1285.2
-   * - score accumulator
-     - 12,799
-     - 1,896
-     - +1097.3
+     - 3.3
+   * - score accumulator, standalone
+     - 13,084
+     - 1,920
+     - +1107.2
+     - 3.9
+   * - score accumulator, cascade
+     - 19,714
+     - 2,888
+     - +1022.6
+     - 4.1
    * - transform
-     - 164,181
-     - not recorded
-     - +483.0
+     - 164,228
+     - 21,822
+     - +426.3
+     - 41.9
    * - decision unit
-     - 6,643
-     - 946
-     - +1206.4
+     - 6,452
+     - 917
+     - +1130.2
+     - 0.7
    * - latency controller
-     - 17,577
-     - 2,499
-     - +1253.8
-   * - model store
-     - 2,067
-     - 289
-     - +1066.8
-   * - register block
-     - 11,016
-     - 1,497
-     - +1288.8
+     - 18,641
+     - 2,639
+     - +1253.3
+     - 1.7
+   * - model store, standalone
+     - 2,053
+     - 291
+     - +1052.5
+     - 0.6
+   * - model store, cascade
+     - 2,110
+     - 292
+     - +1025.1
+     - 0.6
+   * - register block, standalone
+     - 11,332
+     - 1,524
+     - +1361.8
+     - 2.0
+   * - register block, cascade
+     - 9,924
+     - 1,406
+     - +1420.2
+     - 1.8
+   * - monitor, standalone
+     - 34,852
+     - 13,620
+     - +947.3
+     - 4.6
+   * - monitor, cascade
+     - 27,854
+     - 12,651
+     - +925.3
+     - 3.2
 
-The engine areas include its macros (8 before, 12 after). With 24 engines
-the array holds about 1.28 million cells and 288 macros after the size work,
-against 2.12 million cells and 192 macros before. The worst engine path runs
-from the file strobe at the engine port through the issue logic to the root
-read registers.
+The engine area includes its 12 macros and the monitor area its 24 macros
+(spy buffer and playback images, all ``fakeram7_128x64``).
+
+Short paths
+~~~~~~~~~~~
+
+A unit with less than a fifth of the period (455 ps) of slack should be
+pipelined before layout, because wires will take most of that margin. Two
+units are below it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - slack (ps)
+     - start
+     - end
+     - logic
+   * - feature former
+     - +225.8
+     - port ``sorted.ctx[9]`` (the bank bit of the crossing context)
+     - ``g_unit[7].u_unit.raw_q[10]``
+     - the bank bit picks the definition words of all 32 units (a fan-out
+       tree of eight buffer levels), then the SECDED decoder of definition A,
+       a second fan-out tree, the object pick ``top_i[obj_type][rank]`` and
+       the field and source multiplexers
+   * - feature former
+     - +438.2
+     - ``g_unit[21].u_unit.scale_q[9]``
+     - ``g_unit[21].u_unit.high_q[30]``
+     - the 24 x 8 bit signed multiply of ``raw_q`` by the upper half of the
+       scale, register to register
+   * - transform
+     - +426.3
+     - ``g_lane[2].u_lane.s_q[9][5]``
+     - ``g_lane[2].u_lane.g_step[5].u_num.product_q[37]``
+     - the 20 x 18 bit signed multiply of one Horner step
+       (``ashl_xform_mac``), register to register
+
+The first feature former path starts at the sorter's output register, so the
+sorter's clock-to-output delay comes on top of it in the block. The monitor
+is well clear. Its worst path runs from the register request data to the
+interval register of the rate counters (+947.3 ps), and its worst register
+to register path is the playback CRC rewrite into the lane output register
+(+1174.7 ps), so neither the select fan-out nor the per-lane CRC of the
+injector needs a stage.
+
+Whole top
+~~~~~~~~~
+
+The table gives the cells of both tops, stitched by ``make synth`` and
+``make synth TOP=ashl_bdt_cascade_top`` from the unit netlists above. The
+glue (top, core, engine sums and load decode of ``ashl_tree``, and the result
+words of the cascade build) maps to 5,571 cells in each top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - piece
+     - instances
+     - cells, standalone
+     - cells, cascade
+   * - tree engines
+     - 24
+     - 1,281,888
+     - 1,281,888
+   * - feature broadcast
+     - 1
+     - 351,952
+     - 351,952
+   * - feature former
+     - 1
+     - 304,203
+     - 304,203
+   * - transform
+     - 1
+     - 164,228
+     - 164,228
+   * - sorter
+     - 1
+     - 137,038
+     - 137,038
+   * - link receiver
+     - 1
+     - 68,478
+     - 68,478
+   * - monitor
+     - 1
+     - 34,852
+     - 27,854
+   * - score accumulator
+     - 1
+     - 13,084
+     - 19,714
+   * - latency controller
+     - 1
+     - 18,641
+     - 18,641
+   * - register block
+     - 1
+     - 11,332
+     - 9,924
+   * - decision unit
+     - 1
+     - 6,452
+     - none
+   * - model store
+     - 1
+     - 2,053
+     - 2,110
+   * - glue
+     - 1
+     - 5,571
+     - 5,571
+   * - total
+     -
+     - 2,399,772
+     - 2,391,601
+
+Both tops have a worst setup slack of +588.2 ps between units and no
+negative path. The worst path is the same in both: the bank bit of the
+crossing context leaves the sorter's output register (``sorted.ctx[9]``,
+92.2 ps after the clock) and takes the feature former path of the table
+above. It is better than the unit figure because the sorter drives the port
+from a register instead of the fifth of the period that the unit run
+assumes. Every other path between units has more than 1,000 ps, the next
+being the class scores from the score accumulator into the transform
+(+1000.8 ps). Paths through the top ports start at +735.5 ps (standalone)
+and +935.0 ps (cascade), from ``rst_ni`` through the datapath reset gate to
+the unit reset inputs. That gate drives every unit and will be buffered
+in layout.
+
+Inside the units the worst path is the transform multiply (+426.3 ps), so
+the worst of the whole standalone or cascade top is that path.
+
 
 Not run yet
 -----------
@@ -286,19 +479,13 @@ Not run yet
 Nothing has been placed or routed. There are no clock trees, no wire
 parasitics and no hold check at the fast corner, and no power figure.
 
-The timing of the whole top by ``make synth`` has not completed. The engine
-part ran (88,360 cells for the engine before the size work, the same count as
-``make synth-units``), but the synthesis of the rest of the top was stopped
-after 85 minutes, still mapping the broadcast, on a machine shared with other
-builds. A second run on the current RTL synthesized the engine in 5 minutes
-and had mapped the broadcast and started on the feature former after 72
-minutes, when it was stopped as well. The mapping of each kept unit runs one after the other in one yosys
-process, and the broadcast, the feature former, the sorter and the transform
-each take tens of minutes. Synthesizing those units in parallel runs needs
-them as tops of their own, which yosys cannot elaborate while they have
-interface ports, so flat-port shells or the hierarchical netlists of
-``make synth-units`` would have to be stitched in.
+The stitched tops are timed with a model of each unit's ports, so a path
+is never followed through a unit. Paths inside units come from the unit
+runs alone, and a unit is never timed with the constants that the top ties
+to it. The hold check of the stitched tops has not been read.
 
-The cascade top has not been run through ``make synth``. Its file list
-(``rtl/ashl_bdt_cascade_top.f``) exists, and the cascade score path alone is
-timed by ``make synth-units``.
+The unit netlists were made in one pass, two runs at a time, with the
+netlists of the broadcast and the feature former taking about an hour each
+on the shared machine. The feature former netlist is of this revision's RTL.
+The look-ahead definition decode that is meant to remove its short path has
+not been synthesized here.

@@ -107,8 +107,8 @@ the synthesis targets, the OpenROAD flow scripts with the ASAP7 platform.
 | `make test` | model self-test, 11 unit testbenches and 53 top-level cases (40 on the standalone testbench, 13 on the cascade testbench), all on fixed seeds from random initial state with assertions on |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent (outside CI) |
-| `make synth-units` | synthesis and slow-corner timing of every unit alone (outside CI) |
-| `make synth` | full-size synthesis of a top with one engine definition, and its timing (outside CI) |
+| `make synth-units` | synthesis and slow-corner timing of every unit alone, with a timing model of each (outside CI) |
+| `make synth` | full-size timing of a top (`TOP=ashl_bdt_top` or `ashl_bdt_cascade_top`), stitched from one netlist and timing model per distinct unit and a netlist of the glue (outside CI) |
 
 ## Measured results
 
@@ -127,46 +127,45 @@ the synthesis targets, the OpenROAD flow scripts with the ASAP7 platform.
 
 Worst setup slack of every unit alone after synthesis, at the slow corner
 (WC) and 2273 ps, without wires and with every port given a fifth of the
-period on the far side. These are not sign-off figures.
+period on the far side, and of both tops stitched from the unit netlists.
+These are not sign-off figures.
 
 | unit | cells | worst setup slack (ps) | measured by |
 |---|---|---|---|
-| link receiver | 68,011 | +1065.8 | `make synth-units` |
-| sorter | 136,974 | +1079.4 | `make synth-units` |
-| feature former | 307,097 | +111.4 | `make synth-units` |
-| broadcast to 24 engines | 353,546 | +1125.3 | `make synth-units` |
+| link receiver | 68,478 | +1072.8 | `make synth-units` |
+| sorter | 137,038 | +1113.3 | `make synth-units` |
+| feature former | 304,203 | +225.8 | `make synth-units` |
+| broadcast to 24 engines | 351,952 | +1124.4 | `make synth-units` |
 | one tree engine | 53,412 | +1285.2 | `make synth-units` |
-| score accumulator, standalone | 12,799 | +1097.3 | `make synth-units` |
-| score accumulator, cascade | 19,687 | +1051.0 | `make synth-units` |
-| transform | 164,181 | +483.0 | `make synth-units` |
-| decision unit | 6,643 | +1206.4 | `make synth-units` |
-| latency controller | 17,577 | +1253.8 | `make synth-units` |
-| model store | 2,067 | +1066.8 | `make synth-units` |
-| register block | 11,016 | +1288.8 | `make synth-units` |
-
-Each unit was run on its own with the command that the target runs. The
-sorter and transform figures come from an earlier run on the same RTL.
+| score accumulator, standalone | 13,084 | +1107.2 | `make synth-units` |
+| score accumulator, cascade | 19,714 | +1022.6 | `make synth-units` |
+| transform | 164,228 | +426.3 | `make synth-units` |
+| decision unit | 6,452 | +1130.2 | `make synth-units` |
+| latency controller | 18,641 | +1253.3 | `make synth-units` |
+| model store, standalone / cascade | 2,053 / 2,110 | +1052.5 / +1025.1 | `make synth-units` |
+| register block, standalone / cascade | 11,332 / 9,924 | +1361.8 / +1420.2 | `make synth-units` |
+| monitor, standalone / cascade | 34,852 / 27,854 | +947.3 / +925.3 | `make synth-units` |
+| `ashl_bdt_top`, stitched | 2,399,772 | +588.2 between units | `make synth` |
+| `ashl_bdt_cascade_top`, stitched | 2,391,601 | +588.2 between units | `make synth TOP=ashl_bdt_cascade_top` |
 
 ## Known issues
 
-- `make synth` (the full-size top with one engine definition) has not
-  finished. A first run was stopped after 85 minutes while Yosys was still
-  mapping the broadcast, and the timing step of `syn/synth_top.sh` has never
-  run. A second run synthesized the engine in 5 minutes and had mapped the
-  broadcast and was mapping the feature former after 72 minutes, when it was
-  stopped. The best figures are the per-unit ones above, and the cascade top
-  has not been run through the target.
+- `make synth` times the stitched tops with a timing model per unit, so
+  paths inside units are taken from the unit runs, and constants tied at the
+  top are not carried into the units. The hold check of the stitched tops has
+  not been read.
 - `make pnr` has not been run. `doc/implementation.rst` gives the plan: one
   engine laid out once as a hard block (about 53,000 cells and 12 macros), the
   rest of the top flat around the 24 engines. The broadcast alone is about
   350,000 cells and drives about 29,000 wires.
-- The feature former has only +111.4 ps of setup slack without wires (port
-  `sorted_ctx_i` to a definition register). It is likely to fail after
-  placement and has not been pipelined.
-- The monitor (rate counters, spy buffer, playback injector) is not timed by a
-  make target and has not been synthesized. The injector's per-lane CRC and
-  its select register, which fans out to about 1,000 multiplexers, are the
-  likely critical paths.
+- Three paths are below the fifth of the period (455 ps) that we keep for
+  wires, and none has been pipelined. In the feature former, the bank bit of
+  the crossing context (`sorted.ctx[9]`) selects the definitions of all 32
+  units and goes through a SECDED decoder and the object pick to `raw_q`
+  (+225.8 ps alone, +588.2 ps behind the sorter's register in the stitched
+  top), and the 24 x 8 bit scale multiply into `high_q` has +438.2 ps. In the
+  transform, the 20 x 18 bit multiply of a Horner step (`s_q` to
+  `u_num.product_q`) has +426.3 ps. The figures are from `make synth-units`.
 - CI takes about 44 minutes on a shared machine, well over the aim of ten
   minutes for lint, elab and test. The testbench builds and the mutants take
   most of it.
