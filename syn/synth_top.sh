@@ -92,7 +92,14 @@ while read -r unit shell list cascade; do
 done <<< "$units"
 [ $failed = 0 ] || { echo "synth: a unit run failed, see $work/<unit>.log"; exit 1; }
 
-# Stitched top: the glue netlist with a timing model per unit
+# Stitched top: the glue netlist with a timing model per unit. The black
+# boxes carry their parameters, which OpenSTA cannot read, so we drop them.
+# They are the defaults of each unit run (the 24 engines have one set).
+awk '
+  /^  [A-Za-z_][A-Za-z0-9_$]* #\($/ { cell = $1; skip = 1; next }
+  skip && /^  \) / { sub(/^  \)/, "  " cell); skip = 0; print; next }
+  skip { next }
+  { print }' "$glue" > "$work/glue.v"
 models=$(while read -r unit shell list cascade; do
   variant=unit
   [ "$cascade" = 1 ] && variant=casc
@@ -105,10 +112,12 @@ foreach lib [glob $platform/lib/NLDM/*_RVT_SS_nldm*.lib*] {
 foreach lib {$models} {
   read_liberty \$lib
 }
-read_verilog $glue
+read_verilog $work/glue.v
 link_design $top
 read_sdc $root/syn/constraints.sdc
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -unique_paths_to_endpoint -digits 1
+puts "== between units and glue registers"
+report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] -group_path_count 10 -endpoint_path_count 1 -unique_paths_to_endpoint -digits 1
 puts "worst setup slack [format %.1f [worst_slack -max]]"
 puts "setup tns [format %.1f [total_negative_slack -max]]"
 puts "glue cells [llength [get_cells -hierarchical -filter {ref_name =~ *_ASAP7_*}]]"
@@ -118,6 +127,10 @@ foreach unit {$(awk '{print $1}' <<< "$units" | tr '\n' ' ')} {
 TCL
 sta -no_init -exit "$work/sta.tcl" > "$work/sta.log" 2>&1 || { tail -20 "$work/sta.log"; echo "synth: sta failed"; exit 1; }
 grep -q "^worst setup slack" "$work/sta.log" || { echo "synth: no slack figure in $work/sta.log"; exit 1; }
+if grep -E "not found|Creating black box" "$work/sta.log"; then
+  echo "synth: the stitched $top has a unit or pin without a model"
+  exit 1
+fi
 
 # Cells: each unit times its instances, plus the glue
 {
@@ -135,4 +148,6 @@ grep -q "^worst setup slack" "$work/sta.log" || { echo "synth: no slack figure i
   printf "%-18s %9s %9s %10d\n" total "" "" "$total"
   grep -E "^worst setup slack|^setup tns" "$work/sta.log"
   awk '/^Startpoint:/ {print "worst path from " $2} /^Endpoint:/ {print "worst path to " $2; exit}' "$work/sta.log"
+  awk '/^== between units/ {found = 1} found && /^Startpoint:/ {print "worst path between units from " $2}
+       found && /^Endpoint:/ {print "worst path between units to " $2} found && /slack \(/ {print "worst slack between units " $1; exit}' "$work/sta.log"
 } | tee "$work/summary.txt"
