@@ -1,7 +1,9 @@
-// Flat-port shell around the standalone monitor for synthesis and layout
+// Flat-port shell around ashl_mon for synthesis
 module ashl_mon_syn
   import ashl_pkg::*;
-(
+#(
+    parameter bit CASCADE = 1'b0
+) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  logic                                          dp_rst_ni,
@@ -77,7 +79,7 @@ module ashl_mon_syn
   assign rel_bus.out = rel_out_i;
 
   ashl_mon #(
-      .CASCADE(1'b0)
+      .CASCADE(CASCADE)
   ) u_mon (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

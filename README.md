@@ -123,8 +123,8 @@ fast.
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
 | `make formal` | SymbiYosys proofs of SECDED, the model store, the register block, the cascade alignment buffer and the spy buffer (see `dv/README.rst`) |
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent (outside CI) |
-| `make synth-units` | synthesis and slow-corner timing of every unit alone (outside CI) |
-| `make synth` | full-size synthesis of a top with one engine definition, and its timing (outside CI) |
+| `make synth-units` | synthesis and slow-corner timing of every unit alone, with a timing model of each (outside CI) |
+| `make synth` | full-size timing of a top (`TOP=ashl_bdt_top` or `ashl_bdt_cascade_top`), stitched from one netlist and timing model per distinct unit and a netlist of the glue (outside CI) |
 | `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures (outside CI) |
 
 ## Measured results
@@ -144,25 +144,26 @@ fast.
 
 Worst setup slack of every unit alone after synthesis, at the slow corner
 (WC) and 2273 ps, without wires and with every port given a fifth of the
-period on the far side. These are not sign-off figures.
+period on the far side, and of both tops stitched from the unit netlists.
+These are not sign-off figures.
 
 | unit | cells | worst setup slack (ps) | measured by |
 |---|---|---|---|
-| link receiver | 68,011 | +1065.8 | `make synth-units` |
-| sorter | 136,974 | +1079.4 | `make synth-units` |
-| feature former | 311,604 | +452.3 | `make synth-units` |
-| broadcast to 24 engines | 353,546 | +1125.3 | `make synth-units` |
+| link receiver | 68,478 | +1072.8 | `make synth-units` |
+| sorter | 137,038 | +1113.3 | `make synth-units` |
+| feature former | 311,604 | +452.3 | `make synth-units` (shell timing, see the note below) |
+| broadcast to 24 engines | 351,952 | +1124.4 | `make synth-units` |
 | one tree engine | 53,412 | +1285.2 | `make synth-units` |
-| score accumulator, standalone | 12,799 | +1097.3 | `make synth-units` |
-| score accumulator, cascade | 19,687 | +1051.0 | `make synth-units` |
-| transform | 164,181 | +483.0 | `make synth-units` |
-| decision unit | 6,643 | +1206.4 | `make synth-units` |
-| latency controller | 17,577 | +1253.8 | `make synth-units` |
-| model store | 2,067 | +1066.8 | `make synth-units` |
-| register block | 11,016 | +1288.8 | `make synth-units` |
-
-Each unit was run on its own with the command that the target runs. The
-sorter and transform figures come from an earlier run on the same RTL.
+| score accumulator, standalone | 13,084 | +1107.2 | `make synth-units` |
+| score accumulator, cascade | 19,714 | +1022.6 | `make synth-units` |
+| transform | 164,228 | +426.3 | `make synth-units` |
+| decision unit | 6,452 | +1130.2 | `make synth-units` |
+| latency controller | 18,641 | +1253.3 | `make synth-units` |
+| model store, standalone / cascade | 2,053 / 2,110 | +1052.5 / +1025.1 | `make synth-units` |
+| register block, standalone / cascade | 11,332 / 9,924 | +1361.8 / +1420.2 | `make synth-units` |
+| monitor, standalone / cascade | 34,852 / 27,854 | +947.3 / +925.3 | `make synth-units` |
+| `ashl_bdt_top`, stitched | 2,399,772 | +588.2 between units | `make synth` |
+| `ashl_bdt_cascade_top`, stitched | 2,391,601 | +588.2 between units | `make synth TOP=ashl_bdt_cascade_top` |
 
 Layout goes piece by piece (`make pnr`, outside CI), because the whole
 block does not fit one run on the machine we share. Units under about
@@ -182,13 +183,10 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
 
 ## Known issues
 
-- `make synth` (the full-size top with one engine definition) has not
-  finished. A first run was stopped after 85 minutes while Yosys was still
-  mapping the broadcast, and the timing step of `syn/synth_top.sh` has never
-  run. A second run synthesized the engine in 5 minutes and had mapped the
-  broadcast and was mapping the feature former after 72 minutes, when it was
-  stopped. The best figures are the per-unit ones above, and the cascade top
-  has not been run through the target.
+- `make synth` times the stitched tops with a timing model per unit, so
+  paths inside units are taken from the unit runs, and constants tied at the
+  top are not carried into the units. The hold check of the stitched tops has
+  not been read.
 - `make pnr` has been run to the end for the model store only, which meets
   sign-off. At 21:03 the second tree engine run was ending global routing, the
   second decision unit run was in its second detailed-route iteration, and
@@ -206,15 +204,15 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   one of the piece's own flops (`syn/constraints.sdc` gives the reason).
   The model store was laid out with the earlier constraints and re-timed
   with the committed ones.
-- The feature former's worst paths after synthesis (`make synth-units`) are
-  in the arithmetic stages of its units: +452.3 ps in the high partial
-  product, +466.1 ps in the low one and +481.8 ps in the shift, offset and
-  saturation stage, all reg-to-reg and without wires. They are not split
-  further, and they are the unit's likely failures after placement.
-- The monitor (rate counters, spy buffer, playback injector) is not timed by a
-  make target and has not been synthesized. The injector's per-lane CRC and
-  its select register, which fans out to about 1,000 multiplexers, are the
-  likely critical paths.
+- The feature former and the transform keep paths below the fifth of the
+  period (455 ps) that we leave for wires, and none of them has been
+  pipelined. The feature former's definition select and SECDED decode now run
+  a cycle ahead of the object pick, and its worst paths after synthesis of the
+  flat-port shell are the 24 x 8 bit scale multiply (+452.3 ps into `high_q`)
+  and the low partial product (+466.1 ps). The transform's 20 x 18 bit Horner
+  multiply (`s_q` to `u_num.product_q`) has +426.3 ps. The unit-module timing
+  of `make synth-units` for the feature former (+225.8 ps, on the definition
+  path) predates the look-ahead decode.
 - The CI time has not been measured in full since the builds were reorganized.
   Both timing runs were stopped in `make test` while the two coverage-instrumented
   testbenches were still compiling, on a machine with a load of 30 to 40, and
@@ -235,8 +233,6 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   `return`, even when the arm runs, as a small example shows. All 15 unhit
   branches of the unit data are of this kind, in `is_valid_item` of
   `ashl_model` and `count_next` of `ashl_regs`. They stay in the branch figure.
-- `make ci` calls `make formal`, which is not written yet, so CI fails at that
-  stage until it is.
 - A host access in the first cycle after a soft reset ends cannot be made,
   because the clearing write's own response has to be taken first. The cases
   make the first access that the protocol allows (`soft_reset_first_cycle`),
