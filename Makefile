@@ -12,7 +12,7 @@ SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wn
 	-j $(JOBS) --build-jobs $(JOBS) -O1
 export TMPDIR := /tmp
 
-.PHONY: ci all lint elab test unit-tests tb-build tb-casc-build top-tests model-selftest mutants mutant-equiv synth-units synth clean
+.PHONY: ci all lint elab test unit-tests tb-build tb-casc-build top-tests model-selftest mutants mutant-equiv synth-units synth soak soak-ci clean
 
 all: lint elab test
 
@@ -76,6 +76,24 @@ top-case-%:
 	@test -x $(BUILD)/tb/Vtb_top || $(MAKE) tb-build
 	mkdir -p $(BUILD)/results
 	SIMULATOR=$(BUILD)/tb/Vtb_top dv/tb/run_case.sh $* 2>&1 | tee $(BUILD)/results/case_$*.log; true
+
+# Random soak (outside CI): SEEDS seeds from SEED0, every fourth one on the cascade testbench
+SEEDS ?= 200
+SEED0 ?= 1
+SOAK_CI_SEEDS := 1 2 3 5 7
+SOAK_SIMULATORS := SIMULATOR=$(BUILD)/tb/Vtb_top CASC_SIMULATOR=$(BUILD)/tb_casc/Vtb_casc_top
+
+soak:
+	@test -x $(BUILD)/tb/Vtb_top || $(MAKE) tb-build
+	@test -x $(BUILD)/tb_casc/Vtb_casc_top || $(MAKE) tb-casc-build
+	set -o pipefail; JOBS=$(JOBS) $(SOAK_SIMULATORS) dv/tb/run_soak.sh $$(seq $(SEED0) $$(($(SEED0) + $(SEEDS) - 1))) 2>&1 | tee $(BUILD)/soak.log
+
+# A few fixed soak seeds, short enough for CI
+soak-ci:
+	@test -x $(BUILD)/tb/Vtb_top || $(MAKE) tb-build
+	@test -x $(BUILD)/tb_casc/Vtb_casc_top || $(MAKE) tb-casc-build
+	mkdir -p $(BUILD)/results
+	set -o pipefail; JOBS=$(JOBS) $(SOAK_SIMULATORS) dv/tb/run_soak.sh $(SOAK_CI_SEEDS) 2>&1 | tee $(BUILD)/results/soak.log
 
 # Deliberate test bugs, applied to copies (see dv/mutants/mutants.tsv)
 mutants:
