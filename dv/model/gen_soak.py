@@ -124,10 +124,6 @@ class Plan:
 
     def add_model(self, name, spec):
         self.models[name] = spec
-        parent = self.models.get(spec.get("derive"))
-        if parent:
-            for key in ("classes", "mode"):
-                spec.setdefault(key, parent.get(key, 0 if key == "mode" else 1))
         return name
 
     # Stream episodes
