@@ -1,9 +1,5 @@
 """Monitor model: rate counters and spy buffer, fed by released crossings."""
 
-import numpy as np
-
-from . import datapath
-
 RATE_PRE = 0x0300
 RATE_POST = 0x0304
 RATE_PRE_ACCEPT = 0x0340
@@ -31,7 +27,6 @@ REGISTERS.update({f"RATE_POST{b}": RATE_POST + 8 * b for b in range(8)})
 SNAPSHOTS = ([RATE_PRE + 8 * b for b in range(8)] + [RATE_POST + 8 * b for b in range(8)]
              + [RATE_PRE_ACCEPT, RATE_POST_ACCEPT, RATE_FLAGGED])
 
-LANE_ENABLE = 0x001C
 IRQ_RATE_DONE = 11
 IRQ_SPY_FROZEN = 12
 FLAG_MISSING = 5
@@ -51,40 +46,6 @@ VALID = 1 << 31
 def refuse_case(message):
     from .system import ModelError
     raise ModelError(message)
-
-
-def received_words(block):
-    """Object fields as the receiver takes them, (slots, 16, 11).
-
-    The block's lane data keeps a frame's words whole. Word j of a frame that
-    starts in cycle s is what is presented in s + j, so the gap of a length
-    fault shifts the later words back by one, and a frame start cuts the frame
-    in progress. We rebuild the words from the same frames the receive checks
-    see, playback included.
-    """
-    from .system import SLOT_CYCLES, lane_results
-
-    frames_by_lane = {}
-
-    def capture(lane, frames):
-        view = getattr(getattr(block, "playback", None), "view", None)
-        if view is not None:
-            frames = view(lane, frames)
-        frames_by_lane[lane] = frames
-        return frames
-
-    lane_results(block.stream, block.rx, capture)
-    words = np.zeros_like(block.lane_words)
-    slots = len(block.stream)
-    for lane, frames in frames_by_lane.items():
-        for index, (start, _, _, cycles, sent) in enumerate(frames):
-            slot = (start - block.rx + 8) // SLOT_CYCLES
-            if start - (SLOT_CYCLES * slot + block.rx - 8) > 8 or not 0 <= slot < slots:
-                continue
-            cut = frames[index + 1][0] if index + 1 < len(frames) else None
-            at = {cycle: word for cycle, word in zip(cycles, sent) if cut is None or cycle < cut}
-            words[slot, lane] = [at.get(start + j, 0) for j in range(11)]
-    return words
 
 
 class Monitor:
@@ -124,18 +85,8 @@ class Monitor:
     # Crossings
 
     def start(self, crossing):
-        """Keep the features the crossing broadcasts, from the words as received."""
-        block = self.block
-        if getattr(block, "received_from", None) is not block.lane_words:
-            block.received = received_words(block)
-            block.received_from = block.lane_words
-        k = crossing.slot
-        if np.array_equal(block.received[k], block.lane_words[k]):
-            crossing.spy_features = list(crossing.result["features"])
-            return
-        view = block.views[crossing.bank]
-        types = datapath.unpack(block.received[k].tolist(), block.regs[LANE_ENABLE])
-        crossing.spy_features = datapath.features(datapath.Use(view), types)
+        """Keep the features the crossing broadcasts, which come from the words as received."""
+        crossing.spy_features = list(crossing.result["features"])
 
     def release(self, crossing):
         now = self.block.now

@@ -178,7 +178,9 @@ def lane_results(stream, rx_offset, view=None):
                     kinds[slot][lane].add(KIND_CRC)
                 if KIND_XID in errors:
                     kinds[slot][lane].add(KIND_XID)
-                data[slot][lane] = list(words)
+                # Word j is what is presented in start + j, and words not received read as empty
+                at = {cycle: word for cycle, word in zip(cycles, words) if cut is None or cycle < cut}
+                data[slot][lane] = [at.get(start + j, 0) for j in range(11)]
             elif offset == 9:
                 if 0 <= slot < count:
                     kinds[slot][lane].add(KIND_TIMING)
@@ -643,7 +645,14 @@ class Block:
             self.staged[bit][field] = data & mask
             return OKAY
         if addr == MENU_COMMIT:
-            if data & 1:
+            if data & 1 and not self.commit_pending:
+                # Only the informative latency budget places a crossing's entry to the decision unit
+                # (T0 + 72), so a request in that cycle or the one before has no specified outcome
+                entering = [e for e in self.events if e[2] == "decide" and self.now <= e[0] <= self.now + 1
+                            and not e[3].discarded]
+                if entering:
+                    raise ModelError(f"MENU_COMMIT requested in {self.now}, as slot {entering[0][3].slot} "
+                                     f"enters the decision unit")
                 self.commit_pending = True
             return OKAY
         if addr in playback.REGISTERS:
