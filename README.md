@@ -104,8 +104,10 @@ the synthesis targets, the OpenROAD flow scripts with the ASAP7 platform.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers |
 | `make elab` | Yosys elaboration of both tops; fails on a latch, a loop, or an undriven or multiply driven net |
-| `make test` | model self-test, 11 unit testbenches and 53 top-level cases (40 on the standalone testbench, 13 on the cascade testbench), all on fixed seeds from random initial state with assertions on |
+| `make test` | model self-test, 11 unit testbenches and 55 top-level cases (40 on the standalone testbench, 15 on the cascade testbench), all on fixed seeds from random initial state with assertions on |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
+| `make soak` | random cases drawn from `SEEDS` seeds (200) from `SEED0` (1), one in four on the cascade testbench (outside CI) |
+| `make soak-ci` | five fixed soak seeds on both testbenches, short enough for CI |
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent (outside CI) |
 | `make synth-units` | synthesis and slow-corner timing of every unit alone (outside CI) |
 | `make synth` | full-size synthesis of a top with one engine definition, and its timing (outside CI) |
@@ -184,9 +186,6 @@ sorter and transform figures come from an earlier run on the same RTL.
   `MARKER_ERRORS` increments. The model counts lane errors at the slot start
   and marker errors at `M + 12`, and the generator keeps register reads and
   resets away from those windows.
-- The model keeps whole frames for the scores of flagged crossings, so it would
-  count `SBE_COUNT` wrongly for a crossing with both a length fault and an
-  injected single-bit error. No case combines the two.
 - No case injects an uncorrectable error into a cascade partner's `XF_CTRL`,
   and no case places a spy freeze in the cycle of a soft reset, `ARM` or
   `STOP`. Both outcomes are specified and modelled.
