@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
-"""Draw a random soak case from a seed: python3 gen_soak.py <seed> <folder>."""
+"""Draw a random soak case from a seed: python3 gen_soak.py <seed> <folder> [<case folder>]."""
 
 import json
 import math
 import pathlib
+import shutil
 import sys
 import tempfile
 
@@ -94,11 +95,12 @@ class Plan:
         return math.ceil((self.spec["rx_offset"] + 50) / 11) + 1
 
     def random_model(self, generation=None, base=None):
-        spec = {"kind": "random", "depth": self.pick((1, 2, 3, 3, 4, 4, 5, 6)),
+        spec = {"kind": "random", "depth": self.pick((1, 2, 2, 3, 3, 4, 5, 6)),
                 "windows": self.pick(WINDOWS), "classes": self.between(1, 4),
                 "order": self.between(3, 6), "generation": generation or self.between(1, 0xFFFF)}
-        if spec["depth"] >= 5 or self.chance(0.3):
-            spec["trees_per_engine"] = self.between(1, 11)
+        # Setup loads dominate the simulation time, so most models leave tree slots empty
+        if spec["depth"] >= 4 or self.chance(0.5):
+            spec["trees_per_engine"] = self.between(1, 11 if self.chance(0.2) else 5)
         if self.chance(0.3):
             spec["featdefs"] = "random"
         if self.chance(0.4):
@@ -626,27 +628,32 @@ def draw(seed, attempt):
     return plan.spec
 
 
-def refusal(spec, name):
-    """The reason the generator refuses the case, or None when it takes it."""
+def refusal(spec, name, output=None):
+    """The reason the generator refuses the case, or None when it takes it and
+    has written the exchange files to output."""
     case = gen_cascade.CascadeCase(spec, name) if "cascade" in spec else gen_case.Case(spec, name)
     with tempfile.TemporaryDirectory() as folder:
         try:
-            case.generate(pathlib.Path(folder))
+            print(case.generate(pathlib.Path(folder)))
         except system.ModelError as error:
             return str(error)
+        if output is not None:
+            shutil.rmtree(output, ignore_errors=True)
+            shutil.copytree(folder, output)
     return None
 
 
 def main():
-    if len(sys.argv) != 3:
+    if len(sys.argv) not in (3, 4):
         print(__doc__.strip())
         return 2
     seed = int(sys.argv[1])
     folder = pathlib.Path(sys.argv[2])
+    output = pathlib.Path(sys.argv[3]) if len(sys.argv) == 4 else None
     name = case_name(seed)
     for attempt in range(ATTEMPTS):
         spec = json.loads(json.dumps(draw(seed, attempt)))
-        reason = refusal(json.loads(json.dumps(spec)), name)
+        reason = refusal(json.loads(json.dumps(spec)), name, output)
         if reason is None:
             folder.mkdir(parents=True, exist_ok=True)
             (folder / f"{name}.json").write_text(json.dumps(spec, indent=2) + "\n")

@@ -8,20 +8,36 @@ out=build/soak
 mkdir -p "$out/cases" "$out/logs"
 
 one_seed() {
-  local seed=$1 name top log json result status crossings redraws start=$SECONDS
-  log=$out/logs/$seed.log
-  if ! python3 dv/model/gen_soak.py "$seed" "$out/cases" >"$log" 2>&1; then
+  local seed=$1 name top log json simulator case_seed result status crossings redraws start=$SECONDS
+  name=$(cd dv/model && python3 -c 'import sys, gen_soak; print(gen_soak.case_name(int(sys.argv[1])))' "$seed")
+  log=$out/logs/$name.log
+  json=$out/cases/$name.json
+  if ! python3 dv/model/gen_soak.py "$seed" "$out/cases" "build/cases/$name" >"$log" 2>&1; then
     echo "seed $seed: none, 0 crossings, 0 redraws, $((SECONDS - start)) s, FAIL (no case drawn, see $log)"
     return
   fi
-  name=$(tail -1 "$log" | cut -d: -f1)
-  json=$out/cases/$name.json
   top=standalone
-  case $name in casc_*) top=cascade ;; esac
+  simulator=${SIMULATOR:-build/tb/Vtb_top}
+  case $name in
+    casc_*)
+      top=cascade
+      simulator=${CASC_SIMULATOR:-build/tb_casc/Vtb_casc_top}
+      ;;
+  esac
   redraws=$(sed -n 's/.* slots, \([0-9]*\) redraws$/\1/p' "$log")
   crossings=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1]))["slots"])' "$json")
 
-  result=$(dv/tb/run_case.sh "$json" 2>&1 | tail -1)
+  # The generator has written the case already, so we run the simulator as run_case.sh does
+  case_seed=$(python3 -c 'import json, sys; print(int(json.load(open(sys.argv[1]))["seed"]) & 0x7fffffff)' "$json")
+  [ "$case_seed" -ne 0 ] || case_seed=1
+  if [ -x "$simulator" ]; then
+    "$simulator" +case="build/cases/$name" +seed="$case_seed" +verilator+seed+"$case_seed" \
+      +verilator+rand+reset+2 >"build/cases/$name/sim.log" 2>&1
+    result=$(grep -m1 "^case $name: " "build/cases/$name/sim.log")
+    [ -n "$result" ] || result="case $name: FAIL (no result line, see build/cases/$name/sim.log)"
+  else
+    result="case $name: FAIL ($simulator is not built)"
+  fi
   echo "$result" >>"$log"
   case $result in
     *": PASS") status=PASS ;;
