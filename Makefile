@@ -80,7 +80,7 @@ top-case-%:
 # Random soak (outside CI): SEEDS seeds from SEED0, every fourth one on the cascade testbench
 SEEDS ?= 200
 SEED0 ?= 1
-SOAK_CI_SEEDS := 1 3 12 15 21 32
+SOAK_CI_SEEDS := 1 3 21 32 36 39
 SOAK_SIMULATORS := SIMULATOR=$(BUILD)/tb/Vtb_top CASC_SIMULATOR=$(BUILD)/tb_casc/Vtb_casc_top
 
 soak:

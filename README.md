@@ -107,7 +107,7 @@ the synthesis targets, the OpenROAD flow scripts with the ASAP7 platform.
 | `make test` | model self-test, 11 unit testbenches and 55 top-level cases (40 on the standalone testbench, 15 on the cascade testbench), all on fixed seeds from random initial state with assertions on |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
 | `make soak` | random cases drawn from `SEEDS` seeds (200) from `SEED0` (1), one in four on the cascade testbench (outside CI) |
-| `make soak-ci` | five fixed soak seeds on both testbenches, short enough for CI |
+| `make soak-ci` | six fixed soak seeds on both testbenches, short enough for CI (not part of `make ci`) |
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent (outside CI) |
 | `make synth-units` | synthesis and slow-corner timing of every unit alone (outside CI) |
 | `make synth` | full-size synthesis of a top with one engine definition, and its timing (outside CI) |
@@ -190,6 +190,17 @@ sorter and transform figures come from an earlier run on the same RTL.
   and no case places a spy freeze in the cycle of a soft reset, `ARM` or
   `STOP`. Both outcomes are specified and modelled.
 - The model cannot combine a marker phase move with playback.
+- The specification places a crossing's entry to the decision unit only in
+  the informative latency budget (`T0 + 72`), so which crossing first uses a
+  menu committed around then is open, and the generator refuses a
+  `MENU_COMMIT` performed in `T0 + 71` or `T0 + 72` of any crossing. The soak
+  found that the design gives a commit performed in `T0 + 71` to the following
+  crossing, as if the crossing entered in `T0 + 71`. The specification could
+  fix that cycle.
+- The soak draws only what the generator accepts, so it never places a reset
+  near a lane error that could still be counting, a marker phase move next to
+  playback, or any other case the generator refuses. The number of redraws is
+  reported for every seed.
 - A queued decision with another crossing ID behind the head of the latency
   controller's queue is ruled out by the bound assertion `a_dec_not_ahead` in
   simulation, not by a proof.
