@@ -469,6 +469,7 @@ class CascadePlan(Plan):
             if self.chance(0.5):
                 second["depth"] = self.pick((1, 2, 3, 4))
                 second["windows"] = self.pick(WINDOWS)
+                second["min_depth"] = min(second.get("min_depth", 0), second["depth"])
             self.add_model("A", first)
             self.add_model("B", second)
         else:

@@ -104,7 +104,7 @@ the synthesis targets, the OpenROAD flow scripts with the ASAP7 platform.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers |
 | `make elab` | Yosys elaboration of both tops; fails on a latch, a loop, or an undriven or multiply driven net |
-| `make test` | model self-test, 11 unit testbenches and 55 top-level cases (40 on the standalone testbench, 15 on the cascade testbench), all on fixed seeds from random initial state with assertions on |
+| `make test` | model self-test, 11 unit testbenches and 56 top-level cases (41 on the standalone testbench, 15 on the cascade testbench), all on fixed seeds from random initial state with assertions on |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
 | `make soak` | random cases drawn from `SEEDS` seeds (200) from `SEED0` (1), one in four on the cascade testbench (outside CI) |
 | `make soak-ci` | six fixed soak seeds on both testbenches, short enough for CI (not part of `make ci`) |
@@ -124,6 +124,8 @@ the synthesis targets, the OpenROAD flow scripts with the ASAP7 platform.
 | order-4 logistic error over \|x\| < 8 | within 2^-10 | 1.53e-4 (0.156 of 2^-10), constant outside the range | `make test` (`unit-xform`, model self-test) |
 | scores and trigger bits | bit-exact with the model | bit-exact in every passing case; 528-tree pair sums bit-exact | `make test` (`casc_pair_random`, `casc_pair_trained`) |
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case | `make test` |
+| random soak | every seed passes | 200 seeds (149 standalone, 49 cascade, 2 not drawn), 33,120 crossings, 73 redraws: 198 passed, 2 failed because the generator could not draw them (see known issues), none failed in simulation; 54 min at `JOBS=3` on the shared machine | `make soak` |
+| soak CI seeds | under 2 minutes | 6 seeds, 1,096 crossings, all passed in 97 s on the shared machine while `make soak` ran | `make soak-ci` |
 | mutants | every one killed, at most two waived | 40 rows: 37 killed, 2 proved equivalent (`make mutant-equiv`), 1 waived | `make mutants`, `make mutant-equiv` |
 | CI time | about ten minutes for lint, elab and test | 43.6 min for the whole `.ci/run` on a clean clone, on 8 cores shared with a synthesis run: `make lint` and `make elab` 6.3, unit tests and the two testbench builds 19.2, the 53 cases 2.7, the mutants 15.4 | `.ci/run` |
 
@@ -197,6 +199,16 @@ sorter and transform figures come from an earlier run on the same RTL.
   found that the design gives a commit performed in `T0 + 71` to the following
   crossing, as if the crossing entered in `T0 + 71`. The specification could
   fix that cycle.
+- Two seeds of the 200 in `make soak` drew no case. Seed 91 met a bug in
+  the soak's own draw (a cascade half drawn shallower kept a larger minimum
+  depth), which was fixed after the run, and the seed then passed. Seed 89
+  injects a double-bit error whose flip clears a leaf flag (bit 22 or 45 of a
+  node pair), so the model's traversal runs on into a pair that was never
+  loaded and the case generator stops with a `KeyError`. The generator picks
+  words whose traversal ends for double-bit errors but does not keep the
+  flipped bits off the leaf flags. This is not fixed. The draw is kept as the
+  case `soak_89`, listed in `dv/tests/known_issues.txt`, and the fixed cases
+  with double-bit errors do not meet it.
 - The soak draws only what the generator accepts, so it never places a reset
   near a lane error that could still be counting, a marker phase move next to
   playback, or any other case the generator refuses. The number of redraws is
