@@ -26,7 +26,7 @@ export CCACHE_NOHASHDIR := 1
 OBJCACHE := $(shell command -v ccache)
 SIM_CXX = $(MAKE) -C $(1) -f V$(2).mk OBJCACHE=$(OBJCACHE) $(3)
 
-.PHONY: ci all lint elab test unit-tests tb-build tb-casc-build top-tests model-selftest coverage mutants mutant-equiv synth-units synth pnr clean
+.PHONY: ci all lint elab test unit-tests tb-build tb-casc-build top-tests model-selftest coverage mutants mutant-equiv synth-units synth pnr soak soak-ci clean
 
 all: lint elab test
 
@@ -55,6 +55,7 @@ elab:
 
 # Model self-test, unit benches and both testbench builds side by side, then the top-level cases
 test: top-tests unit-tests model-selftest
+	$(MAKE) soak-ci
 	@dv/summary.sh $(BUILD)/results
 
 model-selftest:
@@ -114,6 +115,24 @@ top-case-%:
 # SymbiYosys proofs in dv/formal, two at a time; an undecided proof fails
 formal:
 	dv/formal/run.sh
+
+# Random soak (outside CI): SEEDS seeds from SEED0, every fourth one on the cascade testbench
+SEEDS ?= 200
+SEED0 ?= 1
+SOAK_CI_SEEDS := 1 3 21 32 36 39
+SOAK_SIMULATORS := SIMULATOR=$(BUILD)/tb/Vtb_top CASC_SIMULATOR=$(BUILD)/tb_casc/Vtb_casc_top
+
+soak:
+	@test -x $(BUILD)/tb/Vtb_top || $(MAKE) tb-build
+	@test -x $(BUILD)/tb_casc/Vtb_casc_top || $(MAKE) tb-casc-build
+	set -o pipefail; JOBS=$(JOBS) $(SOAK_SIMULATORS) dv/tb/run_soak.sh $$(seq $(SEED0) $$(($(SEED0) + $(SEEDS) - 1))) 2>&1 | tee $(BUILD)/soak.log
+
+# A few fixed soak seeds, short enough for CI
+soak-ci:
+	@test -x $(BUILD)/tb/Vtb_top || $(MAKE) tb-build
+	@test -x $(BUILD)/tb_casc/Vtb_casc_top || $(MAKE) tb-casc-build
+	mkdir -p $(BUILD)/results
+	set -o pipefail; JOBS=$(JOBS) $(SOAK_SIMULATORS) dv/tb/run_soak.sh $(SOAK_CI_SEEDS) 2>&1 | tee $(BUILD)/results/soak.log
 
 # Deliberate test bugs, applied to copies (see dv/mutants/mutants.tsv)
 mutants:

@@ -118,10 +118,12 @@ fast.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers |
 | `make elab` | Yosys elaboration of both tops; fails on a latch, a loop, or an undriven or multiply driven net |
-| `make test` | model self-test, 11 unit testbenches and 55 top-level cases (42 on the standalone testbench, 13 on the cascade testbench), all on fixed seeds from random initial state with assertions on |
+| `make test` | model self-test, 11 unit testbenches and 56 top-level cases (41 on the standalone testbench, 15 on the cascade testbench), all on fixed seeds from random initial state with assertions on |
 | `make coverage` | merged line, branch and covergroup coverage of the runs of `make test`; fails below 90% of lines or branches of `rtl/` or on an unhit covergroup bin that is not a known miss |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
 | `make formal` | SymbiYosys proofs of SECDED, the model store, the register block, the cascade alignment buffer and the spy buffer (see `dv/README.rst`) |
+| `make soak` | random cases drawn from `SEEDS` seeds (200) from `SEED0` (1), one in four on the cascade testbench (outside CI) |
+| `make soak-ci` | six fixed soak seeds on both testbenches, short enough for CI, run by `make test` |
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent (outside CI) |
 | `make synth-units` | synthesis and slow-corner timing of every unit alone, with a timing model of each (outside CI) |
 | `make synth` | full-size timing of a top (`TOP=ashl_bdt_top` or `ashl_bdt_cascade_top`), stitched from one netlist and timing model per distinct unit and a netlist of the glue (outside CI) |
@@ -139,6 +141,8 @@ fast.
 | order-4 logistic error over \|x\| < 8 | within 2^-10 | 1.53e-4 (0.156 of 2^-10), constant outside the range | `make test` (`unit-xform`, model self-test) |
 | scores and trigger bits | bit-exact with the model | bit-exact in every passing case; 528-tree pair sums bit-exact | `make test` (`casc_pair_random`, `casc_pair_trained`) |
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case | `make test` |
+| random soak | every seed passes | 200 seeds (149 standalone, 49 cascade, 2 not drawn), 33,120 crossings, 73 redraws: 198 passed, 2 failed because the generator could not draw them (see known issues), none failed in simulation; 54 min at `JOBS=3` on the shared machine | `make soak` |
+| soak CI seeds | under 2 minutes | 6 seeds, 1,096 crossings, all passed in 97 s on the shared machine while `make soak` ran | `make soak-ci` |
 | mutants | every one killed, at most two waived | 40 rows: 37 killed, 2 proved equivalent (`make mutant-equiv`), 1 waived | `make mutants`, `make mutant-equiv` |
 | CI time | about ten minutes for lint, elab and test | Not measured in full, because the machine was shared with a load of 30 to 40. On 8 cores, `make lint` and `make elab` side by side took 657 s (455 CPU-s), and `make test` was stopped after 45 min with the unit benches done and 68 of the 435 testbench C++ files compiled. The 39 mutant rows other than M32, using the cache of those unit builds, took 1716 s (1749 CPU-s). On 2 cores (`taskset -c 0,1`, `JOBS=2`), lint and elab took 2253 s (393 CPU-s). | `make ci` stages run one by one on a clean clone |
 
@@ -245,13 +249,31 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   `MARKER_ERRORS` increments. The model counts lane errors at the slot start
   and marker errors at `M + 12`, and the generator keeps register reads and
   resets away from those windows.
-- The model keeps whole frames for the scores of flagged crossings, so it would
-  count `SBE_COUNT` wrongly for a crossing with both a length fault and an
-  injected single-bit error. No case combines the two.
 - No case injects an uncorrectable error into a cascade partner's `XF_CTRL`,
   and no case places a spy freeze in the cycle of a soft reset, `ARM` or
   `STOP`. Both outcomes are specified and modelled.
 - The model cannot combine a marker phase move with playback.
+- The specification places a crossing's entry to the decision unit only in
+  the informative latency budget (`T0 + 72`), so which crossing first uses a
+  menu committed around then is open, and the generator refuses a
+  `MENU_COMMIT` performed in `T0 + 71` or `T0 + 72` of any crossing. The soak
+  found that the design gives a commit performed in `T0 + 71` to the following
+  crossing, as if the crossing entered in `T0 + 71`. The specification could
+  fix that cycle.
+- Two seeds of the 200 in `make soak` drew no case. Seed 91 met a bug in
+  the soak's own draw (a cascade half drawn shallower kept a larger minimum
+  depth), which was fixed after the run, and the seed then passed. Seed 89
+  injects a double-bit error whose flip clears a leaf flag (bit 22 or 45 of a
+  node pair), so the model's traversal runs on into a pair that was never
+  loaded and the case generator stops with a `KeyError`. The generator picks
+  words whose traversal ends for double-bit errors but does not keep the
+  flipped bits off the leaf flags. This is not fixed. The draw is kept as the
+  case `soak_89`, listed in `dv/tests/known_issues.txt`, and the fixed cases
+  with double-bit errors do not meet it.
+- The soak draws only what the generator accepts, so it never places a reset
+  near a lane error that could still be counting, a marker phase move next to
+  playback, or any other case the generator refuses. The number of redraws is
+  reported for every seed.
 - A queued decision with another crossing ID behind the head of the latency
   controller's queue is ruled out by the bound assertion `a_dec_not_ahead` in
   simulation, not by a proof. The latency controller and elastic buffer
