@@ -85,6 +85,7 @@ mutants:
 mutant-equiv:
 	dv/mutants/equiv.sh M17 ashl_xform_syn syn/xform/xform.f
 	dv/mutants/equiv.sh M30 ashl_tree_engine syn/tree/engine.f
+	dv/mutants/equiv.sh M50 ashl_dec_syn syn/dec/dec.f
 
 # Post-synthesis timing of every unit alone (slow corner)
 synth-units:
