@@ -37,7 +37,7 @@ control=$(grep -P '\t[0-9]+:.*\b(if|else|case|valid|state|start|armed|lock|count
 data=$(grep -vP '\t[0-9]+:.*\b(if|else|case|valid|state|start|armed|lock|count|phase|pending|enable|strobe|sof|eof|rst)' "$pool" | shuf || true)
 rm -f "$pool"
 
-[ -f "$table" ] || printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
+[ -f "$table" ] || printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\ttop\n' > "$table"
 next=$(($(grep -o "^M[0-9]*" "$table" | tr -d M | sort -n | tail -1 | sed "s/^0*//") + 1))
 {
   printf '%s\n' "$control" | sed '/^$/d' | sed 's/^/control\t/'

@@ -47,7 +47,7 @@ def main():
         if left[kind] == 0 or new is None or new == text:
             continue
         test = os.environ.get("TEST") or TEST_OF_UNIT.get(unit, f"unit-{unit}")
-        print(f"M{next_id:02d}\t{unit}\t{path}\t{line}\t{kind}\t{text.strip()}\t{new.strip()}\t{test}")
+        print(f"M{next_id:02d}\t{unit}\t{path}\t{line}\t{kind}\t{text.strip()}\t{new.strip()}\t{test}\t-")
         next_id += 1
         left[kind] -= 1
 

@@ -13,7 +13,7 @@ work=$root/build/mutants
 
 run_one() {
   local id=$1 unit file line kind old new test copy log status
-  IFS=$'\t' read -r id unit file line kind old new test < <(grep -P "^$id\t" "$table")
+  IFS=$'\t' read -r id unit file line kind old new test _ < <(grep -P "^$id\t" "$table")
   if grep -qP "^$id\t" dv/mutants/equivalent.tsv; then
     echo "$id: equivalent ($unit): $(grep -P "^$id\t" dv/mutants/equivalent.tsv | cut -f2)"
     return

@@ -125,3 +125,7 @@ for tb in tb casc; do
   build "$root" $tb || { echo "unmutated $tb build failed"; exit 1; }
 done
 printf '%s\n' "$@" | xargs -P "${MUTANT_JOBS:-2}" -n 1 "$0" --one | tee -a "$work/results.txt"
+
+# Results go into the top column of the table
+awk -F'\t' -v OFS='\t' 'NR == FNR { split($0, result, " "); top[result[1]] = result[2]; next }
+  /^M/ && ($1 in top) { $9 = top[$1] } { print }' "$work/results.txt" "$table" > "$table.new" && mv "$table.new" "$table"
