@@ -56,6 +56,10 @@ order() {
     | awk -v first="$first" '$1 ~ first { print; next } { rest[++n] = $1 } END { for (i = 1; i <= n; i++) print rest[i] }'
 }
 
+generated() {
+  [ -f "$cases/$1/expect.txt" ] || [ -f "$cases/$1/casc.txt" ]
+}
+
 run_case() {
   local simulator=$1 name=$2 copy=$3 id=$4 seed started
   started=$(date +%s)
@@ -91,6 +95,9 @@ run_one() {
   # The cases are generated once in build/cases and only read by the simulator.
   # They run JOBS at a time, and the first failure in case order is the kill.
   set -- $(order $tb "$unit")
+  for name in "$@"; do
+    generated "$name" || { echo "$id error-case-$name-not-generated"; return; }
+  done
   while [ $# -gt 0 ]; do
     batch=("${@:1:$jobs}")
     shift ${#batch[@]}
@@ -117,7 +124,13 @@ if [ "${1:-}" = --one ]; then
   run_one "$2"
   exit 0
 fi
-# Unmutated builds first, one at a time
+# Cases that are not generated yet, and the unmutated builds, one at a time
+for name in $(grep -v '^#' dv/mutants/top_order.txt); do
+  generated "$name" && continue
+  mkdir -p "$cases/$name"
+  python3 dv/model/gen_case.py "dv/tests/cases/$name.json" "$cases/$name" > "$cases/$name/gen.log" 2>&1 \
+    || { echo "case $name not generated, see $cases/$name/gen.log"; exit 1; }
+done
 casc_rows=$(for id in "$@"; do grep -P "^$id\t" "$table"; done | cut -f3 | grep -cE 'rtl/score/ashl_score_(part|align|casc)\.sv')
 for tb in tb casc; do
   [ $tb = casc ] && [ "$casc_rows" -eq 0 ] && continue
