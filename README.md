@@ -123,7 +123,7 @@ the synthesis targets, the OpenROAD flow scripts with the ASAP7 platform.
 | scores and trigger bits | bit-exact with the model | bit-exact in every passing case; 528-tree pair sums bit-exact | `make test` (`casc_pair_random`, `casc_pair_trained`) |
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case | `make test` |
 | mutants | every one killed, at most two waived | 49 rows: 42 killed by their own test, 3 proved equivalent, 2 waived, and M46 and M47, whose `unit-tree` runs timed out (see known issues) and which the top-level case `smoke` kills | `make mutants` (rows M01 to M45 in the last full run, M46 to M54 by `dv/mutants/run.sh M46 ... M54`), `make mutant-equiv` |
-| mutants, top-level column | measured outside CI | 27 rows measured: 25 killed by a top-level case, and none kills the waived M13 and M48; 19 rows not measured yet (M26 to M45), 3 equivalent | `dv/mutants/top.sh` |
+| mutants, top-level column | measured outside CI | 27 rows measured: 25 killed by a top-level case, and none kills the waived M13 and M48; 19 rows not measured yet (M26 to M45 except M30), 3 equivalent | `dv/mutants/top.sh` |
 | CI time | about ten minutes for lint, elab and test | 43.6 min for the whole `.ci/run` on a clean clone, on 8 cores shared with a synthesis run: `make lint` and `make elab` 6.3, unit tests and the two testbench builds 19.2, the 53 cases 2.7, the mutants 15.4 | `.ci/run` |
 
 Worst setup slack of every unit alone after synthesis, at the slow corner
@@ -209,7 +209,7 @@ sorter and transform figures come from an earlier run on the same RTL.
   of the tree testbench, so `make mutants` has not yet reported them as
   killed. M46 and M47 are killed by the top-level case `smoke`.
 - The `top` column of `dv/mutants/mutants.tsv` is measured outside CI by
-  `dv/mutants/top.sh` and is not complete. The 19 rows marked `-` (M26 to M45) had not been
+  `dv/mutants/top.sh` and is not complete. The 19 rows marked `-` (M26 to M45 except M30) had not been
   reached when the table was committed, among them the four cascade rows M42
   to M45, which need a build of the cascade testbench. Of the rows measured,
   only the waived M13 and M48 are caught by no top-level case.
