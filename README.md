@@ -209,7 +209,8 @@ sorter and transform figures come from an earlier run on the same RTL.
   of the tree testbench, so `make mutants` has not yet reported them as
   killed. M46 and M47 are killed by the top-level case `smoke`.
 - The `top` column of `dv/mutants/mutants.tsv` is measured outside CI by
-  `dv/mutants/top.sh` and is not complete. The 19 rows marked `-` (M26 to M45 except M30) had not been
-  reached when the table was committed, among them the four cascade rows M42
-  to M45, which need a build of the cascade testbench. Of the rows measured,
+  `dv/mutants/top.sh` and is not complete. The 19 rows marked `-` (M26 to
+  M45 except M30) had not been reached when the table was committed, among
+  them the four cascade rows M42 to M45, which need a build of the cascade
+  testbench. Of the rows measured,
   only the waived M13 and M48 are caught by no top-level case.
