@@ -143,7 +143,8 @@ fast.
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case | `make test` |
 | random soak | every seed passes | 200 seeds (149 standalone, 49 cascade, 2 not drawn), 33,120 crossings, 73 redraws: 198 passed, 2 failed because the generator could not draw them (see known issues), none failed in simulation; 54 min at `JOBS=3` on the shared machine | `make soak` |
 | soak CI seeds | under 2 minutes | 6 seeds, 1,096 crossings, all passed in 97 s on the shared machine while `make soak` ran | `make soak-ci` |
-| mutants | every one killed, at most two waived | 40 rows: 37 killed, 2 proved equivalent (`make mutant-equiv`), 1 waived | `make mutants`, `make mutant-equiv` |
+| mutants | every one killed, at most two waived | 49 rows: 42 killed by their own test, 3 proved equivalent, 2 waived, and M46 and M47, whose `unit-tree` runs timed out (see known issues) and which the top-level case `smoke` kills | `make mutants` (rows M01 to M45 in the last full run, M46 to M54 by `dv/mutants/run.sh M46 ... M54`), `make mutant-equiv` |
+| mutants, top-level column | measured outside CI | 27 rows measured: 25 killed by a top-level case, and none kills the waived M13 and M48; 19 rows not measured yet (M26 to M45 except M30), 3 equivalent | `dv/mutants/top.sh` |
 | CI time | about ten minutes for lint, elab and test | Not measured in full, because the machine was shared with a load of 30 to 40. On 8 cores, `make lint` and `make elab` side by side took 657 s (455 CPU-s), and `make test` was stopped after 45 min with the unit benches done and 68 of the 435 testbench C++ files compiled. The 39 mutant rows other than M32, using the cache of those unit builds, took 1716 s (1749 CPU-s). On 2 cores (`taskset -c 0,1`, `JOBS=2`), lint and elab took 2253 s (393 CPU-s). | `make ci` stages run one by one on a clean clone |
 
 Worst setup slack of every unit alone after synthesis, at the slow corner
@@ -284,3 +285,17 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   specification alone, check the receiver independently.
 - Mutant M13 is waived: it only adds writes of a context entry that is read
   after its slot ends (reason in `dv/mutants/waived.tsv`).
+- Mutant M48 is waived: it sets the broadcast's file copy bit to 1 in reset,
+  where `ffile.valid` is low, and every reader of the bit qualifies it with
+  `ffile.valid`. An eqy proof over the broadcast and one engine was stopped by
+  the 30-minute limit of `dv/mutants/equiv.sh` while still partitioning.
+- The unit testbench runs of M46, M47 and M48 (`unit-tree`) hit the 20-minute
+  wall-clock limit of `dv/mutants/run.sh` on the shared machine, in the build
+  of the tree testbench, so `make mutants` has not yet reported them as
+  killed. M46 and M47 are killed by the top-level case `smoke`.
+- The `top` column of `dv/mutants/mutants.tsv` is measured outside CI by
+  `dv/mutants/top.sh` and is not complete. The 19 rows marked `-` (M26 to
+  M45 except M30) had not been reached when the table was committed, among
+  them the four cascade rows M42 to M45, which need a build of the cascade
+  testbench. Of the rows measured,
+  only the waived M13 and M48 are caught by no top-level case.
