@@ -153,4 +153,70 @@ module ashl_rx_ebuf_formal
     end
   end
 
+  // Invariants for the induction. The window phase is the time base: a read
+  // of word w is at phase 9 + w of its window, and a frame that starts at
+  // phase p (at most 8) writes word w at phase p + w. Both may run into the
+  // next window, whose base is 11 entries on.
+  localparam logic [PTR_W-1:0] BaseStep = PTR_W'(FRAME_WORDS);
+  localparam logic [PHASE_W-1:0] ReadPhase = PHASE_W'(SLIP_MAX + 1);
+
+  logic [PHASE_W-1:0] phase;
+  logic               late_half;
+  logic [PTR_W-1:0]   prev_base;
+  logic [PTR_W-1:0]   offset        [Depth];
+  logic [PHASE_W:0]   frame_start_at;
+
+  assign phase = u_seq.win_phase_q;
+  assign late_half = phase >= ReadPhase;
+  assign prev_base = win_base - BaseStep;
+  assign frame_start_at = (u_lane.own_base_q == win_base)
+      ? {1'b0, phase} - 5'(u_lane.word_q)
+      : {1'b0, phase} + 5'(SLOT_CYCLES) - 5'(u_lane.word_q);
+
+  always_comb begin
+    for (int e = 0; e < Depth; e++) begin
+      offset[e] = PTR_W'(e) - owner_q[e];
+    end
+  end
+
+  always_comb begin
+    if (started_q && dp_rst_ni) begin
+      // Sequencer
+      assert (phase <= PHASE_W'(SLOT_CYCLES - 1));
+      if (!u_seq.locked_q) assert (!u_seq.win_pending_q && !win_run);
+      if (u_seq.win_pending_q) assert (!win_run);
+      if (!win_run) assert (phase == '0 && !rd_active && held_q == '0);
+      if (win_run && !rd_active) assert (!late_half);
+      if (rd_active) begin
+        assert (win_run);
+        assert (rd_word == (late_half ? WORD_IDX_W'(phase - ReadPhase) : WORD_IDX_W'(phase + 4'd2)));
+        assert (rd_base == (late_half ? win_base : prev_base));
+      end
+
+      // Lane
+      if (u_lane.in_frame_q) begin
+        assert (u_lane.word_q >= WORD_IDX_W'(1) && u_lane.word_q <= WORD_IDX_W'(FRAME_WORDS - 1));
+      end
+      if (u_lane.in_frame_q && u_lane.own_window_q) begin
+        assert (win_run);
+        assert (u_lane.own_base_q == win_base || (u_lane.own_base_q == prev_base && rd_active));
+        assert (frame_start_at <= 5'(SLIP_MAX));
+      end
+
+      // Held entries are written and not yet read
+      for (int e = 0; e < Depth; e++) begin
+        if (held_q[e]) begin
+          assert (offset[e] <= PTR_W'(FRAME_WORDS - 1));
+          if (owner_q[e] == win_base) begin
+            assert (PHASE_W'(offset[e]) < phase);
+            assert (5'(offset[e]) + 5'(ReadPhase) >= 5'(phase));
+          end else begin
+            assert (owner_q[e] == prev_base && rd_active && !late_half);
+            assert (5'(offset[e]) >= 5'(phase) + 5'd2);
+          end
+        end
+      end
+    end
+  end
+
 endmodule

@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang --top ashl_rx_ebuf_formal ashl_pkg.sv ashl_crc16_64.sv ashl_rx_seq.sv ashl_rx_lane.sv ashl_rx_ebuf.sv ashl_rx_ebuf_formal.sv

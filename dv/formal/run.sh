@@ -21,6 +21,7 @@ proofs=(
   "regs_cascade regs cascade"
   "align align -"
   "spy spy -"
+  "ebuf ebuf -"
 )
 
 run_one() {
