@@ -8,7 +8,10 @@ module ashl_lat_formal
     input logic [XID_W-1:0] xid_i,
     input cfg_t             cfg_i,
     input logic [      6:0] push_at_i,
-    input logic             pick_i
+    input logic [      4:0] push_quot_i,
+    input logic [      3:0] push_rem_i,
+    input logic [      4:0] lat_quot_i,
+    input logic [      3:0] lat_rem_i
 );
 
   ashl_csr_if csr ();
@@ -42,29 +45,49 @@ module ashl_lat_formal
 
   // Start in reset
   logic started_q = 1'b0;
+  logic running;
 
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;
   end
 
+  assign running = started_q && dp_rst_ni;
+
   always_comb begin
     if (!started_q) assume (!dp_rst_ni);
   end
 
-  // Marker spacing: two T0 strobes are at least one slot apart
-  logic [3:0] since_t0_q;
+  // T0 history: cycles since the last T0, its ID and the T0 count so far
+  localparam int unsigned CountW = 5;
+  localparam logic [CountW-1:0] CountTop = CountW'(17);
+
+  logic [       3:0] since_t0_q;
+  logic [ XID_W-1:0] last_xid_q;
+  logic [CountW-1:0] t0_count_q;
 
   always_ff @(posedge clk_i) begin
-    if (t0_i) begin
+    if (!dp_rst_ni) begin
+      since_t0_q <= 4'(SLOT_CYCLES);
+      t0_count_q <= '0;
+    end else if (t0_i) begin
       since_t0_q <= 4'd1;
+      if (t0_count_q != CountTop) t0_count_q <= t0_count_q + 1'b1;
     end else if (since_t0_q != 4'(SLOT_CYCLES)) begin
       since_t0_q <= since_t0_q + 4'd1;
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (t0_i) last_xid_q <= xid_i;
+  end
+
+  // After the first T0 the sequencer strobes T0 once per slot with the next ID
   always_comb begin
-    if (!started_q) assume (since_t0_q == 4'(SLOT_CYCLES));
-    if (t0_i) assume (since_t0_q == 4'(SLOT_CYCLES));
+    if (running && t0_i) assume (since_t0_q == 4'(SLOT_CYCLES));
+    if (running && t0_count_q != '0) begin
+      assume (t0_i == (since_t0_q == 4'(SLOT_CYCLES)));
+      if (t0_i) assume (xid_i == last_xid_q + 1'b1);
+    end
   end
 
   // Latency and push point are written only in soft reset
@@ -80,51 +103,37 @@ module ashl_lat_formal
     assume (cfg_i.latency >= LAT_W'(L_MIN) && cfg_i.latency <= LAT_W'(L_MAX));
     assume (push_at_i >= 7'(L_MIN - LAT_LAT) && push_at_i <= 7'(L_MIN_CASC_BASE + CASC_WAIT_MAX - LAT_LAT));
     assume (8'(push_at_i) + 8'(LAT_LAT) <= cfg_i.latency);
-    if (started_q && dp_rst_ni) assume (cfg_i == cfg_q && push_at_i == push_at_q);
+    if (running) assume (cfg_i == cfg_q && push_at_i == push_at_q);
   end
 
-  // Pipeline model: every T0 yields one decision with its ID, push_at cycles later
-  localparam int unsigned FlightPtrW = 4;
-
-  logic [     LAT_W-1:0] stamp_q;
-  logic [     LAT_W-1:0] flight_stamp_q [2**FlightPtrW];
-  logic [     XID_W-1:0] flight_xid_q   [2**FlightPtrW];
-  logic [  FlightPtrW:0] flight_write_q;
-  logic [  FlightPtrW:0] flight_read_q;
-  logic [FlightPtrW-1:0] flight_head;
-  logic                  flight_out;
-
-  assign flight_head = flight_read_q[FlightPtrW-1:0];
-  assign flight_out  = flight_write_q != flight_read_q
-      && stamp_q - flight_stamp_q[flight_head] == LAT_W'(push_at_i);
-
-  always_ff @(posedge clk_i) begin
-    if (!dp_rst_ni) begin
-      stamp_q        <= '0;
-      flight_write_q <= '0;
-      flight_read_q  <= '0;
-    end else begin
-      stamp_q <= stamp_q + 1'b1;
-      if (t0_i) begin
-        flight_write_q <= flight_write_q + 1'b1;
-      end
-      if (flight_out) begin
-        flight_read_q <= flight_read_q + 1'b1;
-      end
-    end
+  // The T0 that is n slots older than the last one is since_t0_q + 11 n
+  // cycles old. The split A = 11 q + r of the push point and of L comes in as
+  // free inputs tied down by assumptions, to keep division out of the model.
+  always_comb begin
+    assume (push_rem_i < 4'(SLOT_CYCLES) && lat_rem_i < 4'(SLOT_CYCLES));
+    assume (9'(push_at_i) == 9'(SLOT_CYCLES) * 9'(push_quot_i) + 9'(push_rem_i));
+    assume (9'(cfg_i.latency) == 9'(SLOT_CYCLES) * 9'(lat_quot_i) + 9'(lat_rem_i));
   end
 
-  always_ff @(posedge clk_i) begin
-    if (t0_i) begin
-      flight_stamp_q[flight_write_q[FlightPtrW-1:0]] <= stamp_q;
-      flight_xid_q[flight_write_q[FlightPtrW-1:0]]   <= xid_i;
-    end
-  end
+  function automatic logic [4:0] slots_back(input logic [4:0] quot, input logic [3:0] rem);
+    return (rem == '0) ? quot - 5'd1 : quot;
+  endfunction
+
+  function automatic logic phase_fits(input logic [3:0] rem, input logic [3:0] since);
+    return (rem == '0) ? since == 4'(SLOT_CYCLES) : since == rem;
+  endfunction
+
+  // Pipeline model: the decision of every T0 comes push_at cycles later with its ID
+  logic [4:0] push_back;
+  logic       push_now;
+
+  assign push_back = slots_back(push_quot_i, push_rem_i);
+  assign push_now  = phase_fits(push_rem_i, since_t0_q) && 5'(push_back) < t0_count_q;
 
   always_comb begin
-    dec.valid     = flight_out;
+    dec.valid     = running && push_now;
     dec.ctx       = '0;
-    dec.ctx.xid   = flight_xid_q[flight_head];
+    dec.ctx.xid   = last_xid_q - XID_W'(push_back);
     dec.gen       = '0;
     dec.trig      = '0;
     dec.accept    = 1'b0;
@@ -133,37 +142,49 @@ module ashl_lat_formal
     dec.out       = '0;
   end
 
-  // One tracked cycle: its T0 and ID must come out exactly L cycles later
-  logic             track_q;
-  logic             track_t0_q;
-  logic [XID_W-1:0] track_xid_q;
-  logic [LAT_W-1:0] track_age_q;
-  logic [LAT_W-1:0] track_due_q;
-  logic [      4:0] track_entry_q;
+  // Expected release: the T0 exactly L cycles old
+  logic [4:0] release_back;
+  logic       release_due;
 
-  always_ff @(posedge clk_i) begin
-    if (!dp_rst_ni) begin
-      track_q     <= 1'b0;
-      track_t0_q  <= 1'b0;
-      track_age_q <= '0;
-    end else if (!track_q && pick_i) begin
-      track_q       <= 1'b1;
-      track_t0_q    <= t0_i;
-      track_xid_q   <= xid_i;
-      track_age_q   <= LAT_W'(1);
-      track_due_q   <= u_lat.slot_in.due;
-      track_entry_q <= u_lat.u_slot_fifo.write_q;
-    end else if (track_q && track_age_q <= cfg_i.latency) begin
-      track_age_q <= track_age_q + 1'b1;
+  assign release_back = slots_back(lat_quot_i, lat_rem_i);
+  assign release_due  = phase_fits(lat_rem_i, since_t0_q) && release_back < t0_count_q;
+
+  // Properties
+  always_comb begin
+    if (running) begin
+      assert (dec_valid == release_due);
+      if (release_due) assert (dec_word[DEC_WORD_W-1-:XID_W] == last_xid_q - XID_W'(release_back));
+      assert (!(u_lat.slot_push && u_lat.u_slot_fifo.full && !u_lat.slot_pop));
+      assert (!(u_lat.dec_push && u_lat.u_dec_fifo.full && !u_lat.dec_pop));
+      if (!u_lat.dec_empty) assert (!u_lat.slot_empty && u_lat.dec_head.ctx.xid == u_lat.slot_head.xid);
+      if (u_lat.slot_pop) assert (u_lat.matched);
     end
   end
 
-  // Queue contents by entry. The slot queue, the decision queue and the
-  // crossings in flight share their entry numbers: a slot's decision is
-  // pushed to the entry of its slot.
+  // Invariants for the induction. The waiting slots are the T0s younger
+  // than L - 1 cycles, so their number follows from the phase. Neighbouring
+  // slots are one slot and one ID apart, the newest is the last T0 and the
+  // oldest is either the first T0 since reset or the one whose phase is due.
+  // Only the first T0 is placed with a product of a count and 11, and the
+  // other slots follow from their neighbours.
   localparam int unsigned DecW = $bits(
       xing_ctx_t
   ) + GEN_W + 2 * NUM_TRIG + 1 + NUM_CLASSES * (SCORE_W + OUT_W);
+
+  logic [LAT_W-1:0] first_left_q;
+
+  always_ff @(posedge clk_i) begin
+    if (t0_i && t0_count_q == '0) begin
+      first_left_q <= cfg_i.latency - LAT_W'(2);
+    end else begin
+      first_left_q <= first_left_q - 1'b1;
+    end
+  end
+
+  function automatic logic [4:0] count_upto(input logic [4:0] quot, input logic [3:0] rem,
+                                            input logic [3:0] since);
+    return (since <= rem) ? quot + 5'd1 : quot;
+  endfunction
 
   logic [      4:0] slot_read;
   logic [      4:0] slot_write;
@@ -171,99 +192,85 @@ module ashl_lat_formal
   logic [      4:0] dec_write;
   logic [      4:0] slot_count;
   logic [      4:0] dec_count;
-  logic [      4:0] flight_count;
-  logic [LAT_W-1:0] slot_left    [16];
-  logic [XID_W-1:0] slot_xid     [16];
-  logic [XID_W-1:0] dec_xid      [16];
-  logic [LAT_W-1:0] flight_age   [16];
-  logic [      3:0] position     [16];
-  logic [LAT_W-1:0] newest_left;
+  logic [      4:0] slot_cap;
+  logic [      4:0] push_cap;
+  logic [      4:0] slot_expect;
+  logic [      4:0] undecided;
+  logic [LAT_W-1:0] head_left;
+  logic [LAT_W-1:0] phase_left;
+  logic [      3:0] newest;
+  logic [      3:0] position    [16];
+  logic [LAT_W-1:0] slot_due    [16];
+  logic [XID_W-1:0] slot_xid    [16];
+  logic [XID_W-1:0] dec_xid     [16];
 
-  assign slot_read    = u_lat.u_slot_fifo.read_q;
-  assign slot_write   = u_lat.u_slot_fifo.write_q;
-  assign dec_read     = u_lat.u_dec_fifo.read_q;
-  assign dec_write    = u_lat.u_dec_fifo.write_q;
-  assign slot_count   = slot_write - slot_read;
-  assign dec_count    = dec_write - dec_read;
-  assign flight_count = flight_write_q - flight_read_q;
-  assign newest_left  = u_lat.u_slot_fifo.entry_q[4'(slot_write-5'd1)][LAT_W-1:0] - u_lat.now_q;
+  assign slot_read  = u_lat.u_slot_fifo.read_q;
+  assign slot_write = u_lat.u_slot_fifo.write_q;
+  assign dec_read   = u_lat.u_dec_fifo.read_q;
+  assign dec_write  = u_lat.u_dec_fifo.write_q;
+  assign slot_count = slot_write - slot_read;
+  assign dec_count  = dec_write - dec_read;
+  assign newest     = slot_write[3:0] - 4'd1;
 
+  // Slots with an age up to L - 1, and decisions pushed for ages above push_at
+  assign slot_cap = (lat_rem_i == '0) ? count_upto(lat_quot_i - 5'd1, 4'd10, since_t0_q)
+                                      : count_upto(lat_quot_i, lat_rem_i - 4'd1, since_t0_q);
+  assign push_cap = count_upto(push_quot_i, push_rem_i, since_t0_q);
+  assign slot_expect = (t0_count_q < slot_cap) ? t0_count_q : slot_cap;
+  assign undecided = (t0_count_q < push_cap) ? t0_count_q : push_cap;
+
+  // Cycles left to the oldest slot once the queue is full for this L
+  assign head_left = u_lat.slot_head.due - u_lat.now_q;
   always_comb begin
-    for (int e = 0; e < 16; e++) begin
-      slot_left[e]  = u_lat.u_slot_fifo.entry_q[e][LAT_W-1:0] - u_lat.now_q;
-      slot_xid[e]   = u_lat.u_slot_fifo.entry_q[e][LAT_W+:XID_W];
-      dec_xid[e]    = u_lat.u_dec_fifo.entry_q[e][DecW-1-:XID_W];
-      flight_age[e] = stamp_q - flight_stamp_q[e];
-      position[e]   = 4'(e) - slot_read[3:0];
+    if (since_t0_q < lat_rem_i) begin
+      phase_left = LAT_W'(lat_rem_i - since_t0_q - 4'd1);
+    end else if (5'(since_t0_q) < 5'(lat_rem_i) + 5'(SLOT_CYCLES)) begin
+      phase_left = LAT_W'(5'(lat_rem_i) + 5'(SLOT_CYCLES) - 5'(since_t0_q) - 5'd1);
+    end else begin
+      phase_left = LAT_W'(SLOT_CYCLES - 1);
     end
   end
 
-  // Everything is checked as one property, so that the invariants below,
-  // which make it inductive, are proved together with it.
-  logic holds;
+  always_comb begin
+    for (int e = 0; e < 16; e++) begin
+      position[e] = 4'(e) - slot_read[3:0];
+      slot_due[e] = u_lat.u_slot_fifo.entry_q[e][LAT_W-1:0];
+      slot_xid[e] = u_lat.u_slot_fifo.entry_q[e][LAT_W+:XID_W];
+      dec_xid[e]  = u_lat.u_dec_fifo.entry_q[e][DecW-1-:XID_W];
+    end
+  end
 
   always_comb begin
-    holds = 1'b1;
+    if (running) begin
+      assert (since_t0_q >= 4'd1 && since_t0_q <= 4'(SLOT_CYCLES));
+      assert (t0_count_q <= CountTop);
+      assert (dec_read == slot_read);
+      assert (slot_count == slot_expect);
+      assert (dec_count == slot_count - undecided);
 
-    // Release exactly L cycles after the tracked cycle, with its ID
-    if (track_q && track_age_q == cfg_i.latency) begin
-      holds &= dec_valid == track_t0_q;
-      if (track_t0_q) holds &= dec_word[DEC_WORD_W-1-:XID_W] == track_xid_q;
-    end
+      if (slot_count != '0) begin
+        assert (slot_due[newest] - u_lat.now_q == cfg_i.latency - LAT_W'(1) - LAT_W'(since_t0_q));
+        assert (slot_xid[newest] == last_xid_q);
+      end
+      if (t0_count_q != '0 && t0_count_q <= 5'd16) begin
+        assert (first_left_q == 8'(10'(cfg_i.latency) - 10'd1 - 10'(since_t0_q)
+            - 10'(SLOT_CYCLES) * 10'(t0_count_q - 5'd1)));
+      end
+      if (slot_count != '0) begin
+        if (slot_count == t0_count_q) assert (head_left == first_left_q);
+        else assert (head_left == phase_left);
+      end
 
-    // No overflow, and the head decision is always the due slot's
-    holds &= !(u_lat.slot_push && u_lat.u_slot_fifo.full && !u_lat.slot_pop);
-    holds &= !(u_lat.dec_push && u_lat.u_dec_fifo.full && !u_lat.dec_pop);
-    if (!u_lat.dec_empty) begin
-      holds &= !u_lat.slot_empty && u_lat.dec_head.ctx.xid == u_lat.slot_head.xid;
-    end
-    if (u_lat.slot_pop) holds &= u_lat.matched;
-
-    // Pointers and counts
-    holds &= stamp_q == u_lat.now_q;
-    holds &= dec_read == slot_read && flight_write_q == slot_write && flight_read_q == dec_write;
-    holds &= slot_count <= 5'd16 && dec_count <= 5'd16;
-    holds &= 6'(slot_count) == 6'(dec_count) + 6'(flight_count);
-    if (slot_count != '0) holds &= newest_left + LAT_W'(since_t0_q) <= cfg_i.latency - LAT_W'(1);
-
-    // Waiting slots are due within L and at least one slot apart, with a
-    // decision in the queue or a crossing in flight for each
-    for (int e = 0; e < 16; e++) begin
-      if (5'(position[e]) < slot_count) begin
-        holds &= slot_left[e] <= cfg_i.latency - LAT_W'(2);
-        holds &= 10'(slot_left[e]) + 10'(SLOT_CYCLES) * 10'(slot_count - 5'd1 - 5'(position[e]))
-            <= 10'(newest_left);
+      for (int e = 0; e < 16; e++) begin
         if (5'(position[e]) + 5'd1 < slot_count) begin
-          holds &= slot_left[(e+1)%16] >= slot_left[e] + LAT_W'(SLOT_CYCLES);
+          assert (slot_due[(e+1)%16] == slot_due[e] + LAT_W'(SLOT_CYCLES));
+          assert (slot_xid[(e+1)%16] == slot_xid[e] + 1'b1);
         end
         if (5'(position[e]) < dec_count) begin
-          holds &= dec_xid[e] == slot_xid[e];
-        end else begin
-          holds &= flight_xid_q[e] == slot_xid[e];
-          holds &= flight_age[e] >= LAT_W'(1) && flight_age[e] <= LAT_W'(push_at_i);
-          holds &= slot_left[e] == cfg_i.latency - LAT_W'(1) - flight_age[e];
+          assert (dec_xid[e] == slot_xid[e]);
         end
       end
     end
-
-    // Tracked cycle: its slot waits in the queue, or no slot is due with it
-    if (track_q) holds &= track_age_q != '0 && track_age_q <= cfg_i.latency + LAT_W'(1);
-    if (track_q && track_age_q < cfg_i.latency) begin
-      holds &= track_due_q - u_lat.now_q == cfg_i.latency - LAT_W'(1) - track_age_q;
-      if (track_t0_q) begin
-        holds &= 5'(position[track_entry_q[3:0]]) < slot_count;
-        holds &= slot_xid[track_entry_q[3:0]] == track_xid_q;
-        holds &= slot_left[track_entry_q[3:0]] == track_due_q - u_lat.now_q;
-      end else begin
-        for (int e = 0; e < 16; e++) begin
-          if (5'(position[e]) < slot_count) holds &= slot_left[e] != track_due_q - u_lat.now_q;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    if (started_q && dp_rst_ni) assert (holds);
   end
 
 endmodule

@@ -121,7 +121,7 @@ fast.
 | `make test` | model self-test, 11 unit testbenches and 55 top-level cases (42 on the standalone testbench, 13 on the cascade testbench), all on fixed seeds from random initial state with assertions on |
 | `make coverage` | merged line, branch and covergroup coverage of the runs of `make test`; fails below 90% of lines or branches of `rtl/` or on an unhit covergroup bin that is not a known miss |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
-| `make formal` | SymbiYosys proofs of SECDED, the model store, the register block, the cascade alignment buffer and the spy buffer (see `dv/README.rst`) |
+| `make formal` | SymbiYosys proofs of SECDED, the model store, the register block, the cascade alignment buffer, the spy buffer and the elastic buffer (see `dv/README.rst`) |
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent (outside CI) |
 | `make synth-units` | synthesis and slow-corner timing of every unit alone (outside CI) |
 | `make synth` | full-size synthesis of a top with one engine definition, and its timing (outside CI) |
@@ -226,9 +226,9 @@ sorter and transform figures come from an earlier run on the same RTL.
 - The model cannot combine a marker phase move with playback.
 - A queued decision with another crossing ID behind the head of the latency
   controller's queue is ruled out by the bound assertion `a_dec_not_ahead` in
-  simulation, not by a proof. The latency controller and elastic buffer
-  proofs in `dv/formal` are not decided in a time that CI can spend, so
-  `make formal` does not run them (see `dv/README.rst`).
+  simulation, not by a proof. The latency controller proof in `dv/formal`
+  is not decided in a time that CI can spend, so `make formal` does not run
+  it (see `dv/README.rst`). The elastic buffer proof is run and closes.
 - The receiver's unit testbench checks against a reference written together
   with the unit. The top-level cases, whose model was written from the
   specification alone, check the receiver independently.
