@@ -7,6 +7,7 @@ class tb_casc_chip;
   tb_trigger_sink sink;
   tb_casc_host host;
   tb_casc_checker partial;
+  tb_irq_check irq;
   std::mailbox #(longint) reset_events;
 
   function new(string name, virtual tb_bdt_if vif, virtual tb_casc_if cvif, string dir);
@@ -14,6 +15,7 @@ class tb_casc_chip;
     this.vif = vif;
     cs = new(dir);
     partial = new(name, vif, cvif, cs);
+    irq = new(vif, cs);
     reset_events = new();
   endfunction
 endclass
@@ -147,6 +149,7 @@ class tb_casc_env;
       fork
         chip.sink.run();
         chip.partial.run();
+        chip.irq.run();
       join_none
     end
     if (pair)
@@ -162,6 +165,7 @@ class tb_casc_env;
       $display("chip %s:", chips[i].name);
       chips[i].sink.final_checks();
       chips[i].partial.final_checks();
+      chips[i].irq.final_checks();
     end
     if (!pair) partner.final_checks();
     coverage.summary();

@@ -129,7 +129,6 @@ class CascadeBlock(system.Block):
 
     def __init__(self, stream, rx_offset, latency, input_beats=(), outputs_only=False):
         self.input_beats = sorted(input_beats)
-        self.open_irq = 0
         self.outputs_only = outputs_only
         self.partial = []
         super().__init__(stream, rx_offset, latency)
@@ -230,9 +229,6 @@ class CascadeBlock(system.Block):
         if partner & (1 << system.FLAG_MODEL) and not crossing.result["dbe"]:
             self.count(system.DBE_COUNT)
             self.irq |= 1 << system.IRQ_MODEL_DBE
-        # Whether a partner's MARKER sets MARKER_ERROR is open, so reads of that bit are masked
-        if partner & (1 << system.FLAG_MARKER):
-            self.open_irq |= 1 << system.IRQ_MARKER_ERROR
 
     def discard_in_flight(self, first, hard=False):
         """Partial-score beats due after the first reset cycle are not sent."""
@@ -245,13 +241,6 @@ class CascadeBlock(system.Block):
         super().enter_soft_reset(when)
         self.kept = {}
         self.assembly = None
-
-    def apply(self, op):
-        super().apply(op)
-        if op.op == "R" and op.addr == system.IRQ_STATUS:
-            op.mask &= ~self.open_irq
-        if op.op == "W" and op.addr == system.IRQ_STATUS and op.resp == system.OKAY:
-            self.open_irq &= ~op.data
 
     # Partner input
 
