@@ -220,7 +220,8 @@ with ``MARKER`` and increment ``MARKER_ERRORS``:
 * a marker in any phase other than 0 (mistimed),
 * a marker in phase 0 with another crossing ID (wrong ID).
 
-A slot with more than one of these counts once. Every slot still starts
+A slot with more than one of these counts once, in cycle ``M + 12`` of the
+slot, together with the ``MARKER_ERROR`` interrupt event. Every slot still starts
 exactly one crossing and releases exactly one decision. Only a reset or the
 ``RELOCK`` command moves the sequencer's phase. ``RELOCK`` performs a soft
 datapath reset (see `Resets`_), so no crossing is in flight when the phase
@@ -253,7 +254,9 @@ Lane checks
 
 Every enabled lane (``LANE_ENABLE``) is checked in every slot after lock.
 Each check below that fails counts once in the lane's counter of that kind
-and flags the crossing with ``LINK``.
+and flags the crossing with ``LINK``. The receiver judges a crossing's frames
+once word 10 has been read out, and the lane counters count in cycle
+``T0 + 3`` of the crossing.
 
 .. list-table::
    :header-rows: 1
@@ -1325,6 +1328,8 @@ Counters marked RC are 16-bit saturating counters. A read returns the value
 and a write of any value clears the counter. A read that meets an increment
 in the same cycle returns the value before the increment, and the increment
 is kept. A clearing write that meets an increment leaves the counter at 1.
+An increment in cycle ``E`` is therefore returned by a read accepted in cycle
+``E`` or later, and a read accepted in ``E - 1`` returns the old value.
 
 Registers marked "soft reset only" can be written only while
 ``CTRL.SOFT_RESET`` is 1. A write at other times, or one whose value is out
@@ -1493,7 +1498,8 @@ cycle ``A + 3`` or later locks the sequencer.
 Interrupt events and counts due in the first cycle of a soft reset still
 happen, like the outputs due then. Those due later for crossings or slots
 that the reset discards never happen, so the marker check of a slot whose
-``M + 12`` comes after that first cycle is dropped.
+``M + 12`` comes after that first cycle is dropped, and so are the lane
+counts of a crossing whose ``T0 + 3`` comes after it.
 
 Requests that meet
 ------------------

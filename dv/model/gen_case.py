@@ -208,7 +208,7 @@ class Case:
     def inject_items(self, entry):
         """Named items that every crossing uses, so they may carry errors into the quiet tail."""
         for item in entry["items"]:
-            address = image.item_address(item)
+            address = number(item) if str(item).startswith("0x") else image.item_address(item)
             if address not in self.models[entry["model"]]:
                 raise system.ModelError(f"item {item} is not in model {entry['model']}")
             self.flip(entry["model"], address, entry["kind"])

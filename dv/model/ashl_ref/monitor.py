@@ -1,9 +1,5 @@
 """Monitor model: rate counters and spy buffer, fed by released crossings."""
 
-import numpy as np
-
-from . import datapath
-
 RATE_PRE = 0x0300
 RATE_POST = 0x0304
 RATE_PRE_ACCEPT = 0x0340
@@ -31,7 +27,6 @@ REGISTERS.update({f"RATE_POST{b}": RATE_POST + 8 * b for b in range(8)})
 SNAPSHOTS = ([RATE_PRE + 8 * b for b in range(8)] + [RATE_POST + 8 * b for b in range(8)]
              + [RATE_PRE_ACCEPT, RATE_POST_ACCEPT, RATE_FLAGGED])
 
-LANE_ENABLE = 0x001C
 IRQ_RATE_DONE = 11
 IRQ_SPY_FROZEN = 12
 FLAG_MISSING = 5
@@ -51,40 +46,6 @@ VALID = 1 << 31
 def refuse_case(message):
     from .system import ModelError
     raise ModelError(message)
-
-
-def received_words(block):
-    """Object fields as the receiver takes them, (slots, 16, 11).
-
-    The block's lane data keeps a frame's words whole. Word j of a frame that
-    starts in cycle s is what is presented in s + j, so the gap of a length
-    fault shifts the later words back by one, and a frame start cuts the frame
-    in progress. We rebuild the words from the same frames the receive checks
-    see, playback included.
-    """
-    from .system import SLOT_CYCLES, lane_results
-
-    frames_by_lane = {}
-
-    def capture(lane, frames):
-        view = getattr(getattr(block, "playback", None), "view", None)
-        if view is not None:
-            frames = view(lane, frames)
-        frames_by_lane[lane] = frames
-        return frames
-
-    lane_results(block.stream, block.rx, capture)
-    words = np.zeros_like(block.lane_words)
-    slots = len(block.stream)
-    for lane, frames in frames_by_lane.items():
-        for index, (start, _, _, cycles, sent) in enumerate(frames):
-            slot = (start - block.rx + 8) // SLOT_CYCLES
-            if start - (SLOT_CYCLES * slot + block.rx - 8) > 8 or not 0 <= slot < slots:
-                continue
-            cut = frames[index + 1][0] if index + 1 < len(frames) else None
-            at = {cycle: word for cycle, word in zip(cycles, sent) if cut is None or cycle < cut}
-            words[slot, lane] = [at.get(start + j, 0) for j in range(11)]
-    return words
 
 
 class Monitor:
@@ -124,24 +85,25 @@ class Monitor:
     # Crossings
 
     def start(self, crossing):
-        """Keep the features the crossing broadcasts, from the words as received."""
-        block = self.block
-        if getattr(block, "received_from", None) is not block.lane_words:
-            block.received = received_words(block)
-            block.received_from = block.lane_words
-        k = crossing.slot
-        if np.array_equal(block.received[k], block.lane_words[k]):
-            crossing.spy_features = list(crossing.result["features"])
-            return
-        view = block.views[crossing.bank]
-        types = datapath.unpack(block.received[k].tolist(), block.regs[LANE_ENABLE])
-        crossing.spy_features = datapath.features(datapath.Use(view), types)
+        crossing.spy_features = list(crossing.result["features"])
 
     def release(self, crossing):
         now = self.block.now
-        self.flush(now)
-        self.count(crossing)
-        self.record(crossing, now)
+        # A freeze comes before a SPY_CTRL command that takes effect in the same cycle
+        command = [entry for entry in self.pending if entry[0] == now and entry[1] == SPY_CTRL]
+        if command and self.freezes(crossing, now):
+            if command[0][2] == ARM:
+                refuse_case(f"ARM takes effect as slot {crossing.slot} freezes the spy buffer in {now}")
+            self.pending = [entry for entry in self.pending if entry not in command]
+            self.flush(now)
+            self.count(crossing)
+            self.record(crossing, now)
+            for when, addr, data in command:
+                self.perform(when, addr, data)
+        else:
+            self.flush(now)
+            self.count(crossing)
+            self.record(crossing, now)
         if getattr(self, "idle_after", None) == now:
             self.spy_reset()
 
@@ -171,19 +133,13 @@ class Monitor:
     def record(self, crossing, now):
         if self.state not in (ARMED, TRIGGERED):
             return
-        word = crossing.word[0]
         self.records.append((crossing, self.record_words(crossing)))
         self.records = self.records[-RECORDS:]
 
         if self.state == ARMED:
             if self.force_from is not None and self.force_from == now:
                 refuse_case(f"FORCE takes effect in the release cycle {now} of slot {crossing.slot}")
-            forced = self.force_from is not None and self.force_from < now
-            hit = ((word & self.trig & 0xFF) != 0
-                   or (self.trig >> 8 & 1 and crossing.flags != 0)
-                   or (self.trig >> 9 & 1 and crossing.xid == (self.trig >> 16) & 0xFFF)
-                   or forced)
-            if not hit:
+            if not self.hits(crossing, now):
                 return
             self.state = TRIGGERED
             self.post_left = self.post
@@ -193,6 +149,19 @@ class Monitor:
         if self.post_left == 0:
             self.state = FROZEN
             self.block.irq |= 1 << IRQ_SPY_FROZEN
+
+    def hits(self, crossing, now):
+        word = crossing.word[0]
+        forced = self.force_from is not None and self.force_from < now
+        return ((word & self.trig & 0xFF) != 0
+                or (self.trig >> 8 & 1 and crossing.flags != 0)
+                or (self.trig >> 9 & 1 and crossing.xid == (self.trig >> 16) & 0xFFF)
+                or forced)
+
+    def freezes(self, crossing, now):
+        if self.state == TRIGGERED:
+            return self.post_left == 1
+        return self.state == ARMED and self.post == 0 and self.hits(crossing, now)
 
     def record_words(self, crossing):
         word, mon0, mon1, mon2 = crossing.word

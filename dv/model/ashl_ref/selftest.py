@@ -453,7 +453,7 @@ def test_monitor():
     stream = [record(0, {}, 5), record(1, {2: system.FAULT_LENGTH}, 5), record(2, {}, 5),
               record(3, {7: system.FAULT_EARLY}, 5), record(4, {}, 5)]
     block = system.Block(stream, 8, 80)
-    words = monitor.received_words(block)
+    words = block.lane_words
     field = [(1 << 47) | (100 + w) for w in range(11)]
     check("received length gap", words[1][2].tolist() == field[:6] + [0] + field[6:10])
     check("received cut", words[2][7].tolist()[:7] == [(1 << 47) | (200 + w) for w in range(7)]

@@ -126,7 +126,7 @@ def window_slot(stream, start, rx_offset):
 # Lane receive checks
 
 def lane_results(stream, rx_offset, view=None):
-    """Per slot and lane: the set of failed checks and the in-window words.
+    """Per slot and lane: the set of failed checks and the in-window words as received.
 
     view(lane, frames) may replace what the receiver sees on a lane. A frame's
     fault is a fault code or, for frames built by the view, a frozenset of
@@ -178,7 +178,9 @@ def lane_results(stream, rx_offset, view=None):
                     kinds[slot][lane].add(KIND_CRC)
                 if KIND_XID in errors:
                     kinds[slot][lane].add(KIND_XID)
-                data[slot][lane] = list(words)
+                # Word j is what is presented in cycle start + j, up to the next frame start
+                at = {c: word for c, word in zip(cycles, words) if cut is None or c < cut}
+                data[slot][lane] = [at.get(start + j, 0) for j in range(11)]
             elif offset == 9:
                 if 0 <= slot < count:
                     kinds[slot][lane].add(KIND_TIMING)
@@ -204,7 +206,6 @@ class Crossing:
         self.decide = decide
         self.flags = 0
         self.result = None
-        self.counted = False
         self.discarded = False
         self.reset_at = None
         self.released = False
@@ -372,9 +373,8 @@ class Block:
         crossing = Crossing(k, self.seq_xid, self.active_bank, marker, t0 + self.latency,
                             t0 + DECIDE_AFTER_T0)
         flags = 0
-        events = False
 
-        # Marker check, counted with its interrupt in M + 12
+        # Marker check with its interrupt in M + 12
         if record.marker_kind != MARKER_NORMAL:
             flags |= 1 << FLAG_MARKER
             self.push(marker + 12, "marker_check", crossing)
@@ -383,13 +383,12 @@ class Block:
         enable = self.regs[LANE_ENABLE]
         good_needed = max(self.regs[LOCK_CFG] & 0xFF, 1)
         bad_needed = max((self.regs[LOCK_CFG] >> 8) & 0xFF, 1)
+        lane_counts = []
         for lane in range(16):
             if not enable >> lane & 1:
                 continue
             kinds = self.lane_kinds[k][lane]
-            for kind in kinds:
-                self.lane_err[lane][kind] = min(self.lane_err[lane][kind] + 1, 0xFFFF)
-                events = True
+            lane_counts += [(lane, kind) for kind in kinds]
             if kinds:
                 flags |= 1 << FLAG_LINK
             if self.lane_locked[lane]:
@@ -398,7 +397,6 @@ class Block:
                     self.lane_locked[lane] = False
                     self.good_run[lane] = 0
                     self.raise_irq(IRQ_LOCK_LOST, t0 + 3)
-                    events = True
             else:
                 self.good_run[lane] = 0 if kinds else self.good_run[lane] + 1
                 if self.good_run[lane] >= good_needed:
@@ -415,12 +413,20 @@ class Block:
             flags |= 1 << FLAG_XFORM
         crossing.flags = flags
         crossing.result = result
-        crossing.counted = events
+        if lane_counts:
+            crossing.lane_counts = lane_counts
+            self.push(t0 + 3, "lane_count", crossing)
         crossing.veto = record.veto
         self.monitor.start(crossing)
         self.in_flight.append(crossing)
         self.push(crossing.decide, "decide", crossing)
         self.push(crossing.release, "release", crossing)
+
+    def on_lane_count(self, crossing):
+        if crossing.reset_at is not None and self.now > crossing.reset_at:
+            return
+        for lane, kind in crossing.lane_counts:
+            self.lane_err[lane][kind] = min(self.lane_err[lane][kind] + 1, 0xFFFF)
 
     def on_marker_check(self, crossing):
         if crossing.reset_at is not None and self.now > crossing.reset_at:
@@ -524,9 +530,6 @@ class Block:
         for crossing in list(self.in_flight):
             if crossing.release <= first:
                 continue
-            # When a lane error counts is not specified
-            if crossing.start < first and crossing.counted and first - crossing.start < self.rx + 50:
-                raise ModelError(f"reset at {first} meets counting for slot {crossing.slot}")
             crossing.discarded = True
             crossing.reset_at = first
         self.in_flight = [c for c in self.in_flight if not c.discarded]
@@ -799,7 +802,9 @@ class Block:
                 for crossing in [c for c in self.in_flight if c.release == low]:
                     self.on_release(crossing)
                 self.hardware_reset()
-                self.events = [e for e in self.events if e[2] not in ("drain_end", "irq")]
+                # Counts due in the first reset cycle are lost to the register reset
+                self.events = [e for e in self.events
+                               if e[2] not in ("drain_end", "irq", "lane_count", "marker_check")]
                 heapq.heapify(self.events)
                 self.trace_irq(1, index, "O")
                 if high > low:
