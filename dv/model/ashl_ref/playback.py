@@ -13,7 +13,6 @@ REGISTERS = (PB_CTRL, PB_CFG, PB_ADDR, PB_DATA_LO, PB_DATA_HI)
 REGISTER_NAMES = {"PB_CTRL": PB_CTRL, "PB_CFG": PB_CFG, "PB_ADDR": PB_ADDR,
                   "PB_DATA_LO": PB_DATA_LO, "PB_DATA_HI": PB_DATA_HI}
 
-SLOT_CYCLES = 11
 FRAME_WORDS = 11
 IMAGE_FRAMES = 8
 IMAGE_WORDS = IMAGE_FRAMES * FRAME_WORDS
@@ -66,8 +65,9 @@ def frame_crc(words):
 class Span:
     """One playback from its arm: slots played, configuration and image."""
 
-    def __init__(self, first_slot, cfg, image, rx_offset):
+    def __init__(self, first_slot, cfg, image, rx_offset, stream=None):
         self.first_slot = first_slot
+        self.stream = stream
         self.frames = frames_of(cfg)
         self.skew = skew_of(cfg)
         self.keep = bool(cfg >> 8 & 1)
@@ -79,7 +79,8 @@ class Span:
         self.stopped = False
 
     def frame_start(self, slot):
-        return SLOT_CYCLES * slot + self.rx - self.skew
+        from .system import slot_marker
+        return slot_marker(slot, self.stream) + self.rx - self.skew
 
     @property
     def first(self):
@@ -141,10 +142,11 @@ class Playback:
 
     def state(self, now, exact=True):
         """IDLE, ARMED or RUNNING in cycle now, the cycle a write takes effect."""
+        from .system import slot_marker
         span = self.current
         if span is None:
             return IDLE
-        marker = SLOT_CYCLES * span.first_slot
+        marker = slot_marker(span.first_slot, span.stream)
         if now < marker - MARGIN:
             return ARMED
         if now <= span.first + MARGIN:
@@ -212,7 +214,7 @@ class Playback:
         if ahead < 4 or ahead > 2047:
             return block.refuse()
         if start:
-            span = Span(slot + ahead, self.cfg, copy.deepcopy(self.image), block.rx)
+            span = Span(slot + ahead, self.cfg, copy.deepcopy(self.image), block.rx, block.stream)
             self.check_loaded(span)
             self.spans.append(span)
             self.current = span
@@ -229,8 +231,11 @@ class Playback:
 
     def ahead(self, xid):
         """Slots from the current one to xid, with the current slot's index."""
+        from .system import slot_marker
         now = self.block.now
-        slot, phase = divmod(now, SLOT_CYCLES)
+        stream = self.block.stream
+        slot = max(k for k in range(len(stream)) if slot_marker(k, stream) <= now)
+        phase = now - slot_marker(slot, stream)
         if not 1 <= phase <= 8:
             raise model_error(f"PB_CTRL write at {now} is too close to a slot boundary")
         return (xid - self.block.stream[slot].true_xid) % 4096, slot
@@ -293,12 +298,12 @@ class Playback:
 
     def finish(self):
         """Garbage on the links must lie wholly inside a played span."""
-        from .system import FAULT_GARBAGE
+        from .system import FAULT_GARBAGE, slot_marker
         for k, record in enumerate(self.block.stream):
             for lane, (skew, fault, _) in enumerate(record.lanes):
                 if fault != FAULT_GARBAGE:
                     continue
-                first = SLOT_CYCLES * k + self.block.rx - skew
+                first = slot_marker(k, self.block.stream) + self.block.rx - skew
                 if not any(span.first <= first and first + FRAME_WORDS - 1 <= span.last_seen
                            for span in self.spans):
                     raise model_error(f"garbage in slot {k} lane {lane} is outside playback")

@@ -176,21 +176,20 @@ sorter and transform figures come from an earlier run on the same RTL.
   because the clearing write's own response has to be taken first. The cases
   make the first access that the protocol allows (`soft_reset_first_cycle`),
   and the link inputs and marker are driven in the first cycle itself.
-- The cascade testbench checks `irq_o` only through `IRQ_STATUS` reads, not in
-  every cycle. In the standalone cases `irq_o` rises at lock and stays high
-  except in `irq_sources` and `xform_flag`, which enable one source at a time,
-  and `MISSING` and `CASCADE_ERROR` are never isolated on `irq_o`.
-- The specification does not give the cycle in which a lane error counter or
-  `MARKER_ERRORS` increments. The model counts lane errors at the slot start
-  and marker errors at `M + 12`, and the generator keeps register reads and
-  resets away from those windows.
-- The model keeps whole frames for the scores of flagged crossings, so it would
-  count `SBE_COUNT` wrongly for a crossing with both a length fault and an
-  injected single-bit error. No case combines the two.
-- No case injects an uncorrectable error into a cascade partner's `XF_CTRL`,
-  and no case places a spy freeze in the cycle of a soft reset, `ARM` or
-  `STOP`. Both outcomes are specified and modelled.
-- The model cannot combine a marker phase move with playback.
+- `MISSING` cannot be raised from the ports. The specification releases
+  exactly one decision for every slot at `T0 + L`, with `L` never below
+  `L_MIN`, so no case isolates it on `irq_o`.
+- A `SPY_CTRL.ARM` that takes effect in the cycle in which the spy buffer
+  freezes is refused by the generator. The specification has the freeze
+  happen first, but does not say whether the freezing crossing is also the
+  first record of the new capture and can trigger it.
+- `spy_freeze_edges` fails and is listed in `dv/tests/known_issues.txt`. A
+  `STOP` (accepted in slot 30 phase 8) and a soft reset (accepted in slot 58
+  phase 8) take effect in the release cycle of the crossing that should
+  freeze the spy buffer. The specification has the freeze happen first, so
+  `SPY_FROZEN` is set in both and the buffer stays frozen after the soft
+  reset. The design sets no `SPY_FROZEN` in either and leaves the buffer idle
+  after the soft reset, with `SPY_DATA` reads refused.
 - A queued decision with another crossing ID behind the head of the latency
   controller's queue is ruled out by the bound assertion `a_dec_not_ahead` in
   simulation, not by a proof.
