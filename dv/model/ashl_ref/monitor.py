@@ -90,9 +90,21 @@ class Monitor:
 
     def release(self, crossing):
         now = self.block.now
-        self.flush(now)
-        self.count(crossing)
-        self.record(crossing, now)
+        # A freeze comes before a SPY_CTRL command that takes effect in the same cycle
+        command = [entry for entry in self.pending if entry[0] == now and entry[1] == SPY_CTRL]
+        if command and self.freezes(crossing, now):
+            if command[0][2] == ARM:
+                refuse_case(f"ARM takes effect as slot {crossing.slot} freezes the spy buffer in {now}")
+            self.pending = [entry for entry in self.pending if entry not in command]
+            self.flush(now)
+            self.count(crossing)
+            self.record(crossing, now)
+            for when, addr, data in command:
+                self.perform(when, addr, data)
+        else:
+            self.flush(now)
+            self.count(crossing)
+            self.record(crossing, now)
         if getattr(self, "idle_after", None) == now:
             self.spy_reset()
 
@@ -146,6 +158,19 @@ class Monitor:
         if self.post_left == 0:
             self.state = FROZEN
             self.block.irq |= 1 << IRQ_SPY_FROZEN
+
+    def hits(self, crossing, now):
+        word = crossing.word[0]
+        forced = self.force_from is not None and self.force_from < now
+        return ((word & self.trig & 0xFF) != 0
+                or (self.trig >> 8 & 1 and crossing.flags != 0)
+                or (self.trig >> 9 & 1 and crossing.xid == (self.trig >> 16) & 0xFFF)
+                or forced)
+
+    def freezes(self, crossing, now):
+        if self.state == TRIGGERED:
+            return self.post_left == 1
+        return self.state == ARMED and self.post == 0 and self.hits(crossing, now)
 
     def record_words(self, crossing):
         word, mon0, mon1, mon2 = crossing.word
