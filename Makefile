@@ -107,6 +107,13 @@ synth-units:
 	syn/unit_timing.sh ashl_model_syn syn/model/model.f
 	syn/unit_timing.sh ashl_regs_syn syn/regs/regs.f
 
+.PHONY: gate
+
+# Unit netlists at gate level: reset from X in Icarus, smoke with netlists in the top (outside CI)
+NETLISTS ?= $(BUILD)
+gate:
+	NETLISTS=$(NETLISTS) dv/gate/run.sh
+
 # Full-size synthesis and slow-corner timing of a top (outside CI); the file list defaults to rtl/$(TOP).f
 TOP ?= ashl_bdt_top
 TOP_F ?= rtl/$(TOP).f

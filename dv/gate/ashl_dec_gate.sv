@@ -1,0 +1,39 @@
+// Decision unit netlist behind the RTL ports, for gate-level simulation only
+module ashl_dec
+  import ashl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic dp_rst_ni,
+    input logic [NUM_VETO-1:0] veto_i,
+    ashl_csr_if.dec csr,
+    ashl_xout_if.snk xout,
+    ashl_dec_if.src dec
+);
+
+  ashl_dec_netlist u_netlist (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .dp_rst_ni           (dp_rst_ni),
+      .veto_i              (veto_i),
+      .\csr.cfg            (csr.cfg),
+      .\csr.menu           (csr.menu),
+      .\csr.menu_commit    (csr.menu_commit),
+      .\csr.menu_pending   (csr.menu_pending),
+      .\csr.menu_first_xid (csr.menu_first_xid),
+      .\xout.valid         (xout.valid),
+      .\xout.ctx           (xout.ctx),
+      .\xout.gen           (xout.gen),
+      .\xout.score         (xout.score),
+      .\xout.out           (xout.out),
+      .\dec.valid          (dec.valid),
+      .\dec.ctx            (dec.ctx),
+      .\dec.gen            (dec.gen),
+      .\dec.trig           (dec.trig),
+      .\dec.accept         (dec.accept),
+      .\dec.candidate      (dec.candidate),
+      .\dec.score          (dec.score),
+      .\dec.out            (dec.out)
+  );
+
+endmodule

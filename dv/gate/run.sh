@@ -1,0 +1,82 @@
+#!/usr/bin/env bash
+# Gate-level checks of the unit netlists: reset from X in Icarus, smoke in the top testbench
+# NETLISTS is the build folder of make synth-units, SMOKE the unit groups swapped into the top.
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+netlists=${NETLISTS:-build}
+smoke=${SMOKE:-dec dec+lat+model+regs}
+macros="dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv"
+
+# Shell, resets and control outputs per unit
+units="dec lat regs model score tree_engine mon xform sort"
+declare -A shell=(
+  [dec]=ashl_dec_syn
+  [lat]=ashl_lat_syn
+  [regs]=ashl_regs_syn
+  [model]=ashl_model_syn
+  [score]=ashl_score_syn
+  [tree_engine]=ashl_tree_engine
+  [mon]=ashl_mon_syn
+  [xform]=ashl_xform_syn
+  [sort]=ashl_sort_syn
+)
+declare -A reset=(
+  [dec]="rst_ni dp_rst_ni"
+  [lat]="dp_rst_ni"
+  [regs]="rst_ni"
+  [model]="rst_ni"
+  [score]="rst_ni dp_rst_ni"
+  [tree_engine]="rst_ni dp_rst_ni"
+  [mon]="rst_ni dp_rst_ni"
+  [xform]="rst_ni dp_rst_ni"
+  [sort]="rst_ni dp_rst_ni"
+)
+declare -A soft=(
+  [model]="csr.soft_reset"
+)
+declare -A control=(
+  [dec]="csr.menu_pending dec.valid"
+  [lat]="dec_valid_o mon_valid_o mon_sop_o rel.valid csr.link_flagged csr.model_sbe csr.model_dbe csr.missing csr.xform_flagged csr.cascade_error"
+  [regs]="axi.awready axi.wready axi.bvalid axi.arready axi.rvalid csr.cfg csr.menu_commit csr.soft_reset mreq.req mreq.we rreq.req rreq.we dp_rst_no irq_o"
+  [model]="mreq.ack mreq.err mreq.swap_armed mreq.swap_draining mreq.swap_done mreq.shadow_write_refused mreq.swap_cancelled bank.tag bank.active load.wr_valid load.rd_valid"
+  [score]="score.valid casc_out_valid_o"
+  [tree_engine]="sum_valid_o sum_sbe_o sum_dbe_o"
+  [mon]="req.ack req.err csr.rate_done csr.spy_frozen csr.pb_done link_valid_o link_sof_o"
+  [xform]="xout.valid"
+  [sort]="sorted.valid"
+)
+status=0
+
+# Reset from X, every unit
+for unit in $units; do
+  netlist=$netlists/syn_${shell[$unit]}_unit/results/asap7/${shell[$unit]}/unit/1_2_yosys.v
+  if ! dv/gate/prep.sh "ashl_$unit" "$netlist" "build/gate/$unit"; then
+    echo "gate $unit reset: FAIL (netlist not prepared)"
+    status=1
+    continue
+  fi
+  soft_args=()
+  [ -n "${soft[$unit]:-}" ] && soft_args=(--soft ${soft[$unit]})
+  if dv/gate/xcheck.py "build/gate/$unit/cells.v" "ashl_${unit}_netlist" "build/gate/$unit/xcheck" \
+    --reset ${reset[$unit]} "${soft_args[@]}" --control ${control[$unit]} --extra $macros; then
+    echo "gate $unit reset: PASS"
+  else
+    echo "gate $unit reset: FAIL"
+    status=1
+  fi
+done
+
+# Smoke case with each group of netlists in the top, one build at a time
+for group in $smoke; do
+  out=build/gate/tb_${group//+/_}
+  if dv/gate/tb_build.sh "$out" ${group//+/ } &&
+    SIMULATOR=$out/Vtb_top dv/tb/run_case.sh smoke; then
+    echo "gate $group smoke: PASS"
+  else
+    echo "gate $group smoke: FAIL"
+    status=1
+  fi
+  cp build/cases/smoke/sim.log "$out/smoke.log" 2>/dev/null
+done
+
+exit $status
