@@ -280,6 +280,134 @@ against 2.12 million cells and 192 macros before. The worst engine path runs
 from the file strobe at the engine port through the issue logic to the root
 read registers.
 
+Gate-level checks
+-----------------
+
+``make gate`` (outside CI) simulates the unit netlists of
+``make synth-units``. The flow keeps each unit as a module of its own inside
+its flat-port shell, with every interface signal turned into a plain port
+(``csr.cfg``, ``dec.valid``). ``dv/gate/prep.sh`` renames that module to
+``<unit>_netlist`` and writes it twice, once with the ASAP7 cells as instances
+for Icarus and once flattened into plain logic from the cell functions of the
+liberty files for Verilator. A wrapper in ``dv/gate`` takes the unit's name
+and interface ports back and instantiates the netlist, so it can replace the
+RTL file in any file list. The target looks for the netlists under ``build/``
+and takes another folder with ``NETLISTS=<folder>``. A missing netlist fails
+the target.
+
+Reset from X
+~~~~~~~~~~~~
+
+Each netlist runs in Icarus with the ASAP7 cell models, where every register
+starts at X. All inputs are held at 0, the resets are asserted for five cycles
+together with the soft reset where the unit has one, and after the release
+every control output is sampled once in each of the next 40 cycles. Any X or
+Z on a control output fails the unit. The log also gives how many control
+outputs are still unknown before the first clock edge, which shows that the
+netlist really started from X (outputs that follow an input directly are
+known at once).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - resets asserted
+     - control outputs
+     - unknown before reset
+     - after reset
+   * - decision unit (``ashl_dec``)
+     - ``rst_ni``, ``dp_rst_ni``
+     - ``csr.menu_pending``, ``dec.valid``
+     - 2 of 2
+     - pass
+   * - latency controller (``ashl_lat``)
+     - ``dp_rst_ni``
+     - ``dec_valid_o``, ``mon_valid_o``, ``mon_sop_o``, ``rel.valid``, ``csr.link_flagged``, ``csr.model_sbe``, ``csr.model_dbe``, ``csr.missing``, ``csr.xform_flagged``, ``csr.cascade_error``
+     - 10 of 10
+     - pass
+   * - register block (``ashl_regs``)
+     - ``rst_ni``
+     - ``axi.awready``, ``axi.wready``, ``axi.bvalid``, ``axi.arready``, ``axi.rvalid``, ``csr.cfg``, ``csr.menu_commit``, ``csr.soft_reset``, ``mreq.req``, ``mreq.we``, ``rreq.req``, ``rreq.we``, ``dp_rst_no``, ``irq_o``
+     - 14 of 14
+     - pass
+   * - model store (``ashl_model``)
+     - ``rst_ni``, ``csr.soft_reset``
+     - ``mreq.ack``, ``mreq.err``, ``mreq.swap_armed``, ``mreq.swap_draining``, ``mreq.swap_done``, ``mreq.shadow_write_refused``, ``mreq.swap_cancelled``, ``bank.tag``, ``bank.active``, ``load.wr_valid``, ``load.rd_valid``
+     - 11 of 11
+     - pass
+   * - score accumulator (``ashl_score``)
+     - ``rst_ni``, ``dp_rst_ni``
+     - ``score.valid``, ``casc_out_valid_o``
+     - 1 of 2
+     - pass
+   * - monitor (``ashl_mon``)
+     - ``rst_ni``, ``dp_rst_ni``
+     - ``req.ack``, ``req.err``, ``csr.rate_done``, ``csr.spy_frozen``, ``csr.pb_done``, ``link_valid_o``, ``link_sof_o``
+     - 2 of 7
+     - pass
+   * - tree engine (``ashl_tree_engine``)
+     - ``rst_ni``, ``dp_rst_ni``
+     - ``sum_valid_o``, ``sum_sbe_o``, ``sum_dbe_o``
+     - 3 of 3
+     - fail, ``sum_sbe_o`` and ``sum_dbe_o`` are X in every cycle from 0 to 39
+   * - link receiver (``ashl_rx``)
+     - ``dp_rst_ni``
+     - ``csr.lane_crc``, ``csr.lane_length``, ``csr.lane_timing``, ``csr.lane_xid``, ``csr.marker_error``, ``csr.lock_lost``, ``csr.seq_locked_evt``, ``csr.seq_locked``, ``csr.lane_locked``, ``bank.seq_locked``, ``bank.slot_start``, ``seq.t0``, ``seq.locked``, ``seq.slot_start``, ``obj.valid``, ``obj.sof``, ``obj.eof``
+     - 17 of 17
+     - pass
+   * - transform (``ashl_xform``)
+     - ``rst_ni``, ``dp_rst_ni``
+     - ``xout.valid``
+     - 1 of 1
+     - pass
+   * - sorter (``ashl_sort``)
+     - ``rst_ni``, ``dp_rst_ni``
+     - ``sorted.valid``
+     - 1 of 1
+     - pass
+
+Data outputs are not checked. Two of them stay X after reset in the netlists,
+and the RTL has no reset on them either. ``rel.candidate`` of the latency controller is a data
+register without reset that is only read while ``rel.valid`` is asserted.
+``load.gen_active`` of the score accumulator is read from the model items,
+which the specification leaves unreset. The trigger bits of the decision unit
+(``dec.trig``, ``dec.accept``, ``dec.candidate``) were known in every cycle of
+a first run that counted them as control outputs.
+
+The tree engine fails. ``sum_sbe_o`` and ``sum_dbe_o`` are flip-flops without
+reset that load only together with ``sum_valid_o``, so they stay X until the
+engine sums its first crossing. The RTL has the same registers, and
+``ashl_tree`` reads both flags only under ``sum_valid``, so the X does not
+reach the top outputs. They are error flags, so the check stays as it is and
+the failure is listed as a known issue.
+
+The feature former and the feature broadcast are not in the check. They have
+over 300,000 cells each, and we did not simulate them in Icarus for lack of
+time. The cascade variants of the score accumulator, model store, register
+block and monitor are not checked either.
+
+Smoke case with netlists in the top
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stitched top is too large to simulate, so we build the top-level
+testbench with a group of unit netlists in place of their RTL and run the
+``smoke`` case on it (``dv/gate/tb_build.sh``). The checkers that bind into a
+replaced unit are left out, since the signals they probe no longer exist. The
+testbench starts every register at a random value, as ``make test`` does, not
+at X. A build took 26 minutes on the shared machine, which is why the groups
+are few. ``SMOKE="<group> ..."`` picks other groups, with the
+units of a group joined by ``+`` (``SMOKE="dec+lat"``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - netlists in the top
+     - ``smoke``
+   * - decision unit
+     - pass, 50 decisions of 50 at exactly ``T0 + 80``
+   * - decision unit, latency controller, model store, register block
+     - not run, the testbench build had not finished
+
 Not run yet
 -----------
 

@@ -1,14 +1,14 @@
 #!/usr/bin/env bash
 # Gate-level checks of the unit netlists: reset from X in Icarus, smoke in the top testbench
-# NETLISTS is the build folder of make synth-units, SMOKE the unit groups swapped into the top.
+# NETLISTS is the build folder of make synth-units, SMOKE the unit groups swapped into the top (empty for none).
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 netlists=${NETLISTS:-build}
-smoke=${SMOKE:-dec dec+lat+model+regs}
+smoke=${SMOKE-dec dec+lat+model+regs}
 macros="dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv"
 
 # Shell, resets and control outputs per unit
-units="dec lat regs model score tree_engine mon xform sort"
+units="dec lat regs model score tree_engine mon rx xform sort"
 declare -A shell=(
   [dec]=ashl_dec_syn
   [lat]=ashl_lat_syn
@@ -17,6 +17,7 @@ declare -A shell=(
   [score]=ashl_score_syn
   [tree_engine]=ashl_tree_engine
   [mon]=ashl_mon_syn
+  [rx]=ashl_rx_syn
   [xform]=ashl_xform_syn
   [sort]=ashl_sort_syn
 )
@@ -28,6 +29,7 @@ declare -A reset=(
   [score]="rst_ni dp_rst_ni"
   [tree_engine]="rst_ni dp_rst_ni"
   [mon]="rst_ni dp_rst_ni"
+  [rx]="dp_rst_ni"
   [xform]="rst_ni dp_rst_ni"
   [sort]="rst_ni dp_rst_ni"
 )
@@ -42,6 +44,7 @@ declare -A control=(
   [score]="score.valid casc_out_valid_o"
   [tree_engine]="sum_valid_o sum_sbe_o sum_dbe_o"
   [mon]="req.ack req.err csr.rate_done csr.spy_frozen csr.pb_done link_valid_o link_sof_o"
+  [rx]="csr.lane_crc csr.lane_length csr.lane_timing csr.lane_xid csr.marker_error csr.lock_lost csr.seq_locked_evt csr.seq_locked csr.lane_locked bank.seq_locked bank.slot_start seq.t0 seq.locked seq.slot_start obj.valid obj.sof obj.eof"
   [xform]="xout.valid"
   [sort]="sorted.valid"
 )

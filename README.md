@@ -112,6 +112,7 @@ the synthesis targets, the OpenROAD flow scripts with the ASAP7 platform.
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent (outside CI) |
 | `make synth-units` | synthesis and slow-corner timing of every unit alone (outside CI) |
 | `make synth` | full-size synthesis of a top with one engine definition, and its timing (outside CI) |
+| `make gate` | unit netlists from reset with X in Icarus, and the `smoke` case with netlists in the top-level testbench (outside CI, see Implementation, Gate-level checks) |
 
 ## Measured results
 
@@ -125,6 +126,8 @@ the synthesis targets, the OpenROAD flow scripts with the ASAP7 platform.
 | order-4 logistic error over \|x\| < 8 | within 2^-10 | 1.53e-4 (0.156 of 2^-10), constant outside the range | `make test` (`unit-xform`, model self-test) |
 | scores and trigger bits | bit-exact with the model | bit-exact in every passing case; 528-tree pair sums bit-exact | `make test` (`casc_pair_random`, `casc_pair_trained`) |
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case | `make test` |
+| control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 9 of 10 unit netlists (feature former and broadcast not run); `sum_sbe_o` and `sum_dbe_o` of the tree engine stay X | `make gate` |
+| `smoke` with unit netlists in the top | pass | pass with the decision unit netlist; the group of four units not run, its build had not finished | `make gate` |
 | mutants | every one killed, at most two waived | 40 rows: 37 killed, 2 proved equivalent (`make mutant-equiv`), 1 waived | `make mutants`, `make mutant-equiv` |
 | CI time | about ten minutes for lint, elab and test | 43.6 min for the whole `.ci/run` on a clean clone, on 8 cores shared with a synthesis run: `make lint` and `make elab` 6.3, unit tests and the two testbench builds 19.2, the 53 cases 2.7, the mutants 15.4 | `.ci/run` |
 
@@ -202,5 +205,11 @@ sorter and transform figures come from an earlier run on the same RTL.
 - The receiver's unit testbench checks against a reference written together
   with the unit. The top-level cases, whose model was written from the
   specification alone, check the receiver independently.
+- The tree engine netlist leaves reset with `sum_sbe_o` and `sum_dbe_o` at X
+  (`make gate`). They are flip-flops without reset that load with `sum_valid_o`,
+  in the RTL as well, and `ashl_tree` reads them only under `sum_valid`, so no X
+  reaches the top. The feature former and broadcast netlists have not been
+  through the gate-level checks, and only the decision unit has run the `smoke`
+  case as a netlist.
 - Mutant M13 is waived: it only adds writes of a context entry that is read
   after its slot ends (reason in `dv/mutants/waived.tsv`).
