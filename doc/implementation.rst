@@ -293,7 +293,8 @@ liberty files for Verilator. A wrapper in ``dv/gate`` takes the unit's name
 and interface ports back and instantiates the netlist, so it can replace the
 RTL file in any file list. The target looks for the netlists under ``build/``
 and takes another folder with ``NETLISTS=<folder>``. A missing netlist fails
-the target.
+the target, and so does a netlist without the unit module, as the shells of
+an older ``make synth-units`` give.
 
 Reset from X
 ~~~~~~~~~~~~
@@ -394,7 +395,7 @@ testbench with a group of unit netlists in place of their RTL and run the
 ``smoke`` case on it (``dv/gate/tb_build.sh``). The checkers that bind into a
 replaced unit are left out, since the signals they probe no longer exist. The
 testbench starts every register at a random value, as ``make test`` does, not
-at X. A build took 26 minutes on the shared machine, which is why the groups
+at X. A build took 24 to 26 minutes on the shared machine, which is why the groups
 are few. ``SMOKE="<group> ..."`` picks other groups, with the
 units of a group joined by ``+`` (``SMOKE="dec+lat"``).
 
@@ -406,7 +407,7 @@ units of a group joined by ``+`` (``SMOKE="dec+lat"``).
    * - decision unit
      - pass, 50 decisions of 50 at exactly ``T0 + 80``
    * - decision unit, latency controller, model store, register block
-     - not run, the testbench build had not finished
+     - pass, 50 decisions of 50 at exactly ``T0 + 80``
 
 Not run yet
 -----------

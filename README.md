@@ -127,7 +127,7 @@ the synthesis targets, the OpenROAD flow scripts with the ASAP7 platform.
 | scores and trigger bits | bit-exact with the model | bit-exact in every passing case; 528-tree pair sums bit-exact | `make test` (`casc_pair_random`, `casc_pair_trained`) |
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case | `make test` |
 | control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 9 of 10 unit netlists (feature former and broadcast not run); `sum_sbe_o` and `sum_dbe_o` of the tree engine stay X | `make gate` |
-| `smoke` with unit netlists in the top | pass | pass with the decision unit netlist; the group of four units not run, its build had not finished | `make gate` |
+| `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, and with the decision unit, latency controller, model store and register block netlists together | `make gate` |
 | mutants | every one killed, at most two waived | 40 rows: 37 killed, 2 proved equivalent (`make mutant-equiv`), 1 waived | `make mutants`, `make mutant-equiv` |
 | CI time | about ten minutes for lint, elab and test | 43.6 min for the whole `.ci/run` on a clean clone, on 8 cores shared with a synthesis run: `make lint` and `make elab` 6.3, unit tests and the two testbench builds 19.2, the 53 cases 2.7, the mutants 15.4 | `.ci/run` |
 
@@ -209,7 +209,7 @@ sorter and transform figures come from an earlier run on the same RTL.
   (`make gate`). They are flip-flops without reset that load with `sum_valid_o`,
   in the RTL as well, and `ashl_tree` reads them only under `sum_valid`, so no X
   reaches the top. The feature former and broadcast netlists have not been
-  through the gate-level checks, and only the decision unit has run the `smoke`
-  case as a netlist.
+  through the gate-level checks, and only the decision unit, latency controller,
+  model store and register block have run the `smoke` case as netlists.
 - Mutant M13 is waived: it only adds writes of a context entry that is read
   after its slot ends (reason in `dv/mutants/waived.tsv`).
