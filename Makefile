@@ -163,6 +163,13 @@ synth-units:
 	syn/unit_timing.sh ashl_mon_syn syn/mon/mon.f ashl_mon
 	CASCADE=1 syn/unit_timing.sh ashl_mon_syn syn/mon/mon.f ashl_mon
 
+.PHONY: gate
+
+# Unit netlists at gate level: reset from X in Icarus, smoke with netlists in the top (outside CI)
+NETLISTS ?= $(BUILD)
+gate:
+	NETLISTS=$(NETLISTS) dv/gate/run.sh
+
 # Full-size synthesis and slow-corner timing of a top, stitched from the unit netlists (outside CI); the file list defaults to rtl/$(TOP).f
 TOP ?= ashl_bdt_top
 TOP_F ?= rtl/$(TOP).f

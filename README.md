@@ -128,6 +128,7 @@ fast.
 | `make synth-units` | synthesis and slow-corner timing of every unit alone, with a timing model of each (outside CI) |
 | `make synth` | full-size timing of a top (`TOP=ashl_bdt_top` or `ashl_bdt_cascade_top`), stitched from one netlist and timing model per distinct unit and a netlist of the glue (outside CI) |
 | `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures (outside CI) |
+| `make gate` | unit netlists from reset with X in Icarus, and the `smoke` case with netlists in the top-level testbench (outside CI, see Implementation, Gate-level checks) |
 
 ## Measured results
 
@@ -143,6 +144,8 @@ fast.
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case | `make test` |
 | random soak | every seed passes | 200 seeds (149 standalone, 49 cascade, 2 not drawn), 33,120 crossings, 73 redraws: 198 passed, 2 failed because the generator could not draw them (see known issues), none failed in simulation; 54 min at `JOBS=3` on the shared machine | `make soak` |
 | soak CI seeds | under 2 minutes | 6 seeds, 1,096 crossings, all passed in 97 s on the shared machine while `make soak` ran | `make soak-ci` |
+| control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 9 of 10 unit netlists (feature former and broadcast not run); `sum_sbe_o` and `sum_dbe_o` of the tree engine stay X | `make gate` |
+| `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, and with the decision unit, latency controller, model store and register block netlists together | `make gate` |
 | mutants | every one killed, at most two waived | 49 rows: 42 killed by their own test, 3 proved equivalent, 2 waived, and M46 and M47, whose `unit-tree` runs timed out (see known issues) and which the top-level case `smoke` kills | `make mutants` (rows M01 to M45 in the last full run, M46 to M54 by `dv/mutants/run.sh M46 ... M54`), `make mutant-equiv` |
 | mutants, top-level column | measured outside CI | 27 rows measured: 25 killed by a top-level case, and none kills the waived M13 and M48; 19 rows not measured yet (M26 to M45 except M30), 3 equivalent | `dv/mutants/top.sh` |
 | CI time | about ten minutes for lint, elab and test | Not measured in full, because the machine was shared with a load of 30 to 40. On 8 cores, `make lint` and `make elab` side by side took 657 s (455 CPU-s), and `make test` was stopped after 45 min with the unit benches done and 68 of the 435 testbench C++ files compiled. The 39 mutant rows other than M32, using the cache of those unit builds, took 1716 s (1749 CPU-s). On 2 cores (`taskset -c 0,1`, `JOBS=2`), lint and elab took 2253 s (393 CPU-s). | `make ci` stages run one by one on a clean clone |
@@ -283,6 +286,12 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
 - The receiver's unit testbench checks against a reference written together
   with the unit. The top-level cases, whose model was written from the
   specification alone, check the receiver independently.
+- The tree engine netlist leaves reset with `sum_sbe_o` and `sum_dbe_o` at X
+  (`make gate`). They are flip-flops without reset that load with `sum_valid_o`,
+  in the RTL as well, and `ashl_tree` reads them only under `sum_valid`, so no X
+  reaches the top. The feature former and broadcast netlists have not been
+  through the gate-level checks, and only the decision unit, latency controller,
+  model store and register block have run the `smoke` case as netlists.
 - Mutant M13 is waived: it only adds writes of a context entry that is read
   after its slot ends (reason in `dv/mutants/waived.tsv`).
 - Mutant M48 is waived: it sets the broadcast's file copy bit to 1 in reset,
