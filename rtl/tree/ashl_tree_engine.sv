@@ -568,25 +568,33 @@ module ashl_tree_engine
 
   always_ff @(posedge clk_i) begin
     if (value_valid) begin
-      sum_q     <= total;
-      sum_sbe_q <= total_sbe;
-      sum_dbe_q <= total_dbe;
+      sum_q <= total;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
       sum_valid_o <= 1'b0;
+      sum_sbe_q   <= 1'b0;
+      sum_dbe_q   <= 1'b0;
+      sum_sbe_o   <= 1'b0;
+      sum_dbe_o   <= 1'b0;
     end else begin
       sum_valid_o <= value_valid && last;
+      if (value_valid) begin
+        sum_sbe_q <= total_sbe;
+        sum_dbe_q <= total_dbe;
+      end
+      if (value_valid && last) begin
+        sum_sbe_o <= total_sbe;
+        sum_dbe_o <= total_dbe;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (value_valid && last) begin
-      sum_o     <= total;
-      sum_sbe_o <= total_sbe;
-      sum_dbe_o <= total_dbe;
+      sum_o <= total;
     end
   end
 
