@@ -1,0 +1,14 @@
+`verilator_config
+// Line coverage of the top-level builds
+// The units with a testbench of their own are counted from that bench only,
+// which keeps the 24 engines and the other large units out of the top-level
+// testbench's coverage points.
+coverage_off -file "*rtl/tree/*"
+coverage_off -file "*rtl/bcast/*"
+coverage_off -file "*rtl/feat/*"
+coverage_off -file "*rtl/sort/*"
+coverage_off -file "*rtl/rx/*"
+coverage_off -file "*rtl/xform/*"
+coverage_off -file "*rtl/common/ashl_secded_*"
+coverage_off -file "*rtl/common/ashl_ram_sp.sv"
+coverage_off -file "*rtl/common/ashl_item_bank.sv"
