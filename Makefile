@@ -26,9 +26,9 @@ export CCACHE_NOHASHDIR := 1
 OBJCACHE := $(shell command -v ccache)
 SIM_CXX = $(MAKE) -C $(1) -f V$(2).mk OBJCACHE=$(OBJCACHE) $(3)
 # The top-level testbenches count coverage only in the files that no unit bench holds
-# (dv/coverage/top_scope.vlt), and their C++ is compiled as one unit per part. Every
-# split file includes the 1 MB model header, and split per file the two testbenches had
-# compiled 89 of 578 files after 28 minutes at 6 jobs.
+# (dv/coverage/top_scope.vlt), and their C++ files are joined into JOBS groups. Every
+# file includes the 1 MB model header, and compiled one by one the two testbenches had
+# done 89 of 578 files after 28 minutes at 6 jobs.
 TOP_SCOPE := dv/coverage/top_scope.vlt
 
 .PHONY: ci all lint elab test unit-tests tb-build tb-casc-build top-tests model-selftest coverage mutants mutant-equiv synth-units synth pnr soak soak-ci clean
@@ -82,8 +82,8 @@ unit-%:
 tb-build:
 	@mkdir -p $(BUILD)/tb
 	@echo "building top-level testbench"
-	@{ verilator $(SIM_FLAGS) -Mdir $(BUILD)/tb $(TOP_SCOPE) -f $(RTL_F) -f $(SVA_F) $(MACROS) -f dv/tb/tb.f --top-module tb_top \
-	  && $(call SIM_CXX,$(BUILD)/tb,tb_top,VM_PARALLEL_BUILDS=0); } > $(BUILD)/tb/build.log 2>&1 \
+	@{ verilator $(SIM_FLAGS) -Mdir $(BUILD)/tb --output-groups $(JOBS) $(TOP_SCOPE) -f $(RTL_F) -f $(SVA_F) $(MACROS) -f dv/tb/tb.f --top-module tb_top \
+	  && $(call SIM_CXX,$(BUILD)/tb,tb_top); } > $(BUILD)/tb/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/tb/build.log; exit 1; }
 
 # A failed build leaves no simulator, so every cascade case fails
@@ -91,8 +91,8 @@ tb-casc-build:
 	@mkdir -p $(BUILD)/tb_casc
 	@rm -f $(BUILD)/tb_casc/Vtb_casc_top
 	@echo "building cascade testbench"
-	@{ verilator $(SIM_FLAGS) -Mdir $(BUILD)/tb_casc $(TOP_SCOPE) -f $(CASC_F) -f $(CASC_SVA_F) $(MACROS) -f dv/tb/tb_casc.f --top-module tb_casc_top \
-	  && $(call SIM_CXX,$(BUILD)/tb_casc,tb_casc_top,VM_PARALLEL_BUILDS=0); } > $(BUILD)/tb_casc/build.log 2>&1 \
+	@{ verilator $(SIM_FLAGS) -Mdir $(BUILD)/tb_casc --output-groups $(JOBS) $(TOP_SCOPE) -f $(CASC_F) -f $(CASC_SVA_F) $(MACROS) -f dv/tb/tb_casc.f --top-module tb_casc_top \
+	  && $(call SIM_CXX,$(BUILD)/tb_casc,tb_casc_top); } > $(BUILD)/tb_casc/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/tb_casc/build.log; echo "cascade testbench not built, see $(BUILD)/tb_casc/build.log"; }
 
 top-tests: tb-build tb-casc-build

@@ -269,8 +269,11 @@ predicted.
      - port ``sorted_ctx_i``, bank decode and pick
      - ``scale_q`` to ``high_q`` in a unit
 
-Both columns are from ``make synth-units``. The look-ahead adds 4,507
-cells, among them 2,048 flip-flops of definition registers (64 per unit).
+Both columns are from the flat-port shell timing that ``make
+synth-units`` used before it timed the unit module alone. The look-ahead adds
+4,507 cells, among them 2,048 flip-flops of definition registers (64 per
+unit). Timed as a unit module with the current target, the feature former
+with the look-ahead has +479.2 ps (table below).
 
 The worst paths now sit in the arithmetic stages of the units. The table
 gives the worst slack per stage in the same run.
@@ -335,8 +338,8 @@ Every figure below is after synthesis at the slow corner with a 2273 ps
 clock and no wires. The unit figures are measured by ``make synth-units`` on
 the unit module alone, with every port given a fifth of the period on the far
 side, and the synthesis time is the wall time of the two yosys steps on the
-shared machine with two runs side by side. The feature former is the RTL of
-this revision, before its definitions are decoded a cycle ahead.
+shared machine with two runs side by side. The feature former row is the
+RTL with the look-ahead definition decode, run alone after the others.
 
 .. list-table::
    :header-rows: 1
@@ -357,15 +360,10 @@ this revision, before its definitions are decoded a cycle ahead.
      - +1113.3
      - 34.0
    * - feature former
-     - 304,203
-     - 35,570
-     - +225.8
-     - 58.4
-   * - feature former with the look-ahead decode, flat-port shell timed
-     - 311,604
-     - 36,733
-     - +452.3
-     - not recorded
+     - 314,592
+     - 36,889
+     - +479.2
+     - 22.7
    * - feature broadcast, 24 engines
      - 351,952
      - 43,271
@@ -439,8 +437,10 @@ Short paths
 ~~~~~~~~~~~
 
 A unit with less than a fifth of the period (455 ps) of slack should be
-pipelined before layout, because wires will take most of that margin. Two
-units are below it.
+pipelined before layout, because wires will take most of that margin. The
+transform is below it. The two feature former rows are from the run before
+the look-ahead definition decode, which removed the first path, and the
+second run of the feature former (+479.2 ps) is above the margin.
 
 .. list-table::
    :header-rows: 1
@@ -719,6 +719,15 @@ synthesized count before buffering.
      - 0
      - 3,125 of 3,125
      - ``make pnr`` (``syn/pnr.sh``)
+   * - ``ashl_dec_syn``
+     - 6,352
+     - 0
+     - 44%
+     - +707.7
+     - +3.3
+     - 0
+     - 7,442 of 7,442
+     - ``make pnr`` (``syn/pnr.sh``, flow resumed after global routing)
 
 The model store meets sign-off. Its die is 28.9 um square at the default
 utilization, and its 521 pins fill almost half of the pin slots, so the
@@ -728,6 +737,12 @@ started before the change of the input delays, so its hold repair answered
 the stricter ideal-edge constraints (449 hold buffers) and the figures
 above are those of the committed constraints on the routed database. Area
 and utilization include those buffers. Power is 0.33 mW at WC.
+
+The decision unit meets sign-off as well, with 1.07 mW at WC. Its second
+run stopped in detailed routing when the process that started it ended, and
+it was resumed from the global route database with the same flow and
+constraints. Its BC hold slack of +3.3 ps is small but not negative, and at WC
+the hold slack is +11.6 ps.
 
 Runs that did not reach the end of the flow:
 
@@ -739,10 +754,7 @@ Runs that did not reach the end of the flow:
      - where it stands
    * - ``ashl_tree_engine``
      - 53,412
-     - second run at the end of global routing (antenna repair) at 21:03
-   * - ``ashl_dec_syn``
-     - 6,352
-     - second run in its second detailed-route iteration at 21:03, after 1,210 violations and 42 minutes in the first
+     - second run stopped in the antenna repair at the end of global routing, twice (at 21:03 when the process that started it ended, and at 21:55 after it had been resumed from clock tree synthesis), so that the CI run had the machine
    * - ``ashl_rx_slice``
      - 4,860
      - paused in global routing at 19:55 so that only one small piece ran beside the engine, and ended at 21:03
@@ -766,9 +778,7 @@ was in routing we ran one small piece at a time beside it, and on this
 machine one detailed route of a few thousand cells takes most of an hour.
 The feature former slice is written against the feature unit with the
 look-ahead definition decode (ports ``def_en_i``, ``def_beat_i`` and
-``def_bank_i``), which was committed on its own branch while these runs
-went. The slice elaborates once that change is merged, and it has not been
-laid out.
+``def_bank_i``), and it has not been laid out.
 
 Gate-level checks
 -----------------
@@ -902,8 +912,8 @@ units of a group joined by ``+`` (``SMOKE="dec+lat"``).
 Not run yet
 -----------
 
-Layout sign-off exists for the model store only. The engine, the decision
-unit and the receiver slice had not finished routing, and nine pieces have
+Layout sign-off exists for the model store and the decision unit only. The
+engine and the receiver slice had not finished routing, and nine pieces have
 not been run (see Results above).
 
 The stitched tops are timed with a model of each unit's ports, so a path
@@ -913,6 +923,9 @@ to it. The hold check of the stitched tops has not been read.
 
 The unit netlists were made in one pass, two runs at a time, with the
 netlists of the broadcast and the feature former taking about an hour each
-on the shared machine. The feature former netlist is of this revision's RTL.
-The look-ahead definition decode that is meant to remove its short path has
-not been synthesized here.
+on the shared machine. The feature former was synthesized again
+after its look-ahead definition decode went in (22.7 minutes, +479.2 ps from
+``add_shift_q`` to ``feature_o`` in one unit), but the stitched tops were timed
+with its earlier netlist, in which the worst path between units ran from the
+sorter into the feature former's definition select (+588.2 ps). That path no
+longer exists, and the stitched timing has not been run again.

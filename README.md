@@ -159,7 +159,7 @@ These are not sign-off figures.
 |---|---|---|---|
 | link receiver | 68,478 | +1072.8 | `make synth-units` |
 | sorter | 137,038 | +1113.3 | `make synth-units` |
-| feature former | 311,604 | +452.3 | `make synth-units` (shell timing, see the note below) |
+| feature former | 314,592 | +479.2 | `make synth-units` |
 | broadcast to 24 engines | 351,952 | +1124.4 | `make synth-units` |
 | one tree engine | 53,412 | +1285.2 | `make synth-units` |
 | score accumulator, standalone | 13,084 | +1107.2 | `make synth-units` |
