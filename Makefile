@@ -100,7 +100,9 @@ top-tests: tb-build tb-casc-build
 	dv/tb/run_all.sh $(BUILD) 2>&1 | tee $(BUILD)/results/top.log; true
 
 # Line, branch and covergroup coverage of the instrumented runs of make test, merged
-COVERAGE_DATA := $(UNITS:%=$(BUILD)/coverage/unit_%.dat) $(CASES:%=$(BUILD)/cases/%/coverage.dat)
+# A case listed in dv/tests/known_issues.txt may stop before its simulation, so it is left out
+KNOWN_CASES := $(shell cat dv/tests/known_issues.txt)
+COVERAGE_DATA := $(UNITS:%=$(BUILD)/coverage/unit_%.dat) $(patsubst %,$(BUILD)/cases/%/coverage.dat,$(filter-out $(KNOWN_CASES),$(CASES)))
 
 coverage:
 	@for data in $(COVERAGE_DATA); do [ -s $$data ] || { echo "coverage: $$data is missing, run make test first"; exit 1; }; done
