@@ -1,7 +1,7 @@
 `verilator_config
 // Line coverage of the top-level builds
-// The units with a testbench of their own are counted from that bench only,
-// which keeps the 24 engines and the other large units out of the top-level
+// The largest units are counted from their own unit bench only, which keeps
+// the 24 engines and the other replicated logic out of the top-level
 // testbench's coverage points.
 coverage_off -file "*rtl/tree/*"
 coverage_off -file "*rtl/bcast/*"

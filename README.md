@@ -100,16 +100,20 @@ make ci
 It runs `make lint` and `make elab` side by side, then `make test`,
 `make coverage`, `make formal` and `make mutants`, and prints the time of each
 stage. `.ci/run` installs the Python packages and ccache and calls it. The
-tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy
-and SciPy, ccache, and, for the synthesis targets, the OpenROAD flow scripts
-with the ASAP7 platform.
+tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
+Yices, Python 3 with NumPy and SciPy, ccache, and, for the synthesis and
+gate-level targets, the OpenROAD flow scripts with the ASAP7 platform and
+Icarus Verilog.
 
 Every simulation build writes its C++ with Verilator and compiles it in a
 sub-make through ccache, so all builds share the job limit of the calling make
 (`JOBS`, the number of cores by default) and a single cache in `build/ccache`.
 Run the test targets with `-j`, for example `make -j8 test`, or they build one
 file at a time. The builds are instrumented for coverage, so `make test` also
-leaves the coverage data that `make coverage` merges. A mutant copy builds
+leaves the coverage data that `make coverage` merges. The two top-level
+testbenches count coverage only in the files that no unit bench holds
+(`dv/coverage/top_scope.vlt`), and their C++ is joined into `JOBS` groups,
+because every generated file includes the 1 MB model header. A mutant copy builds
 with the same flags and finds most of its C++ in the cache (36 of 37 files
 for a receiver mutant), so `make mutants` must run after `make test` to be
 fast.
@@ -118,7 +122,7 @@ fast.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers |
 | `make elab` | Yosys elaboration of both tops; fails on a latch, a loop, or an undriven or multiply driven net |
-| `make test` | model self-test, 11 unit testbenches and 56 top-level cases (41 on the standalone testbench, 15 on the cascade testbench), all on fixed seeds from random initial state with assertions on |
+| `make test` | model self-test, 11 unit testbenches, 64 top-level cases (47 on the standalone testbench, 17 on the cascade testbench) and the six soak seeds of `make soak-ci`, all on fixed seeds from random initial state with assertions on |
 | `make coverage` | merged line, branch and covergroup coverage of the runs of `make test`; fails below 90% of lines or branches of `rtl/` or on an unhit covergroup bin that is not a known miss |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
 | `make formal` | SymbiYosys proofs of SECDED, the model store, the register block, the cascade alignment buffer, the spy buffer and the elastic buffer (see `dv/README.rst`) |
@@ -141,14 +145,17 @@ fast.
 | throughput | one decision per crossing | 1.000, 2990 of 2990 crossings in `long_run`; 1.000, 581 of 581 results in `casc_latency_long` | `make test` |
 | order-4 logistic error over \|x\| < 8 | within 2^-10 | 1.53e-4 (0.156 of 2^-10), constant outside the range | `make test` (`unit-xform`, model self-test) |
 | scores and trigger bits | bit-exact with the model | bit-exact in every passing case; 528-tree pair sums bit-exact | `make test` (`casc_pair_random`, `casc_pair_trained`) |
-| `irq_o` | as the model predicts | exact in every cycle of every standalone case | `make test` |
+| `irq_o` | as the model predicts | exact in every cycle of every standalone case and of both chips of every cascade case | `make test` |
+| RTL line and branch coverage | at least 90% each | 99.4% of lines (2288 of 2302), 97.9% of branches (697 of 712), merged over the 11 unit benches and 62 top-level cases | `make coverage` |
+| functional cover points | every bin hit or listed | 378 of 383 bins hit, the 5 `MISSING` bins listed as misses with their reason | `make coverage` |
+| formal proofs | every proof decided | 9 proofs pass, all full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer) in 21 s; the latency controller proof is undecided and not run | `make formal` |
 | random soak | every seed passes | 200 seeds (149 standalone, 49 cascade, 2 not drawn), 33,120 crossings, 73 redraws: 198 passed, 2 failed because the generator could not draw them (see known issues), none failed in simulation; 54 min at `JOBS=3` on the shared machine | `make soak` |
 | soak CI seeds | under 2 minutes | 6 seeds, 1,096 crossings, all passed in 97 s on the shared machine while `make soak` ran | `make soak-ci` |
-| control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 9 of 10 unit netlists (feature former and broadcast not run); `sum_sbe_o` and `sum_dbe_o` of the tree engine stay X | `make gate` |
+| control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 9 of 10 unit netlists (feature former and broadcast not run); `sum_sbe_o` and `sum_dbe_o` of the tree engine stayed X and are now reset in the RTL, which has not been through the check again | `make gate` |
 | `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, and with the decision unit, latency controller, model store and register block netlists together | `make gate` |
-| mutants | every one killed, at most two waived | 49 rows: 42 killed by their own test, 3 proved equivalent, 2 waived, and M46 and M47, whose `unit-tree` runs timed out (see known issues) and which the top-level case `smoke` kills | `make mutants` (rows M01 to M45 in the last full run, M46 to M54 by `dv/mutants/run.sh M46 ... M54`), `make mutant-equiv` |
-| mutants, top-level column | measured outside CI | 27 rows measured: 25 killed by a top-level case, and none kills the waived M13 and M48; 19 rows not measured yet (M26 to M45 except M30), 3 equivalent | `dv/mutants/top.sh` |
-| CI time | about ten minutes for lint, elab and test | Not measured in full, because the machine was shared with a load of 30 to 40. On 8 cores, `make lint` and `make elab` side by side took 657 s (455 CPU-s), and `make test` was stopped after 45 min with the unit benches done and 68 of the 435 testbench C++ files compiled. The 39 mutant rows other than M32, using the cache of those unit builds, took 1716 s (1749 CPU-s). On 2 cores (`taskset -c 0,1`, `JOBS=2`), lint and elab took 2253 s (393 CPU-s). | `make ci` stages run one by one on a clean clone |
+| mutants | every one killed, at most two waived | 50 rows (25 control, 25 data): 45 killed, 3 proved equivalent (`make mutant-equiv`), 2 waived | `make mutants` |
+| mutants, top-level column | measured outside CI | 27 rows run: 25 killed by a top-level case, and none kills the waived M13 and M48; 3 rows equivalent; 20 rows not run (M26 to M45 except M30, and M55) | `dv/mutants/top.sh` |
+| CI time | about half an hour for the whole `.ci/run` on 8 cores | 23.8 min on 8 cores on a clean clone with an empty HOME: `make lint` and `make elab` 3.6 (6.8 CPU-min), `make test` 11.7 (87 CPU-min), `make coverage` 0.03, `make formal` 0.35, `make mutants` 8.3 (63 CPU-min). Not measured on 2 cores; the 158 CPU-min of the stages put it at no less than 79 min there | `.ci/run` (see known issues) |
 
 Worst setup slack of every unit alone after synthesis, at the slow corner
 (WC) and 2273 ps, without wires and with every port given a fifth of the
@@ -188,123 +195,106 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
 | piece | cells | WC setup slack (ps) | BC hold slack (ps) | router violations | unrouted nets | measured by |
 |---|---|---|---|---|---|---|
 | model store, whole | 2,067 | +750.7 | +49.6 | 0 | 0 of 3,125 | `make pnr` |
+| decision unit, whole | 6,352 | +707.7 | +3.3 | 0 | 0 of 7,442 | `make pnr` |
 
 ## Known issues
 
-- `make synth` times the stitched tops with a timing model per unit, so
-  paths inside units are taken from the unit runs, and constants tied at the
-  top are not carried into the units. The hold check of the stitched tops has
-  not been read.
-- `make pnr` has been run to the end for the model store only, which meets
-  sign-off. At 21:03 the second tree engine run was ending global routing, the
-  second decision unit run was in its second detailed-route iteration, and
-  the receiver slice had been paused in global routing so that only one
-  small piece ran beside the engine, and was then ended. The register block, both score accumulator builds, the
-  broadcast, transform, sorter and feature former slices, the latency
-  controller and the monitor have not been laid out. Detailed routing on
-  the shared machine took most of an hour per small piece. The feature
-  former slice (`syn/pnr/ashl_feat_slice.sv`) uses the ports of the
-  look-ahead definition decode and elaborates only once that change is
-  merged.
-- With every input at the ideal clock edge, the first engine and decision
-  unit runs failed hold at 3,179 and 676 endpoints, and the hold repair
-  gave up at its buffer limit. The input delays now count from the clock of
-  one of the piece's own flops (`syn/constraints.sdc` gives the reason).
-  The model store was laid out with the earlier constraints and re-timed
-  with the committed ones.
-- The feature former and the transform keep paths below the fifth of the
-  period (455 ps) that we leave for wires, and none of them has been
-  pipelined. The feature former's definition select and SECDED decode now run
-  a cycle ahead of the object pick, and its worst paths after synthesis of the
-  flat-port shell are the 24 x 8 bit scale multiply (+452.3 ps into `high_q`)
-  and the low partial product (+466.1 ps). The transform's 20 x 18 bit Horner
-  multiply (`s_q` to `u_num.product_q`) has +426.3 ps. The unit-module timing
-  of `make synth-units` for the feature former (+225.8 ps, on the definition
-  path) predates the look-ahead decode.
-- The CI time has not been measured in full since the builds were reorganized.
-  Both timing runs were stopped in `make test` while the two coverage-instrumented
-  testbenches were still compiling, on a machine with a load of 30 to 40, and
-  mutant M32 (a top-level case) was left out of the mutant timing. The
-  instrumented standalone testbench is 94 MB of C++ in 170 files and the
-  cascade testbench 191 MB in 265 files. The optimized part compiled at about
-  13 CPU-s per MB, so the two need at least 37 CPU-min, which is the largest
-  part of CI. If that is too slow, they can be compiled at `-O1` instead of
-  Verilator's `-Os`, which needs a measurement of the case run times as well.
-  The switch of the tree unit bench back to `-Os` was not timed.
-- `make coverage` has not completed a run, for the same reason. The data of
-  the 11 unit benches alone, from the same builds, gives 99.8% of lines (2205
-  of 2209) and 97.8% of branches (671 of 686) of the RTL files that the unit
-  benches hold. The files in `rtl/top`, the standalone score path and the
-  monitor wrapper are only simulated by the top-level cases and are not in
-  these figures.
+- `make pnr` has laid out two pieces, the model store and the decision unit,
+  and both meet sign-off. The tree engine did not finish in two runs. The
+  first stopped in clock tree synthesis because every input was timed from
+  the ideal clock edge, so 3,179 endpoints failed hold and the repair ran out
+  of buffers. The constraints now count input delays from the clock of one of
+  the piece's own flops. The second run got through clock tree synthesis
+  (+549.9 ps of WC setup slack, 110 hold endpoints repaired with 241 buffers)
+  and was stopped twice in the antenna repair at the end of global routing,
+  the second time to give the machine to a CI run. The receiver slice was
+  stopped in global routing, and the register block, both score accumulator
+  builds, the broadcast, transform, sorter and feature former slices, the
+  latency controller and the monitor have not been laid out.
+- `make synth` times the stitched tops with a timing model per unit, so paths
+  inside units come from the unit runs, and constants tied at the top are not
+  carried into the units. The hold check of the stitched tops has not been
+  read. The stitched timing used the feature former netlist from before its
+  look-ahead definition decode, and its worst path between units (+588.2 ps,
+  sorter into the feature former's definition select) no longer exists. It has
+  not been run again.
+- The transform keeps a path below the fifth of the period (455 ps) that we
+  leave for wires: the 20 x 18 bit multiply of a Horner step (`s_q` to
+  `u_num.product_q`) has +426.3 ps after synthesis (`make synth-units`). It has
+  not been pipelined.
+- CI has not been run held to 2 cores. On 8 cores the stages took 23.8
+  minutes and 158 CPU-minutes, so a 2-core machine needs at least 79 minutes,
+  inside its limit of 120 but not by much. The 8-core figure comes from one
+  `.ci/run` on a clean clone whose `make coverage` stopped on the missing data
+  of `soak_89`, which never reaches its simulation. The target now leaves out
+  the cases listed in `dv/tests/known_issues.txt`, and `make coverage`,
+  `make formal` and `make mutants` were then run in the same tree. The largest
+  parts are the two top-level testbench builds (about 7 minutes) and the 64
+  cases with the soak seeds.
 - Verilator 5.052 never counts the `if` arm of an `if` whose body is a
-  `return`, even when the arm runs, as a small example shows. All 15 unhit
-  branches of the unit data are of this kind, in `is_valid_item` of
-  `ashl_model` and `count_next` of `ashl_regs`. They stay in the branch figure.
-- A host access in the first cycle after a soft reset ends cannot be made,
-  because the clearing write's own response has to be taken first. The cases
-  make the first access that the protocol allows (`soft_reset_first_cycle`),
-  and the link inputs and marker are driven in the first cycle itself.
-- The specification places a crossing's entry to the decision unit only in
-  the informative latency budget (`T0 + 72`), so which crossing first uses a
-  menu committed around then is open, and the generator refuses a
-  `MENU_COMMIT` performed in `T0 + 71` or `T0 + 72` of any crossing. The soak
-  found that the design gives a commit performed in `T0 + 71` to the following
-  crossing, as if the crossing entered in `T0 + 71`. The specification could
-  fix that cycle.
-- Two seeds of the 200 in `make soak` drew no case. Seed 91 met a bug in
-  the soak's own draw (a cascade half drawn shallower kept a larger minimum
-  depth), which was fixed after the run, and the seed then passed. Seed 89
-  injects a double-bit error whose flip clears a leaf flag (bit 22 or 45 of a
-  node pair), so the model's traversal runs on into a pair that was never
-  loaded and the case generator stops with a `KeyError`. The generator picks
-  words whose traversal ends for double-bit errors but does not keep the
-  flipped bits off the leaf flags. This is not fixed. The draw is kept as the
-  case `soak_89`, listed in `dv/tests/known_issues.txt`, and the fixed cases
-  with double-bit errors do not meet it.
-- The soak draws only what the generator accepts, so it never places any case the generator refuses. The number of redraws is
-  reported for every seed.
-- `MISSING` cannot be raised from the ports. The specification releases
-  exactly one decision for every slot at `T0 + L`, with `L` never below
-  `L_MIN`, so no case isolates it on `irq_o`.
-- A `SPY_CTRL.ARM` that takes effect in the cycle in which the spy buffer
-  freezes is refused by the generator. The specification has the freeze
-  happen first, but does not say whether the freezing crossing is also the
-  first record of the new capture and can trigger it.
+  `return`, even when the arm runs, as a small example shows. The unhit
+  branches in `is_valid_item` of `ashl_model` and `count_next` of `ashl_regs`
+  are of this kind. They stay in the branch figure.
 - `spy_freeze_edges` fails and is listed in `dv/tests/known_issues.txt`. A
   `STOP` (accepted in slot 30 phase 8) and a soft reset (accepted in slot 58
   phase 8) take effect in the release cycle of the crossing that should
   freeze the spy buffer. The specification has the freeze happen first, so
   `SPY_FROZEN` is set in both and the buffer stays frozen after the soft
   reset. The design sets no `SPY_FROZEN` in either and leaves the buffer idle
-  after the soft reset, with `SPY_DATA` reads refused.
-- A queued decision with another crossing ID behind the head of the latency
-  controller's queue is ruled out by the bound assertion `a_dec_not_ahead` in
-  simulation, not by a proof. The latency controller proof in `dv/formal`
-  is not decided in a time that CI can spend, so `make formal` does not run
-  it (see `dv/README.rst`). The elastic buffer proof is run and closes.
+  after the soft reset, with `SPY_DATA` reads refused. The decisions and
+  scores of those crossings are not affected.
+- `soak_89` fails and is listed in `dv/tests/known_issues.txt`. It injects a
+  double-bit error whose flip clears a leaf flag (bit 22 or 45 of a node
+  pair), so the model's traversal runs on into a pair that was never loaded
+  and the case generator stops with a `KeyError` before the simulation. The
+  generator keeps the flipped bits of double-bit errors off the words that end
+  a traversal, but not off the leaf flags. Of the 200 seeds of `make soak`,
+  seed 89 and seed 91 drew no case. Seed 91 met a bug in the soak's own draw,
+  which was fixed after the run, and the seed then passed.
+- The soak draws only what the generator accepts, so it never places a case
+  that the generator refuses. The number of redraws is reported for every seed.
+- The specification places a crossing's entry to the decision unit only in
+  the informative latency budget (`T0 + 72`), so which crossing first uses a
+  menu committed around then is open, and the generator refuses a
+  `MENU_COMMIT` performed in `T0 + 71` or `T0 + 72` of any crossing. The soak
+  found that the design gives a commit performed in `T0 + 71` to the following
+  crossing. The specification could fix that cycle.
+- A `SPY_CTRL.ARM` that takes effect in the cycle in which the spy buffer
+  freezes is refused by the generator. The specification has the freeze happen
+  first, but does not say whether the freezing crossing is also the first
+  record of the new capture and can trigger it.
+- `MISSING` cannot be raised from the ports. The specification releases
+  exactly one decision for every slot at `T0 + L`, with `L` never below
+  `L_MIN`, so no case isolates it on `irq_o`, and its cover points are listed
+  as misses in `dv/coverage/cover_misses.txt`.
+- A host access in the first cycle after a soft reset ends cannot be made,
+  because the clearing write's own response has to be taken first. The cases
+  make the first access that the protocol allows (`soft_reset_first_cycle`),
+  and the link inputs and marker are driven in the first cycle itself.
+- The latency controller proof in `dv/formal` is not decided in a time that CI
+  can spend, so `make formal` does not run it (see `dv/README.rst`). Its
+  properties, a queued decision with another crossing ID behind the head
+  among them, are checked by bound assertions in simulation only. That a
+  crossing's bank tag stays with it through the pipeline is proved only where
+  the model store attaches it.
 - The receiver's unit testbench checks against a reference written together
   with the unit. The top-level cases, whose model was written from the
   specification alone, check the receiver independently.
-- The tree engine netlist leaves reset with `sum_sbe_o` and `sum_dbe_o` at X
-  (`make gate`). They are flip-flops without reset that load with `sum_valid_o`,
-  in the RTL as well, and `ashl_tree` reads them only under `sum_valid`, so no X
-  reaches the top. The feature former and broadcast netlists have not been
-  through the gate-level checks, and only the decision unit, latency controller,
-  model store and register block have run the `smoke` case as netlists.
-- Mutant M13 is waived: it only adds writes of a context entry that is read
-  after its slot ends (reason in `dv/mutants/waived.tsv`).
-- Mutant M48 is waived: it sets the broadcast's file copy bit to 1 in reset,
-  where `ffile.valid` is low, and every reader of the bit qualifies it with
-  `ffile.valid`. An eqy proof over the broadcast and one engine was stopped by
-  the 30-minute limit of `dv/mutants/equiv.sh` while still partitioning.
-- The unit testbench runs of M46, M47 and M48 (`unit-tree`) hit the 20-minute
-  wall-clock limit of `dv/mutants/run.sh` on the shared machine, in the build
-  of the tree testbench, so `make mutants` has not yet reported them as
-  killed. M46 and M47 are killed by the top-level case `smoke`.
+- `make gate` found the tree engine's `sum_sbe_o` and `sum_dbe_o` at X after
+  reset, because they had no reset (`ashl_tree` read them only under
+  `sum_valid`, so no X reached the top). They are now reset in the RTL, and the
+  engine netlist has not been through the check again. The feature former and
+  broadcast netlists have not been through the gate-level checks, and only the
+  decision unit, latency controller, model store and register block have run
+  the `smoke` case as netlists.
+- Mutants M13 and M48 are waived (reasons in `dv/mutants/waived.tsv`). M48
+  sets the broadcast's file copy bit to 1 in reset, where `ffile.valid` is low,
+  and every reader of the bit qualifies it with `ffile.valid`. An eqy proof over
+  the broadcast and one engine was stopped by the 30-minute limit of
+  `dv/mutants/equiv.sh` while still partitioning.
 - The `top` column of `dv/mutants/mutants.tsv` is measured outside CI by
-  `dv/mutants/top.sh` and is not complete. The 19 rows marked `-` (M26 to
-  M45 except M30) had not been reached when the table was committed, among
+  `dv/mutants/top.sh` and is not complete. The rows marked `-` (M26 to M45
+  except M30, and M55) have not been run against the top-level cases, among
   them the four cascade rows M42 to M45, which need a build of the cascade
-  testbench. Of the rows measured,
-  only the waived M13 and M48 are caught by no top-level case.
+  testbench. Of the rows measured, only the waived M13 and M48 are caught by
+  no top-level case.
