@@ -55,13 +55,16 @@ module ashl_mon_spy_formal
 
   // Start in reset
   logic started_q = 1'b0;
+  logic dp_run_q;
 
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;
+    dp_run_q  <= rst_ni && dp_rst_ni;
   end
 
   // Pipeline: two feature beats in consecutive cycles, the first only once the
-  // crossing 16 slots earlier is released, and a release only after its beats
+  // crossing 16 slots earlier is released, and a release only after its beats.
+  // The first cycle of a soft reset still carries what was due in it.
   logic [SPY_RECORDS-1:0] live_q;
   logic                   rel_seen_q;
   logic [            3:0] rel_last_q;
@@ -92,7 +95,7 @@ module ashl_mon_spy_formal
 
   always_comb begin
     if (!started_q) assume (!rst_ni);
-    if (!dp_rst_ni) assume (!feat_valid_i && !rel_valid_i);
+    if (!dp_rst_ni && !dp_run_q) assume (!feat_valid_i && !rel_valid_i);
     assume ((feat_valid_i && feat_beat_i) == beat_open_q);
     if (beat_open_q) assume (feat_xid_i == beat_xid_q);
     if (feat_valid_i && !feat_beat_i) begin
@@ -104,14 +107,18 @@ module ashl_mon_spy_formal
 
   // Previous cycle
   logic                   frozen_q;
-  logic                   ctrl_write_q;
+  logic                   freeze_q;
+  logic                   ctrl_cmd_q;
+  logic                   arm_q;
   logic [SPY_RECORDS-1:0] record_half_q;
   logic [      XID_W-1:0] newest_q;
   logic [            4:0] count_q;
 
   always_ff @(posedge clk_i) begin
     frozen_q      <= rst_ni && u_spy.state_q == Frozen;
-    ctrl_write_q  <= u_spy.ctrl_write;
+    freeze_q      <= rst_ni && frozen;
+    ctrl_cmd_q    <= u_spy.arm_cmd_q || u_spy.force_cmd_q || u_spy.stop_cmd_q;
+    arm_q         <= u_spy.arm_cmd_q;
     record_half_q <= u_spy.record_half_q;
     newest_q      <= u_spy.newest_q;
     count_q       <= u_spy.count_q;
@@ -128,17 +135,26 @@ module ashl_mon_spy_formal
 
   always_comb begin
     if (started_q && rst_ni) begin
-      // Nothing is written into the frozen record
-      if (u_spy.state_q == Frozen) begin
+      // Nothing is written into the frozen record until an ARM discards it
+      if (u_spy.state_q == Frozen && !u_spy.arm_cmd_q) begin
         assert (!u_spy.recording);
         if (feat_valid_i && in_record[feat_nibble]) begin
           assert (u_spy.feat_half != u_spy.record_half_q[feat_nibble]);
         end
       end
 
-      // It stays, with its position and count, until a control write
-      if (frozen_q && !ctrl_write_q) assert (u_spy.state_q == Frozen);
-      if (frozen_q && u_spy.state_q == Frozen) begin
+      // The release that ends a capture freezes it, even when a command or a
+      // soft reset takes effect in the same cycle
+      if (rel_valid_i && u_spy.state_q == Triggered && u_spy.remaining_q == 4'd1) assert (frozen);
+      if (rel_valid_i && u_spy.state_q == Armed && u_spy.post_q == '0
+          && (u_spy.trig_match || u_spy.force_q)) begin
+        assert (frozen);
+      end
+
+      // It stays, with its position and count, until a control command, and a
+      // soft reset never undoes a freeze
+      if ((frozen_q || freeze_q) && !ctrl_cmd_q) assert (u_spy.state_q == Frozen);
+      if (frozen_q && !arm_q && u_spy.state_q == Frozen) begin
         assert (u_spy.record_half_q == record_half_q && u_spy.newest_q == newest_q
             && u_spy.count_q == count_q);
       end

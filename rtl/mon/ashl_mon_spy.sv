@@ -50,19 +50,7 @@ module ashl_mon_spy
   logic [PostW-1:0] remaining_q, remaining_d;
   logic [CountW-1:0] count_q, count_d;
   logic [XID_W-1:0] newest_q, newest_d;
-  logic              running_q;
-
-  // Released crossing
-  logic [ XID_W-1:0] rel_xid;
-  logic [FLAG_W-1:0] rel_flags;
-  logic              recording;
-  logic              hit;
-
-  assign rel_xid = rel.word[DEC_WORD_W-1-:XID_W];
-  assign rel_flags = rel.word[12+:FLAG_W];
-  assign recording = rel.valid && dp_rst_ni && (state_q == SpyArmed || state_q == SpyTriggered);
-  assign hit = (rel.word[NUM_TRIG-1:0] & mask_q) != '0 || (on_error_q && rel_flags != '0)
-               || (on_match_q && rel_xid == match_xid_q) || force_q;
+  logic running_q;
 
   // Register writes
   logic ctrl_write;
@@ -83,26 +71,65 @@ module ashl_mon_spy
   assign post_write = req.req && req.we && req.addr == REG_SPY_POST && !setup_locked;
   assign addr_write = req.req && req.we && req.addr == REG_SPY_ADDR && !addr_refused;
 
-  // A soft reset stops a recording at its first cycle. A buffer armed while
-  // the datapath is held in reset stays armed for the crossings after it.
+  // A SPY_CTRL command is held for a cycle and applied in the cycle after its
+  // request, behind that cycle's release. The capture it replaces can still
+  // freeze on that release, and an ARM takes the release as its first record.
+  logic                    arm_cmd_q;
+  logic                    force_cmd_q;
+  logic                    stop_cmd_q;
+
+  // Released crossing
+  logic       [ XID_W-1:0] rel_xid;
+  logic       [FLAG_W-1:0] rel_flags;
+  logic                    trig_match;
+  logic                    forced;
+  logic                    hit;
+  logic                    discard_freeze;
+  spy_state_e              capture_state;
+  logic                    recording;
+
+  assign rel_xid = rel.word[DEC_WORD_W-1-:XID_W];
+  assign rel_flags = rel.word[12+:FLAG_W];
+  assign trig_match = (rel.word[NUM_TRIG-1:0] & mask_q) != '0 || (on_error_q && rel_flags != '0)
+                      || (on_match_q && rel_xid == match_xid_q);
+  assign forced = force_q || (force_cmd_q && state_q == SpyArmed);
+  assign capture_state = arm_cmd_q ? SpyArmed : state_q;
+  assign recording = rel.valid && (capture_state == SpyArmed || capture_state == SpyTriggered);
+  assign hit = trig_match || (forced && !arm_cmd_q);
+
+  // Freeze of the capture that an ARM discards in the same cycle
+  assign discard_freeze = arm_cmd_q && rel.valid
+                          && ((state_q == SpyArmed && (trig_match || force_q) && post_q == '0)
+                              || (state_q == SpyTriggered && remaining_q == PostW'(1)));
+
+  // A soft reset stops a recording at its first cycle, after that cycle's
+  // release. A buffer armed while the datapath is held in reset stays armed.
   logic soft_reset_start;
 
   assign soft_reset_start = running_q && !dp_rst_ni;
 
-  // State. The release in the cycle of a control write is handled first, and
-  // the write then overrides, so it acts from the next release on.
+  // State
   always_comb begin
     state_d     = state_q;
     force_d     = force_q;
     remaining_d = remaining_q;
     count_d     = count_q;
     newest_d    = newest_q;
-    frozen_o    = 1'b0;
+    frozen_o    = discard_freeze;
+
+    if (arm_cmd_q) begin
+      state_d  = SpyArmed;
+      count_d  = '0;
+      newest_d = '0;
+      force_d  = 1'b0;
+    end else if (force_cmd_q && state_q == SpyArmed) begin
+      force_d = 1'b1;
+    end
 
     if (recording) begin
-      count_d  = (count_q == CountW'(SPY_RECORDS)) ? count_q : count_q + 1'b1;
+      count_d  = (count_d == CountW'(SPY_RECORDS)) ? count_d : count_d + 1'b1;
       newest_d = rel_xid;
-      if (state_q == SpyArmed && hit) begin
+      if (capture_state == SpyArmed && hit) begin
         if (post_q == '0) begin
           state_d  = SpyFrozen;
           frozen_o = 1'b1;
@@ -110,7 +137,7 @@ module ashl_mon_spy
           state_d     = SpyTriggered;
           remaining_d = post_q;
         end
-      end else if (state_q == SpyTriggered) begin
+      end else if (capture_state == SpyTriggered) begin
         if (remaining_q == PostW'(1)) begin
           state_d  = SpyFrozen;
           frozen_o = 1'b1;
@@ -120,17 +147,8 @@ module ashl_mon_spy
       end
     end
 
-    if (ctrl_write) begin
-      if (req.wdata[CtrlStop]) begin
-        state_d = SpyIdle;
-      end else if (req.wdata[CtrlArm]) begin
-        state_d  = SpyArmed;
-        count_d  = '0;
-        newest_d = '0;
-        force_d  = 1'b0;
-      end else if (req.wdata[CtrlForce] && state_q == SpyArmed) begin
-        force_d = 1'b1;
-      end
+    if (stop_cmd_q) begin
+      state_d = SpyIdle;
     end
 
     if (soft_reset_start && (state_d == SpyArmed || state_d == SpyTriggered)) begin
@@ -156,6 +174,9 @@ module ashl_mon_spy
       count_q     <= '0;
       newest_q    <= '0;
       running_q   <= 1'b0;
+      arm_cmd_q   <= 1'b0;
+      force_cmd_q <= 1'b0;
+      stop_cmd_q  <= 1'b0;
       mask_q      <= '0;
       on_error_q  <= 1'b0;
       on_match_q  <= 1'b0;
@@ -168,6 +189,9 @@ module ashl_mon_spy
       count_q     <= count_d;
       newest_q    <= newest_d;
       running_q   <= dp_rst_ni;
+      arm_cmd_q   <= ctrl_write && req.wdata[CtrlArm];
+      force_cmd_q <= ctrl_write && req.wdata[CtrlForce];
+      stop_cmd_q  <= ctrl_write && req.wdata[CtrlStop];
       if (trig_write) begin
         mask_q      <= req.wdata[NUM_TRIG-1:0];
         on_error_q  <= req.wdata[8];
@@ -193,7 +217,7 @@ module ashl_mon_spy
   always_comb begin
     if (feat.beat) begin
       feat_half = beat_half_q;
-    end else if (state_q == SpyFrozen) begin
+    end else if (state_q == SpyFrozen && !arm_cmd_q) begin
       feat_half = !record_half_q[feat_nibble];
     end else begin
       feat_half = !feat_half_q[feat_nibble];

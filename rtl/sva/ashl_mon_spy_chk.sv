@@ -14,7 +14,8 @@ module ashl_mon_spy_chk
     input logic [      4:0] count_i,
     input logic [      3:0] remaining_i,
     input logic             frozen_i,
-    input logic             ctrl_write_i,
+    input logic             ctrl_cmd_i,
+    input logic             arm_i,
     input logic             soft_reset_start_i,
     input logic             feat_write_i,
     input logic             tail_write_i,
@@ -38,7 +39,7 @@ module ashl_mon_spy_chk
 
   a_record_recording :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tail_write_i |-> state_i == Armed || state_i == Triggered);
+      tail_write_i |-> state_i == Armed || state_i == Triggered || arm_i);
 
   // The feature ring keeps one crossing per ID nibble and half. Its beats
   // come in pairs, before the release of their crossing and after the
@@ -82,7 +83,9 @@ module ashl_mon_spy_chk
       count_i
   ) |-> count_i == $past(
       count_i
-  ) + 1'b1 || count_i == '0);
+  ) + 1'b1 || count_i == '0 || ($past(
+      arm_i
+  ) && count_i == 5'd1));
 
   // State transitions
   a_triggered_remaining :
@@ -90,7 +93,7 @@ module ashl_mon_spy_chk
 
   a_freeze_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      frozen_i |-> tail_write_i && state_i != Frozen);
+      frozen_i |-> tail_write_i && (state_i != Frozen || arm_i));
 
   a_frozen_by_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_i == Frozen && $past(
@@ -103,19 +106,24 @@ module ashl_mon_spy_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_i == Armed && $past(
       state_i
   ) != Armed |-> $past(
-      ctrl_write_i
+      arm_i
   ));
 
-  a_idle_leaves_to_armed :
+  a_idle_left_by_arm :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       state_i
-  ) == Idle |-> state_i == Idle || state_i == Armed);
+  ) == Idle && !$past(
+      arm_i
+  ) |-> state_i == Idle);
+
+  a_freeze_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frozen_i && !ctrl_cmd_i |=> state_i == Frozen);
 
   a_frozen_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       state_i
   ) == Frozen && !$past(
-      ctrl_write_i
+      ctrl_cmd_i
   ) |-> state_i == Frozen);
 
   // A frozen record is never written, and its position and count stay until
@@ -130,13 +138,15 @@ module ashl_mon_spy_chk
 
   a_frozen_ring_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_i == Frozen && feat_valid_i && in_record[feat_nibble] |->
+      state_i == Frozen && !arm_i && feat_valid_i && in_record[feat_nibble] |->
       feat_half_i != record_half_i[feat_nibble]);
 
   a_frozen_record_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       state_i
-  ) == Frozen && state_i == Frozen |-> $stable(
+  ) == Frozen && !$past(
+      arm_i
+  ) && state_i == Frozen |-> $stable(
       record_half_i
   ) && $stable(
       newest_i
@@ -164,7 +174,8 @@ bind ashl_mon_spy ashl_mon_spy_chk u_spy_chk (
     .count_i           (count_q),
     .remaining_i       (remaining_q),
     .frozen_i          (frozen_o),
-    .ctrl_write_i      (ctrl_write),
+    .ctrl_cmd_i        (arm_cmd_q || force_cmd_q || stop_cmd_q),
+    .arm_i             (arm_cmd_q),
     .soft_reset_start_i(soft_reset_start),
     .feat_write_i      (feat.valid),
     .tail_write_i      (recording),

@@ -81,6 +81,7 @@ module tb_mon;
   // release at T0 + L
 
   bit               seq_on;
+  int               driven_cycle;
   int               seq_next;
   logic [XID_W-1:0] seq_xid;
   int               latency;
@@ -110,6 +111,7 @@ module tb_mon;
   end
 
   function automatic void drive_cycle(int c);
+    driven_cycle = c;
     if (seq_on && dp_rst_n && c == seq_next) begin
       xing_t x;
       beat_t b;
@@ -177,6 +179,7 @@ module tb_mon;
   xing_t       m_records   [$];
   logic [15:0] m_feature   [int][NUM_FEATURES];
   bit          m_running;
+  logic [ 2:0] m_command;
 
   // Rate counters
   int          r_interval;
@@ -195,6 +198,7 @@ module tb_mon;
   int          intervals;
   int          long_frozen_rearms;
   int          frozen_since;
+  int          freeze_edges[4];
 
   function automatic void model_reset();
     m_state = Idle;
@@ -211,6 +215,7 @@ module tb_mon;
     m_record = 0;
     m_records.delete();
     m_running = 0;
+    m_command = '0;
     r_interval = 0;
     r_elapsed = 0;
     r_status = 0;
@@ -302,13 +307,45 @@ module tb_mon;
     return a;
   endfunction
 
-  // One cycle of the reference: release, then a register write, then the
-  // start of a soft reset
+  // Record a released crossing in the running capture, and return whether
+  // the buffer froze on it
+  function automatic bit spy_record(xing_t x);
+    bit hit;
+    if (m_state != Armed && m_state != Triggered) return 0;
+    hit = (x.word[7:0] & m_mask) != 0 || (m_on_error && x.word[19:12] != 0)
+        || (m_on_match && x.xid == m_match_xid) || m_force;
+    m_records.push_back(x);
+    if (m_records.size() > 16) void'(m_records.pop_front());
+    m_count = m_records.size();
+    m_newest = x.xid;
+    if (m_state == Armed && hit) begin
+      m_force = 0;
+      if (m_post == 0) begin
+        m_state = Frozen;
+        return 1;
+      end
+      m_state = Triggered;
+      m_remaining = m_post;
+    end else if (m_state == Triggered) begin
+      m_remaining--;
+      if (m_remaining == 0) begin
+        m_state = Frozen;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // One cycle of the reference: a SPY_CTRL command from the cycle before and
+  // the release, then a register write, then the start of a soft reset
   function automatic void model_cycle();
     bit expect_frozen;
     bit expect_done;
     int pre_state;
+    xing_t released;
+    bit discarded_freeze;
     expect_frozen = 0;
+    discarded_freeze = 0;
     expect_done = 0;
     pre_state = m_state;
 
@@ -321,40 +358,38 @@ module tb_mon;
     if (spy_req.req) spy_expect.push_back(spy_answer(spy_req.we, spy_req.addr, spy_req.wdata));
     if (rate_req.req) rate_expect.push_back(rate_answer(rate_req.we, rate_req.addr));
 
-    if (rel.valid && dp_rst_n) begin
-      xing_t x;
-      bit hit;
-      x.xid = rel.word[31:20];
-      x.word = rel.word;
-      x.gen = rel.gen;
-      x.score = rel.score;
-      x.out = rel.out;
-      x.feature = m_feature[x.xid];
-      hit = (rel.word[7:0] & m_mask) != 0 || (m_on_error && rel.word[19:12] != 0)
-          || (m_on_match && x.xid == m_match_xid) || m_force;
-      if (m_state == Armed || m_state == Triggered) begin
-        m_records.push_back(x);
-        if (m_records.size() > 16) void'(m_records.pop_front());
-        m_count = m_records.size();
-        m_newest = x.xid;
-        if (m_state == Armed && hit) begin
-          m_force = 0;
-          if (m_post == 0) begin
-            m_state = Frozen;
-            expect_frozen = 1;
-          end else begin
-            m_state = Triggered;
-            m_remaining = m_post;
-          end
-        end else if (m_state == Triggered) begin
-          m_remaining--;
-          if (m_remaining == 0) begin
-            m_state = Frozen;
-            expect_frozen = 1;
-          end
-        end
-      end
+    // A SPY_CTRL command takes effect in the cycle after its request. The
+    // release of that cycle goes to the running capture first, and then to the
+    // capture that an ARM starts.
+    if (rel.valid) begin
+      released.xid = rel.word[31:20];
+      released.word = rel.word;
+      released.gen = rel.gen;
+      released.score = rel.score;
+      released.out = rel.out;
+      released.feature = m_feature[released.xid];
+    end
+    if (m_command == 3'b010 && m_state == Armed) m_force = 1;
+    if (rel.valid && spy_record(released)) begin
+      expect_frozen = 1;
+      discarded_freeze = m_command == 3'b001;
+      if (m_command == 3'b100) freeze_edges[1]++;
+      if (m_running && !dp_rst_n) freeze_edges[2]++;
+    end
+    if (m_command == 3'b001) begin
+      if (pre_state == Frozen && cyc - frozen_since > 40 * SLOT_CYCLES) long_frozen_rearms++;
+      m_state = Armed;
+      m_records.delete();
+      m_count = 0;
+      m_newest = '0;
+      m_force = 0;
+      if (rel.valid && spy_record(released)) expect_frozen = 1;
+      if (discarded_freeze) freeze_edges[m_state == Armed ? 0 : 3]++;
+    end
+    if (m_command == 3'b100) m_state = Idle;
+    m_command = '0;
 
+    if (rel.valid && dp_rst_n) begin
       if (r_interval != 0) begin
         bit flagged;
         flagged = rel.word[19:12] != 0;
@@ -395,21 +430,7 @@ module tb_mon;
       logic [31:0] d;
       d = spy_req.wdata;
       case (spy_req.addr)
-        REG_SPY_CTRL: begin
-          if ($countones(d[2:0]) > 1) begin
-          end else if (d[2]) begin
-            m_state = Idle;
-          end else if (d[0]) begin
-            if (pre_state == Frozen && cyc - frozen_since > 40 * SLOT_CYCLES) long_frozen_rearms++;
-            m_state = Armed;
-            m_records.delete();
-            m_count = 0;
-            m_newest = '0;
-            m_force = 0;
-          end else if (d[1] && pre_state == Armed) begin
-            m_force = 1;
-          end
-        end
+        REG_SPY_CTRL: if ($countones(d[2:0]) <= 1) m_command = d[2:0];
         REG_SPY_TRIG: begin
           if (pre_state != Armed && pre_state != Triggered) begin
             m_mask = d[7:0];
@@ -614,6 +635,60 @@ module tb_mon;
     spy_read(REG_SPY_STATUS, data);
   endtask
 
+  // First release after cycle c, or the first with a trigger bit set
+  function automatic int next_release(int c, bit with_trigger);
+    foreach (rel_at[r]) begin
+      if (r > c && (!with_trigger || rel_at[r].word[NUM_TRIG-1:0] != '0)) return r;
+    end
+    return -1;
+  endfunction
+
+  // An ARM (0), a STOP (1) or a soft reset (2) that takes effect in the
+  // release cycle in which the buffer freezes, and an ARM (3) whose new
+  // capture triggers on that same crossing
+  task automatic directed_freeze_edge(int kind);
+    int release_cycle;
+    spy_write(REG_SPY_CTRL, 32'h4);
+    spy_write(REG_SPY_POST, kind == 3 ? 0 : 2);
+    spy_write(REG_SPY_TRIG, kind == 3 ? 32'hFF : 32'h0);
+    if (kind == 3) begin
+      // Arm a few cycles ahead of a crossing with a trigger bit, so that the
+      // first capture freezes on it and not before
+      while (next_release(driven_cycle, 1) - driven_cycle < 8) run_cycles(1);
+      spy_write(REG_SPY_CTRL, 32'h1);
+      release_cycle = next_release(driven_cycle + 1, 1);
+    end else begin
+      spy_write(REG_SPY_CTRL, 32'h1);
+      spy_write(REG_SPY_CTRL, 32'h2);
+      wait_state(Triggered, 40 * SLOT_CYCLES);
+      while (m_state == Triggered && m_remaining > 1) run_cycles(1);
+      release_cycle = next_release(driven_cycle + 1, 0);
+    end
+    check(release_cycle > driven_cycle + 1, $sformatf("freeze edge %0d has a release to meet",
+                                                      kind));
+    while (driven_cycle < release_cycle - 2) run_cycles(1);
+
+    // A request goes out in the cycle after the one driven last
+    case (kind)
+      0, 3: spy_write(REG_SPY_CTRL, 32'h1);
+      1: spy_write(REG_SPY_CTRL, 32'h4);
+      default: begin
+        run_cycles(2);
+        dp_rst_n = 1'b0;
+        start_datapath(latency);
+      end
+    endcase
+    run_cycles(2);
+
+    case (kind)
+      0: check(m_state == Armed && m_count == 1, "ARM in the freeze cycle records that crossing");
+      1: check(m_state == Idle, "STOP in the freeze cycle leaves the buffer idle");
+      2: check(m_state == Frozen, "soft reset in the freeze cycle keeps the buffer frozen");
+      default: check(m_state == Frozen && m_count == 1, "ARM in the freeze cycle triggers on it");
+    endcase
+    if (m_state == Frozen) read_all();
+  endtask
+
   task automatic random_ops(int count);
     logic [31:0] data;
     for (int i = 0; i < count; i++) begin
@@ -646,6 +721,7 @@ module tb_mon;
     intervals = 0;
     long_frozen_rearms = 0;
     frozen_since = 0;
+    foreach (freeze_edges[k]) freeze_edges[k] = 0;
     cyc = 0;
     seq_on = 0;
     p_flag = 10;
@@ -688,6 +764,9 @@ module tb_mon;
       if (m_state == Frozen) directed_long_frozen($urandom_range(15));
     end
 
+    // Commands and a soft reset in the cycle of a freeze
+    for (int kind = 0; kind < 4; kind++) directed_freeze_edge(kind);
+
     // Soft reset keeps a frozen buffer readable
     spy_write(REG_SPY_POST, 3);
     spy_write(REG_SPY_CTRL, 32'h1);
@@ -716,9 +795,13 @@ module tb_mon;
     check(record_words >= 5000, "at least 5000 record words compared");
     check(intervals >= 50, "at least 50 rate intervals");
     check(long_frozen_rearms >= 2, "re-arms after a long freeze");
+    $display("freeze edges: %0d ARM, %0d STOP, %0d soft reset, %0d ARM triggered on the crossing",
+             freeze_edges[0], freeze_edges[1], freeze_edges[2], freeze_edges[3]);
+    foreach (freeze_edges[k]) check(freeze_edges[k] >= 1, $sformatf("freeze edge %0d reached", k));
     $display("mon: %0d passed, %0d failed", passed, failed);
     $finish;
   end
 
 endmodule
+
 
