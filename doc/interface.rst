@@ -930,7 +930,9 @@ set is refused, and one with none of them has no effect. Writes to
 triggered. A freeze in the cycle in which a write or a soft reset takes
 effect happens first, so a soft reset then keeps the buffer frozen, and
 ``ARM`` or ``STOP`` then discards the capture. ``SPY_FROZEN`` stays set in
-either case until software clears it.
+either case until software clears it. The crossing released in the cycle in
+which an ``ARM`` takes effect is the first record of the new capture and can
+trigger it, even when it also froze the capture that the ``ARM`` discards.
 
 Record 15 is the newest recorded crossing, and record ``15 - k`` the one
 recorded ``k`` crossings before it. A record that was not written since the
