@@ -235,14 +235,6 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   `return`, even when the arm runs, as a small example shows. The unhit
   branches in `is_valid_item` of `ashl_model` and `count_next` of `ashl_regs`
   are of this kind. They stay in the branch figure.
-- `spy_freeze_edges` fails and is listed in `dv/tests/known_issues.txt`. A
-  `STOP` (accepted in slot 30 phase 8) and a soft reset (accepted in slot 58
-  phase 8) take effect in the release cycle of the crossing that should
-  freeze the spy buffer. The specification has the freeze happen first, so
-  `SPY_FROZEN` is set in both and the buffer stays frozen after the soft
-  reset. The design sets no `SPY_FROZEN` in either and leaves the buffer idle
-  after the soft reset, with `SPY_DATA` reads refused. The decisions and
-  scores of those crossings are not affected.
 - `soak_89` fails and is listed in `dv/tests/known_issues.txt`. It injects a
   double-bit error whose flip clears a leaf flag (bit 22 or 45 of a node
   pair), so the model's traversal runs on into a pair that was never loaded
@@ -259,10 +251,10 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   `MENU_COMMIT` performed in `T0 + 71` or `T0 + 72` of any crossing. The soak
   found that the design gives a commit performed in `T0 + 71` to the following
   crossing. The specification could fix that cycle.
-- A `SPY_CTRL.ARM` that takes effect in the cycle in which the spy buffer
-  freezes is refused by the generator. The specification has the freeze happen
-  first, but does not say whether the freezing crossing is also the first
-  record of the new capture and can trigger it.
+- The generator still refuses a `SPY_CTRL.ARM` that takes effect in the cycle
+  in which the spy buffer freezes. The specification now makes that crossing
+  the first record of the new capture, which it can trigger, and the monitor
+  unit bench checks the design for it, but the model does not follow it yet.
 - `MISSING` cannot be raised from the ports. The specification releases
   exactly one decision for every slot at `T0 + L`, with `L` never below
   `L_MIN`, so no case isolates it on `irq_o`, and its cover points are listed
