@@ -9,6 +9,11 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
+
+# Hold is repaired to 20 ps above zero in clock tree synthesis and global
+# routing, because detailed-route parasitics took the receiver slice's
+# routed BC hold to -1.3 ps when the repair aimed at zero
+export HOLD_SLACK_MARGIN ?= 20
 export CORNER = WC
 export CORNERS = WC BC
 export MACRO_PLACE_HALO = 2 2
