@@ -97,7 +97,7 @@ class ChipCase(gen_case.Case):
                      "MARKER_ERRORS", "CASCADE_ERRORS", "IRQ_STATUS", "ERR_STICKY", "SWAP_STATUS",
                      "GEN_ACTIVE", "CONFIG", "CASCADE_CFG", "LMIN", "LATENCY"):
             self.add("R", gen_case.REGISTERS[name])
-        for address in range(system.LANE_ERR, system.LANE_ERR + 0x100, 4):
+        for address in sorted(system.LANE_ERR_AT):
             self.add("R", address)
         self.add("END")
 

@@ -4,6 +4,7 @@
 import json
 import math
 import pathlib
+import re
 import sys
 import zlib
 
@@ -12,21 +13,34 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import gen_monitor  # noqa: E402
-from ashl_ref import batch, events, image, models, monitor, playback, playback_case, system  # noqa: E402
+from ashl_ref import batch, events, image, models, monitor, playback, playback_case, regmap, system  # noqa: E402
 from ashl_ref.system import Op  # noqa: E402
 
-REGISTERS = {name: getattr(system, name) for name in (
-    "ID", "CONFIG", "CTRL", "STATUS", "RX_OFFSET", "LATENCY", "LMIN", "LANE_ENABLE", "LOCK_CFG",
-    "LANE_LOCKED", "DEFAULT_DECISION", "CASCADE_CFG", "IRQ_STATUS", "IRQ_ENABLE", "ERR_STICKY",
-    "MODEL_ADDR", "MODEL_WDATA_HI", "MODEL_DATA", "MODEL_RDATA_HI", "MODEL_INJECT_LO",
-    "MODEL_INJECT_HI", "SWAP_CTRL", "SWAP_STATUS", "GEN_ACTIVE", "SBE_COUNT", "DBE_COUNT",
-    "MISSING_COUNT", "MARKER_ERRORS", "CASCADE_ERRORS", "MENU_COMMIT", "MENU_STATUS")}
-REGISTERS.update(monitor.REGISTERS)
-REGISTERS.update(playback.REGISTER_NAMES)
-FAULTS = {"none": 0, "crc": 1, "missing": 2, "late": 3, "early": 4, "xid": 5, "length": 6}
-FAULTS["garbage"] = system.FAULT_GARBAGE
-MARKERS = {"normal": 0, "missing": 1, "mistimed": 2, "wrong": 3}
-RESPONSES = {"OKAY": 0, "SLVERR": 2}
+# Registers by name, from the register header. An indexed register is named with its
+# indices appended (TRIG_CTRL3, RATE_PRE0, LANE_ERR_5_2).
+REGISTERS = {name: regmap.DEFINES[name] for name in regmap.REGISTER_NAMES
+             if not callable(regmap.DEFINES[name])}
+INDEXED = {name: regmap.DEFINES[name] for name in regmap.REGISTER_NAMES if callable(regmap.DEFINES[name])}
+INDEX_RANGES = {"LANE_ERR": (system.NUM_LANES, system.LANE_KINDS), "TRIG_CTRL": (system.NUM_TRIG,),
+                "TRIG_THRESH": (system.NUM_TRIG,), "TRIG_PRESCALE": (system.NUM_TRIG,),
+                "RATE_PRE": (system.NUM_TRIG,), "RATE_POST": (system.NUM_TRIG,)}
+if set(INDEXED) != set(INDEX_RANGES):
+    raise regmap.HeaderError(f"indexed registers {sorted(INDEXED)}, the generator knows {sorted(INDEX_RANGES)}")
+
+
+def register_name(name, indices):
+    if len(indices) == 1:
+        return f"{name}{indices[0]}"
+    return name + "".join(f"_{index}" for index in indices)
+
+
+def register_table():
+    """Every register address by name, the indexed ones as register() reads their names."""
+    table = dict(REGISTERS)
+    for name, sizes in INDEX_RANGES.items():
+        for indices in np.ndindex(*sizes):
+            table[register_name(name, indices)] = INDEXED[name](*indices)
+    return table
 
 
 def number(value):
@@ -36,9 +50,11 @@ def number(value):
 def register(name):
     if isinstance(name, str) and name in REGISTERS:
         return REGISTERS[name]
-    for index, field in enumerate(("TRIG_CTRL", "TRIG_THRESH", "TRIG_PRESCALE")):
-        if isinstance(name, str) and name.startswith(field) and name[len(field):].isdigit():
-            return system.TRIG + 16 * int(name[len(field):]) + 4 * index
+    match = re.fullmatch(r"([A-Z_]*[A-Z])_?(\d+(?:_\d+)*)", name) if isinstance(name, str) else None
+    if match and match[1] in INDEXED:
+        indices = [int(index) for index in match[2].split("_")]
+        if len(indices) == INDEXED[match[1]].parameters:
+            return INDEXED[match[1]](*indices)
     return number(name)
 
 
@@ -259,9 +275,9 @@ class Case:
     def menu_ops(self, setup):
         for bit, entry in enumerate(self.menu_values()):
             ctrl, thresh, prescale = entry
-            self.add("W", system.TRIG + 16 * bit, ctrl, setup=setup, expect=0)
-            self.add("W", system.TRIG + 16 * bit + 4, thresh, setup=setup, expect=0)
-            self.add("W", system.TRIG + 16 * bit + 8, prescale, setup=setup, expect=0)
+            self.add("W", regmap.TRIG_CTRL(bit), ctrl, setup=setup, expect=0)
+            self.add("W", regmap.TRIG_THRESH(bit), thresh, setup=setup, expect=0)
+            self.add("W", regmap.TRIG_PRESCALE(bit), prescale, setup=setup, expect=0)
 
     def menu_values(self, menu=None):
         menu = self.spec.get("menu", []) if menu is None else menu
@@ -358,9 +374,9 @@ class Case:
                 self.add("W", system.SWAP_CTRL, 1 << 31, expect=expect)
             elif do == "menu":
                 for bit, (ctrl, thresh, prescale) in enumerate(self.menu_values(action["menu"])):
-                    self.add("W", system.TRIG + 16 * bit, ctrl, expect=0)
-                    self.add("W", system.TRIG + 16 * bit + 4, thresh, expect=0)
-                    self.add("W", system.TRIG + 16 * bit + 8, prescale, expect=0)
+                    self.add("W", regmap.TRIG_CTRL(bit), ctrl, expect=0)
+                    self.add("W", regmap.TRIG_THRESH(bit), thresh, expect=0)
+                    self.add("W", regmap.TRIG_PRESCALE(bit), prescale, expect=0)
             elif do == "commit":
                 self.add("W", system.MENU_COMMIT, 1, expect=0, **timed)
             elif do == "readback":
@@ -390,7 +406,7 @@ class Case:
                      "MARKER_ERRORS", "IRQ_STATUS", "ERR_STICKY", "SWAP_STATUS", "MENU_STATUS",
                      "GEN_ACTIVE", "CONFIG"):
             self.add("R", REGISTERS[name])
-        for address in range(system.LANE_ERR, system.LANE_ERR + 0x100, 4):
+        for address in sorted(system.LANE_ERR_AT):
             self.add("R", address)
         playback_case.final_ops(self)
         self.add("END")
@@ -440,6 +456,9 @@ class Case:
                 else:
                     out.write(f"{anchor} {index + 1} {cycle} {status:04x} {enable:04x}\n")
         self.write_cover(folder)
+        with open(folder / "regs.txt", "w") as out:
+            for name, address in register_table().items():
+                out.write(f"{name} {address:04x}\n")
 
     def write_cover(self, folder):
         with open(folder / "cover.txt", "w") as out:

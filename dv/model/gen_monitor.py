@@ -1,6 +1,6 @@
 """Case actions for the rate counters and the spy buffer."""
 
-from ashl_ref import monitor
+from ashl_ref import monitor, regmap
 
 ACTIONS = ("rate_read", "spy_dump", "spy_trig")
 
@@ -17,7 +17,7 @@ def add(case, action, timed, expect):
     elif do == "spy_dump":
         first, last = action.get("records", [0, 15])
         word = action.get("word", 0)
-        case.add("W", monitor.SPY_ADDR, (first << 8) | word, expect=0, **timed)
+        case.add("W", monitor.SPY_ADDR, regmap.SPY_ADDR_VALUE(first, word), expect=0, **timed)
         record = first
         for _ in range((last - first + 1) * monitor.WORDS - word):
             case.add("R", monitor.SPY_DATA, note=f"spy record {record} word {word}")

@@ -14,7 +14,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import gen_case  # noqa: E402
 import gen_cascade  # noqa: E402
-from ashl_ref import system  # noqa: E402
+from ashl_ref import regmap, system  # noqa: E402
 
 CASCADE_EVERY = 4
 ATTEMPTS = 60
@@ -61,6 +61,10 @@ class Plan:
 
     def pick(self, options):
         return options[int(self.rng.integers(0, len(options)))]
+
+    def lane_counter(self):
+        index = self.between(0, 63)
+        return hex(regmap.LANE_ERR(index // 4, index % 4))
 
     def host_phase(self):
         return self.pick(HOST_PHASES) if self.chance(0.8) else self.between(0, 10)
@@ -256,7 +260,7 @@ class StandalonePlan(Plan):
             else:
                 self.act("write", slot, phase=phase,
                          reg=self.pick(("ERR_STICKY", "SBE_COUNT", "MARKER_ERRORS", "IRQ_ENABLE",
-                                        "LATENCY", "0x0064", hex(0x100 + 4 * self.between(0, 63)))),
+                                        "LATENCY", "0x0064", self.lane_counter())),
                          data=hex(self.between(0, 0x3FFF)))
             slot += self.between(2, 3)
         return slot

@@ -120,22 +120,22 @@ class tb_axi_host;
     // Events for coverage and throughput segments. A decision due in the
     // first reset cycle (A + 2) still leaves and closes the old segment.
     if (op.resp == RESP_OKAY && vif.s_axi_bresp == RESP_OKAY) begin
-      if (op.addr == REG_CTRL && op.data[0]) begin
+      if (op.addr == reg_addr("CTRL") && op.data[0]) begin
         coverage.sample_event(EVENT_SOFT_RESET);
         reset_events.put(effect_cycle + 2);
       end
-      if (op.addr == REG_CTRL && op.data[1]) begin
+      if (op.addr == reg_addr("CTRL") && op.data[1]) begin
         coverage.sample_event(EVENT_RELOCK);
         reset_events.put(effect_cycle + 2);
       end
-      if (op.addr == REG_SWAP_CTRL && (op.data[30] || op.data[31]))
+      if (op.addr == reg_addr("SWAP_CTRL") && (op.data[30] || op.data[31]))
         coverage.sample_event(EVENT_SWAP);
-      if (op.addr == REG_SWAP_CTRL && op.data[30] && !op.data[31])
+      if (op.addr == reg_addr("SWAP_CTRL") && op.data[30] && !op.data[31])
         coverage.sample_arm(cs, op.accepted);
-      if (op.addr == REG_PB_CFG) playback_count = int'(op.data[31:16]);
-      if (op.addr == REG_PB_CTRL && op.data[30] && !op.data[31])
+      if (op.addr == reg_addr("PB_CFG")) playback_count = int'(op.data[31:16]);
+      if (op.addr == reg_addr("PB_CTRL") && op.data[30] && !op.data[31])
         coverage.sample_playback(playback_count);
-      if (op.addr == REG_CTRL) note_ctrl(op);
+      if (op.addr == reg_addr("CTRL")) note_ctrl(op);
     end
   endtask
 

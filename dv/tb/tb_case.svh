@@ -145,7 +145,35 @@ class tb_case;
   endfunction
 
   function bit load();
-    return load_xings() && load_axi() && load_expect() && load_irq() && load_cover();
+    return load_regs() && load_xings() && load_axi() && load_expect() && load_irq() && load_cover();
+  endfunction
+
+  // regs.txt, which every chip of a pair must agree on
+  local function bit load_regs();
+    int fd;
+    string line;
+    string words[$];
+    int line_number = 0;
+    if (!open_file("regs.txt", fd)) return 0;
+
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      logic [63:0] hex;
+      line_number++;
+      split_words(line, words);
+      if (words.size() == 0) continue;
+      if (words.size() != 2 || !parse_hex(words[1], hex)) begin
+        parse_error("regs.txt", line_number, "expected '<name> <address>'");
+        continue;
+      end
+      if (register_at.exists(words[0]) && register_at[words[0]] != hex[AXI_ADDR_W-1:0])
+        parse_error("regs.txt", line_number, $sformatf("%s moved", words[0]));
+      register_at[words[0]] = hex[AXI_ADDR_W-1:0];
+    end
+    $fclose(fd);
+    if (line_number == 0) parse_error("regs.txt", 0, "empty");
+    return error_count == 0;
   endfunction
 
   // xings.txt

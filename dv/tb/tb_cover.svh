@@ -417,34 +417,36 @@ class tb_cover;
 
   function void sample_refusal(bit is_write, logic [AXI_ADDR_W-1:0] addr,
                                logic [AXI_DATA_W-1:0] data, bit soft_reset);
-    bit menu = addr >= REG_TRIG && addr < REG_MENU_COMMIT && addr[3:0] < 4'hC;
-    bit absent = cascade && (menu || addr == REG_MENU_COMMIT || addr == REG_MENU_STATUS ||
-                             addr == REG_DEFAULT_DECISION ||
-                             (addr >= REG_RATE_PRE && addr <= REG_RATE_STATUS));
+    string name = reg_name(addr);
+    logic [AXI_ADDR_W-1:0] rate_first = reg_addr("RATE_PRE0");
+    logic [AXI_ADDR_W-1:0] rate_last = reg_addr("RATE_STATUS");
+    bit menu = name.len() > 5 && name.substr(0, 4) == "TRIG_";
+    bit absent = cascade && (menu || name == "MENU_COMMIT" || name == "MENU_STATUS" ||
+                             name == "DEFAULT_DECISION" || (addr >= rate_first && addr <= rate_last));
     response_channel = is_write ? 0 : 1;
     if (absent) refuse_kind = REFUSE_ABSENT;
     else if (!is_write)
-      case (addr)
-        REG_MODEL_DATA: refuse_kind = REFUSE_MODEL_READ;
-        REG_SPY_DATA: refuse_kind = REFUSE_SPY_READ;
+      case (name)
+        "MODEL_DATA": refuse_kind = REFUSE_MODEL_READ;
+        "SPY_DATA": refuse_kind = REFUSE_SPY_READ;
         default: refuse_kind = REFUSE_UNLISTED_READ;
       endcase
     else if (menu) refuse_kind = REFUSE_MENU_PENDING;
     else
-      case (addr)
-        REG_RX_OFFSET, REG_LATENCY, REG_CASCADE_CFG:
+      case (name)
+        "RX_OFFSET", "LATENCY", "CASCADE_CFG":
         refuse_kind = soft_reset ? REFUSE_PATH_VALUE : REFUSE_PATH_RUNNING;
-        REG_SWAP_CTRL:
+        "SWAP_CTRL":
         refuse_kind = (data[31] && data[30]) ? REFUSE_SWAP_BOTH :
             data[31] ? REFUSE_SWAP_NOW : REFUSE_SWAP_ARM;
-        REG_MODEL_DATA: refuse_kind = REFUSE_MODEL_WRITE;
-        REG_SPY_CTRL: refuse_kind = REFUSE_SPY_CTRL;
-        REG_SPY_TRIG, REG_SPY_POST: refuse_kind = REFUSE_SPY_SETUP;
-        REG_SPY_ADDR: refuse_kind = REFUSE_SPY_ADDR;
-        REG_PB_CTRL:
+        "MODEL_DATA": refuse_kind = REFUSE_MODEL_WRITE;
+        "SPY_CTRL": refuse_kind = REFUSE_SPY_CTRL;
+        "SPY_TRIG", "SPY_POST": refuse_kind = REFUSE_SPY_SETUP;
+        "SPY_ADDR": refuse_kind = REFUSE_SPY_ADDR;
+        "PB_CTRL":
         refuse_kind = (data[31] && data[30]) ? REFUSE_PB_BOTH :
             data[31] ? REFUSE_PB_STOP : REFUSE_PB_START;
-        REG_PB_CFG, REG_PB_ADDR, REG_PB_DATA_LO, REG_PB_DATA_HI: refuse_kind = REFUSE_PB_SETUP;
+        "PB_CFG", "PB_ADDR", "PB_DATA_LO", "PB_DATA_HI": refuse_kind = REFUSE_PB_SETUP;
         default: refuse_kind = REFUSE_UNLISTED_WRITE;
       endcase
     refuse_cg.sample();

@@ -43,6 +43,23 @@ package tb_pkg;
   string first_error = "";
   string case_name = "unnamed";
 
+  // Register addresses by name, from the case's regs.txt, which the generator takes from the
+  // register header
+  logic [AXI_ADDR_W-1:0] register_at[string];
+
+  function automatic logic [AXI_ADDR_W-1:0] reg_addr(string name);
+    if (!register_at.exists(name)) begin
+      report_error($sformatf("register %s is not in regs.txt", name));
+      return '1;
+    end
+    return register_at[name];
+  endfunction
+
+  function automatic string reg_name(logic [AXI_ADDR_W-1:0] addr);
+    foreach (register_at[name]) if (register_at[name] == addr) return name;
+    return "";
+  endfunction
+
   function automatic void report_error(string message);
     error_count++;
     if (error_count == 1) first_error = message;

@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from . import batch, datapath, image, models, system, xform
+from . import batch, datapath, image, models, regmap, system, xform
 
 L_MIN_BASE = 78
 DRAIN_CYCLES = 165
@@ -11,7 +11,7 @@ DEADLINE_AFTER_T0 = 39
 KEEP = 4
 SUM_W = 26
 SUM_MASK = (1 << SUM_W) - 1
-VARIANT = 1 << 12
+VARIANT = regmap.place(1, "CONFIG_CASCADE")
 
 CASCADE_BIT = 1 << system.FLAG_CASCADE
 XFORM_BIT = 1 << system.FLAG_XFORM
@@ -24,18 +24,18 @@ PARTNER_FLAGS = PARTIAL_FLAGS | (1 << system.FLAG_MODEL)
  PARTNER_OTHER_GENERATION, PARTNER_FLAGGED, PARTNER_IGNORED) = range(8)
 
 # Registers the cascade top does not have
-RATE_FIRST = 0x0300
-RATE_LAST = 0x0354
+RATE_FIRST = regmap.RATE_PRE(0)
+RATE_LAST = regmap.RATE_STATUS
 
 
 def wait_of(cfg):
-    return (cfg >> 4) & 0xF
+    return regmap.field(cfg, "CASCADE_WAIT")
 
 
 def missing_register(addr):
     if addr in (system.DEFAULT_DECISION, system.MENU_COMMIT, system.MENU_STATUS):
         return True
-    if system.TRIG <= addr < system.TRIG + 0x80:
+    if addr in system.TRIG_AT:
         return True
     return RATE_FIRST <= addr <= RATE_LAST
 
@@ -163,7 +163,7 @@ class CascadeBlock(system.Block):
         t0 = crossing.start + self.rx + 10
         crossing.partial_at = t0 + PARTIAL_AFTER_T0
         crossing.cut = None
-        crossing.ignore = bool(self.regs[system.CASCADE_CFG] & 1) or self.outputs_only
+        crossing.ignore = bool(self.regs[system.CASCADE_CFG] & regmap.CASCADE_IGNORE_MASK) or self.outputs_only
         crossing.deadline = t0 + DEADLINE_AFTER_T0 + wait_of(self.regs[system.CASCADE_CFG])
         beats = partial_beats(crossing.xid, early, result["generation"], result["sums"])
         self.partial.append((crossing, beats))

@@ -1,28 +1,28 @@
 """Model item addresses, node encoding and model images."""
 
-from . import secded
+from . import regmap, secded
 
-NUM_ENGINES = 24
-TREES = 11
-ENGINE_BASE = 0x1000
-ENGINE_STRIDE = 0x800
+NUM_ENGINES = regmap.NUM_ENGINES
+TREES = regmap.TREES_PER_ENGINE
+ENGINE_BASE, (ENGINE_STRIDE,) = regmap.base_stride("ITEM_ENGINE")
 
-FEATDEF = 0x0000
-OBJ_THRESH = 0x0080
-BASE = 0x0084
-XF_CTRL = 0x0088
-LOG_SHAPE = 0x0089
-EXP_SHAPE = 0x008A
-GENERATION = 0x008B
-LOG_NUM = 0x0090
-LOG_DEN = 0x0098
-EXP_NUM = 0x00A0
-EXP_DEN = 0x00A8
+FEATDEF = regmap.ITEM_FEATDEF_A(0)
+OBJ_THRESH = regmap.ITEM_OBJ_THRESH(0)
+BASE = regmap.ITEM_BASE(0)
+XF_CTRL = regmap.ITEM_XF_CTRL
+LOG_SHAPE = regmap.ITEM_LOG_SHAPE
+EXP_SHAPE = regmap.ITEM_EXP_SHAPE
+GENERATION = regmap.ITEM_GENERATION
+LOG_NUM = regmap.ITEM_LOG_NUM(0)
+LOG_DEN = regmap.ITEM_LOG_DEN(0)
+EXP_NUM = regmap.ITEM_EXP_NUM(0)
+EXP_DEN = regmap.ITEM_EXP_DEN(0)
 
-WINDOWS = 0x000
-ROOT = 0x010
-LEVEL = {1: 0x020, 2: 0x040, 3: 0x080, 4: 0x100, 5: 0x200}
-LEAF = 0x400
+# Offsets inside an engine's item space
+WINDOWS = regmap.ITEM_WINDOWS(0) - ENGINE_BASE
+ROOT = regmap.ITEM_ROOT(0, 0) - ENGINE_BASE
+LEVEL = {level: regmap.DEFINES[f"ITEM_L{level}"](0, 0) - ENGINE_BASE for level in range(1, 6)}
+LEAF = regmap.ITEM_LEAF(0, 0) - ENGINE_BASE
 LEVEL_SIZE = {1: 11, 2: 22, 3: 44, 4: 88, 5: 176}
 LEAF_SIZE = 352
 
@@ -33,10 +33,10 @@ def engine_base(engine):
 
 def item_width(address):
     """Data width of an item (32 or 46), or None for an unused address."""
-    if address < 0x1000:
-        if address < 0x80 or 0x80 <= address <= 0x8B:
+    if address < ENGINE_BASE:
+        if address <= GENERATION:
             return 32
-        if 0x90 <= address < 0xB0 and (address & 7) < 7:
+        if LOG_NUM <= address < EXP_DEN + 8 and (address & 7) < 7:
             return 32
         return None
     offset = address - ENGINE_BASE

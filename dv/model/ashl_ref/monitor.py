@@ -1,46 +1,45 @@
 """Monitor model: rate counters and spy buffer, fed by released crossings."""
 
-RATE_PRE = 0x0300
-RATE_POST = 0x0304
-RATE_PRE_ACCEPT = 0x0340
-RATE_POST_ACCEPT = 0x0344
-RATE_FLAGGED = 0x0348
-RATE_INTERVAL = 0x0350
-RATE_STATUS = 0x0354
-SPY_CTRL = 0x0400
-SPY_TRIG = 0x0404
-SPY_POST = 0x0408
-SPY_STATUS = 0x040C
-SPY_ADDR = 0x0410
-SPY_DATA = 0x0414
-PAGES_END = 0x0500
+from . import regmap
+from .regmap import (RATE_PRE_ACCEPT, RATE_POST_ACCEPT, RATE_FLAGGED, RATE_INTERVAL, RATE_STATUS,
+                     SPY_CTRL, SPY_TRIG, SPY_POST, SPY_STATUS, SPY_ADDR, SPY_DATA)
+
+NUM_TRIG = regmap.NUM_TRIG
+RATE_PRE = regmap.RATE_PRE(0)
+RATE_POST = regmap.RATE_POST(0)
+SPY_REGISTERS = (SPY_CTRL, SPY_TRIG, SPY_POST, SPY_STATUS, SPY_ADDR, SPY_DATA)
+
+# The rate and spy pages end where the playback page starts
+PAGES_END = regmap.PB_CTRL
 
 REGISTERS = {"RATE_PRE_ACCEPT": RATE_PRE_ACCEPT, "RATE_POST_ACCEPT": RATE_POST_ACCEPT,
              "RATE_FLAGGED": RATE_FLAGGED, "RATE_INTERVAL": RATE_INTERVAL,
              "RATE_STATUS": RATE_STATUS, "SPY_CTRL": SPY_CTRL, "SPY_TRIG": SPY_TRIG,
              "SPY_POST": SPY_POST, "SPY_STATUS": SPY_STATUS, "SPY_ADDR": SPY_ADDR,
              "SPY_DATA": SPY_DATA}
-REGISTERS.update({f"RATE_PRE{b}": RATE_PRE + 8 * b for b in range(8)})
-REGISTERS.update({f"RATE_POST{b}": RATE_POST + 8 * b for b in range(8)})
+REGISTERS.update({f"RATE_PRE{b}": regmap.RATE_PRE(b) for b in range(NUM_TRIG)})
+REGISTERS.update({f"RATE_POST{b}": regmap.RATE_POST(b) for b in range(NUM_TRIG)})
 
 # Snapshot registers in read order
-SNAPSHOTS = ([RATE_PRE + 8 * b for b in range(8)] + [RATE_POST + 8 * b for b in range(8)]
+SNAPSHOTS = ([regmap.RATE_PRE(b) for b in range(NUM_TRIG)] + [regmap.RATE_POST(b) for b in range(NUM_TRIG)]
              + [RATE_PRE_ACCEPT, RATE_POST_ACCEPT, RATE_FLAGGED])
 
-IRQ_RATE_DONE = 11
-IRQ_SPY_FROZEN = 12
+IRQ_RATE_DONE = regmap.bit_of("IRQ_RATE_DONE")
+IRQ_SPY_FROZEN = regmap.bit_of("IRQ_SPY_FROZEN")
 FLAG_MISSING = 5
 
-IDLE, ARMED, TRIGGERED, FROZEN = range(4)
-ARM, FORCE, STOP = 1, 2, 4
+IDLE, ARMED, TRIGGERED, FROZEN = (regmap.SPY_STATE_IDLE, regmap.SPY_STATE_ARMED, regmap.SPY_STATE_TRIGGERED,
+                                  regmap.SPY_STATE_FROZEN)
+ARM, FORCE, STOP = regmap.SPY_CTRL_ARM, regmap.SPY_CTRL_FORCE, regmap.SPY_CTRL_STOP
 
-RECORDS = 16
-WORDS = 38
-COUNT_MASK = 0xFFFFFF
-TRIG_MASK = 0x0FFF03FF
-ADDR_MASK = 0xF3F
+RECORDS = regmap.SPY_RECORDS
+WORDS = regmap.SPY_WORDS
+COUNT_MASK = regmap.RATE_COUNT_MASK
+TRIG_MASK = (regmap.SPY_TRIG_MASK_MASK | regmap.SPY_TRIG_ERROR | regmap.SPY_TRIG_MATCH
+             | regmap.SPY_TRIG_XID_MASK)
+ADDR_MASK = regmap.SPY_ADDR_WORD_MASK | regmap.SPY_ADDR_RECORD_MASK
 FULL = 0xFFFFFFFF
-VALID = 1 << 31
+VALID = regmap.SPY_RECORD_VALID
 
 
 def refuse_case(message):
@@ -79,8 +78,7 @@ class Monitor:
         return RATE_PRE <= addr < PAGES_END
 
     def listed(self, addr):
-        return (addr in SNAPSHOTS or addr in (RATE_INTERVAL, RATE_STATUS)
-                or SPY_CTRL <= addr <= SPY_DATA)
+        return addr in SNAPSHOTS or addr in (RATE_INTERVAL, RATE_STATUS) or addr in SPY_REGISTERS
 
     # Crossings
 
@@ -128,7 +126,7 @@ class Monitor:
             self.snapshot = live
             self.live = self.zero_counts()
             self.seen = 0
-            self.intervals = (self.intervals + 1) & 0xFFFF
+            self.intervals = (self.intervals + 1) & regmap.RATE_STATUS_MASK
             self.last_end = self.block.now
             self.block.irq |= 1 << IRQ_RATE_DONE
 
@@ -143,9 +141,9 @@ class Monitor:
             if self.force_from is not None and self.force_from == now:
                 refuse_case(f"FORCE takes effect in the release cycle {now} of slot {crossing.slot}")
             forced = self.force_from is not None and self.force_from < now
-            causes = (int((word & self.trig & 0xFF) != 0)
-                      | int(bool(self.trig >> 8 & 1 and crossing.flags != 0)) << 1
-                      | int(bool(self.trig >> 9 & 1 and crossing.xid == (self.trig >> 16) & 0xFFF)) << 2
+            causes = (int((word & regmap.field(self.trig, "SPY_TRIG_MASK")) != 0)
+                      | int(bool(self.trig & regmap.SPY_TRIG_ERROR and crossing.flags != 0)) << 1
+                      | int(self.matches(crossing)) << 2
                       | int(forced) << 3)
             if not causes:
                 return
@@ -162,10 +160,14 @@ class Monitor:
     def hits(self, crossing, now):
         word = crossing.word[0]
         forced = self.force_from is not None and self.force_from < now
-        return ((word & self.trig & 0xFF) != 0
-                or (self.trig >> 8 & 1 and crossing.flags != 0)
-                or (self.trig >> 9 & 1 and crossing.xid == (self.trig >> 16) & 0xFFF)
+        return ((word & regmap.field(self.trig, "SPY_TRIG_MASK")) != 0
+                or (self.trig & regmap.SPY_TRIG_ERROR and crossing.flags != 0)
+                or self.matches(crossing)
                 or forced)
+
+    def matches(self, crossing):
+        return bool(self.trig & regmap.SPY_TRIG_MATCH
+                    and crossing.xid == regmap.field(self.trig, "SPY_TRIG_XID"))
 
     def freezes(self, crossing, now):
         if self.state == TRIGGERED:
@@ -227,15 +229,15 @@ class Monitor:
             if addr == SPY_TRIG:
                 self.trig = data & TRIG_MASK
             else:
-                self.post = data & 0xF
+                self.post = data & regmap.SPY_POST_MASK
             return 0
         if addr == SPY_ADDR:
-            if data & 0x3F >= WORDS:
+            if regmap.field(data, "SPY_ADDR_WORD") >= WORDS:
                 return block.refuse()
             self.addr = data & ADDR_MASK
             return 0
         if addr == SPY_CTRL:
-            command = data & 7
+            command = data & (ARM | FORCE | STOP)
             if command not in (0, ARM, FORCE, STOP):
                 return block.refuse()
             if command:
@@ -286,18 +288,20 @@ class Monitor:
             count = len(self.records)
             if not count:
                 return 0, 0
-            return self.records[-1][0].xid | (count << 16), 0
+            return (regmap.place(self.records[-1][0].xid, "SPY_STATUS_XID")
+                    | regmap.place(count, "SPY_STATUS_VALID")), 0
         if addr == SPY_DATA:
             if self.state != FROZEN:
                 self.last_mask = 0
                 return 0, self.block.refuse()
-            record, word = self.addr >> 8, self.addr & 0x3F
+            record = regmap.field(self.addr, "SPY_ADDR_RECORD")
+            word = regmap.field(self.addr, "SPY_ADDR_WORD")
             value, mask = self.record_word(record, word)
             self.last_mask = mask
             word += 1
             if word == WORDS:
                 word, record = 0, (record + 1) % RECORDS
-            self.addr = (record << 8) | word
+            self.addr = regmap.SPY_ADDR_VALUE(record, word)
             return value, 0
         return 0, self.block.refuse()
 
@@ -327,7 +331,8 @@ class Monitor:
             depends = bool(releases)
         elif self.state in (IDLE, FROZEN):
             depends = op.op == "W" and op.addr == SPY_CTRL and op.data & ARM
-        elif op.op == "W" and op.addr == SPY_CTRL and op.data & 7 == FORCE and self.state == TRIGGERED:
+        elif (op.op == "W" and op.addr == SPY_CTRL and op.data & (ARM | FORCE | STOP) == FORCE
+              and self.state == TRIGGERED):
             depends = False
         if not depends:
             return

@@ -2,22 +2,17 @@
 
 import copy
 
-from . import crc
-
-PB_CTRL = 0x0500
-PB_CFG = 0x0504
-PB_ADDR = 0x0508
-PB_DATA_LO = 0x050C
-PB_DATA_HI = 0x0510
+from . import crc, regmap
+from .regmap import PB_CTRL, PB_CFG, PB_ADDR, PB_DATA_LO, PB_DATA_HI
 REGISTERS = (PB_CTRL, PB_CFG, PB_ADDR, PB_DATA_LO, PB_DATA_HI)
 REGISTER_NAMES = {"PB_CTRL": PB_CTRL, "PB_CFG": PB_CFG, "PB_ADDR": PB_ADDR,
                   "PB_DATA_LO": PB_DATA_LO, "PB_DATA_HI": PB_DATA_HI}
 
 FRAME_WORDS = 11
-IMAGE_FRAMES = 8
+IMAGE_FRAMES = regmap.PB_FRAMES
 IMAGE_WORDS = IMAGE_FRAMES * FRAME_WORDS
 MASK48 = (1 << 48) - 1
-IRQ_PB_DONE = 13
+IRQ_PB_DONE = regmap.bit_of("IRQ_PB_DONE")
 OKAY = 0
 
 # Cycles either side of a state change in which the outcome of an access is left open
@@ -32,11 +27,11 @@ def model_error(message):
 
 
 def frames_of(cfg):
-    return min(max(cfg & 0xF, 1), IMAGE_FRAMES)
+    return min(max(regmap.field(cfg, "PB_CFG_FRAMES"), 1), IMAGE_FRAMES)
 
 
 def skew_of(cfg):
-    return min((cfg >> 4) & 0xF, 8)
+    return min(regmap.field(cfg, "PB_CFG_SKEW"), 8)
 
 
 def played_words(stored, xid, keep):
@@ -70,8 +65,8 @@ class Span:
         self.stream = stream
         self.frames = frames_of(cfg)
         self.skew = skew_of(cfg)
-        self.keep = bool(cfg >> 8 & 1)
-        count = cfg >> 16
+        self.keep = bool(cfg & regmap.PB_CFG_KEEP)
+        count = regmap.field(cfg, "PB_CFG_COUNT")
         self.last_slot = first_slot + count - 1 if count else None
         self.image = image
         self.rx = rx_offset
@@ -181,23 +176,25 @@ class Playback:
         if self.busy(now):
             return block.refuse()
         if addr == PB_CFG:
-            self.cfg = data & 0xFFFF01FF
+            self.cfg = data & (regmap.PB_CFG_FRAMES_MASK | regmap.PB_CFG_SKEW_MASK | regmap.PB_CFG_KEEP
+                               | regmap.PB_CFG_COUNT_MASK)
         elif addr == PB_ADDR:
-            self.addr = data & 0xF07F
+            self.addr = data & (regmap.PB_ADDR_WORD_MASK | regmap.PB_ADDR_LANE_MASK)
         elif addr == PB_DATA_LO:
             self.data_lo = data & 0xFFFFFFFF
         else:
-            word = self.addr & 0x7F
+            word = regmap.field(self.addr, "PB_ADDR_WORD")
             if word >= IMAGE_WORDS:
                 return block.refuse()
-            self.image[self.addr >> 12 & 0xF][word] = ((data & 0xFFFFFFFF) << 32) | self.data_lo
-            self.addr = (self.addr & ~0x7F) | ((word + 1) % IMAGE_WORDS)
+            lane = regmap.field(self.addr, "PB_ADDR_LANE")
+            self.image[lane][word] = ((data & 0xFFFFFFFF) << 32) | self.data_lo
+            self.addr = (self.addr & ~regmap.PB_ADDR_WORD_MASK) | ((word + 1) % IMAGE_WORDS)
         return OKAY
 
     def control(self, data):
         block = self.block
         now = block.now
-        start, stop = data >> 30 & 1, data >> 31 & 1
+        start, stop = int(bool(data & regmap.PB_CTRL_START)), int(bool(data & regmap.PB_CTRL_STOP))
         if start and stop:
             return block.refuse()
         if not start and not stop:
@@ -210,7 +207,7 @@ class Playback:
                 return block.refuse()
         elif self.state(now) != RUNNING or self.current.stopped:
             return block.refuse()
-        ahead, slot = self.ahead(data & 0xFFF)
+        ahead, slot = self.ahead(regmap.field(data, "PB_CTRL_XID"))
         if ahead < 4 or ahead > 2047:
             return block.refuse()
         if start:
@@ -250,7 +247,8 @@ class Playback:
         now = self.block.now
         if addr == PB_CTRL:
             state = self.state(now)
-            return int(state == ARMED) | (int(state == RUNNING) << 1), OKAY
+            return ((regmap.PB_STATUS_ARMED if state == ARMED else 0)
+                    | (regmap.PB_STATUS_RUNNING if state == RUNNING else 0)), OKAY
         if addr == PB_CFG:
             return self.cfg, OKAY
         if addr == PB_ADDR:

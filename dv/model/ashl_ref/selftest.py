@@ -4,8 +4,8 @@ import sys
 
 import numpy as np
 
-from . import (batch, cascade, crc, datapath, events, image, models, monitor, playback, secded,
-               system, xform)
+from . import (batch, cascade, crc, datapath, events, image, models, monitor, playback, regmap,
+               secded, system, xform)
 
 results = []
 
@@ -461,7 +461,39 @@ def test_monitor():
           and words[2][6].tolist() == [(1 << 47) | (200 + w) for w in range(11)])
 
 
+def test_header():
+    base, (lane_stride, kind_stride) = regmap.base_stride("LANE_ERR")
+    check("header lane counters", all(base + lane * lane_stride + kind * kind_stride == address
+                                      for address, (lane, kind) in system.LANE_ERR_AT.items()))
+    check("header menu stride", regmap.base_stride("TRIG_CTRL") == (system.TRIG, (16,)))
+    plain = [regmap.DEFINES[name] for name in regmap.REGISTER_NAMES if not callable(regmap.DEFINES[name])]
+    addresses = set(system.LANE_ERR_AT) | set(system.TRIG_AT) | set(plain)
+    check("header registers distinct and aligned", all(address % 4 == 0 for address in addresses)
+          and len(addresses) == len(system.LANE_ERR_AT) + len(system.TRIG_AT) + len(plain))
+    widths = {address: image.item_width(address) for address in range(0x10000)}
+    check("header pair items", all((width == 46) == bool(regmap.ITEM_IS_PAIR(address))
+                                   for address, width in widths.items() if width is not None))
+    check("header pair address",
+          regmap.ITEM_PAIR(2, 3, 4, 1) == image.engine_base(2) + image.LEVEL[3] + 4 * 4 + 1)
+
+    # A line the parser cannot read stops the import
+    for bad in ("#define ASHL_BDT_X 0x10u ^ 1u", "#define ASHL_BDT_X(n) (4u * (uint32_t)(m))",
+                "#define OTHER_X 1u", "#undef ASHL_BDT_ID", "#define ASHL_BDT_X",
+                "#define ASHL_BDT_X sizeof(int)", "ASHL_BDT_X = 1",
+                "#define ASHL_BDT_X(a) ((uint32_t)(a) & 0x7u == 1u)", "#define ASHL_BDT_X ((1u)"):
+        try:
+            regmap.parse(f"/* Register byte offsets */\n{bad}\n")
+            check(f"header refuses '{bad}'", False)
+        except regmap.HeaderError:
+            check(f"header refuses '{bad}'", True)
+    known, sections = regmap.parse("/* Register byte offsets */\n"
+                                   "#define ASHL_BDT_A(b) (0x10u + 8u * (uint32_t)(b))\n"
+                                   "#define ASHL_BDT_B \\\n  (ASHL_BDT_A(2) | (1u << 4))\n")
+    check("header continuation", known["B"] == 0x30 and sections["Register byte offsets"] == ["A", "B"])
+
+
 def main():
+    test_header()
     for test in (test_crc, test_secded, test_pade, test_horner_headroom, test_accuracy,
                  test_transform, test_datapath, test_trees, test_batch, test_lanes, test_monitor,
                  test_cascade):

@@ -4,50 +4,34 @@ import heapq
 
 import numpy as np
 
-from . import datapath, image, monitor, playback, secded, shape, xform
+from . import datapath, image, monitor, playback, regmap, secded, shape, xform
+from .regmap import (
+    ID, CONFIG, CTRL, STATUS, RX_OFFSET, LATENCY, LMIN, LANE_ENABLE, LOCK_CFG, LANE_LOCKED,
+    DEFAULT_DECISION, CASCADE_CFG, IRQ_STATUS, IRQ_ENABLE, ERR_STICKY, MODEL_ADDR, MODEL_WDATA_HI,
+    MODEL_DATA, MODEL_RDATA_HI, MODEL_INJECT_LO, MODEL_INJECT_HI, SWAP_CTRL, SWAP_STATUS, GEN_ACTIVE,
+    SBE_COUNT, DBE_COUNT, MISSING_COUNT, MARKER_ERRORS, CASCADE_ERRORS, MENU_COMMIT, MENU_STATUS)
 
 SLOT_CYCLES = 11
-L_MIN = 76
-DRAIN_CYCLES = 143
+L_MIN = regmap.L_MIN
+L_MAX = regmap.L_MAX
+DRAIN_CYCLES = regmap.DRAIN_CYCLES
 DECIDE_AFTER_T0 = 72
 
-# Register byte addresses
-ID = 0x0000
-CONFIG = 0x0004
-CTRL = 0x0008
-STATUS = 0x000C
-RX_OFFSET = 0x0010
-LATENCY = 0x0014
-LMIN = 0x0018
-LANE_ENABLE = 0x001C
-LOCK_CFG = 0x0020
-LANE_LOCKED = 0x0024
-DEFAULT_DECISION = 0x0028
-CASCADE_CFG = 0x002C
-IRQ_STATUS = 0x0030
-IRQ_ENABLE = 0x0034
-ERR_STICKY = 0x0038
-MODEL_ADDR = 0x0040
-MODEL_WDATA_HI = 0x0044
-MODEL_DATA = 0x0048
-MODEL_RDATA_HI = 0x004C
-MODEL_INJECT_LO = 0x0050
-MODEL_INJECT_HI = 0x0054
-SWAP_CTRL = 0x0058
-SWAP_STATUS = 0x005C
-GEN_ACTIVE = 0x0060
-SBE_COUNT = 0x0070
-DBE_COUNT = 0x0074
-MISSING_COUNT = 0x0078
-MARKER_ERRORS = 0x007C
-CASCADE_ERRORS = 0x0080
-LANE_ERR = 0x0100
-TRIG = 0x0200
-MENU_COMMIT = 0x0280
-MENU_STATUS = 0x0284
+NUM_LANES = regmap.NUM_LANES
+NUM_TRIG = regmap.NUM_TRIG
+LANE_KINDS = 4
+LANE_ERR_AT = {regmap.LANE_ERR(lane, kind): (lane, kind)
+               for lane in range(NUM_LANES) for kind in range(LANE_KINDS)}
+TRIG_AT = {macro(bit): (bit, field) for bit in range(NUM_TRIG)
+           for field, macro in enumerate((regmap.TRIG_CTRL, regmap.TRIG_THRESH, regmap.TRIG_PRESCALE))}
+TRIG = regmap.TRIG_CTRL(0)
+TRIG_FIELD_MASKS = (
+    regmap.TRIG_ENABLE_MASK | regmap.TRIG_CLASS_MASK | regmap.TRIG_SOURCE_MASK | regmap.TRIG_VETO_MASK,
+    regmap.TRIG_THRESH_MASK, regmap.TRIG_PRESCALE_MASK)
 
-BLOCK_ID = 0x41534244
-CONFIG_VALUE = 24 | (11 << 8)
+BLOCK_ID = regmap.ID_VALUE
+CONFIG_VALUE = ((regmap.NUM_ENGINES << regmap.CONFIG_ENGINES_SHIFT)
+                | (regmap.TREES_PER_ENGINE << regmap.CONFIG_TREES_SHIFT))
 
 OKAY = 0
 SLVERR = 2
@@ -55,9 +39,12 @@ SLVERR = 2
 # Flags, interrupt sources, lane error kinds
 FLAG_LINK, FLAG_LOCK, FLAG_MARKER, FLAG_MODEL, FLAG_CASCADE, FLAG_MISSING, FLAG_XFORM = range(7)
 (IRQ_LINK_ERROR, IRQ_LOCK_LOST, IRQ_MARKER_ERROR, IRQ_MODEL_SBE, IRQ_MODEL_DBE, IRQ_SWAP_DONE,
- IRQ_MISSING, IRQ_CASCADE_ERROR, IRQ_REFUSED, IRQ_XFORM, IRQ_SEQ_LOCKED) = range(11)
-IRQ_PB_DONE = 13
-KIND_CRC, KIND_LENGTH, KIND_TIMING, KIND_XID = range(4)
+ IRQ_MISSING, IRQ_CASCADE_ERROR, IRQ_REFUSED, IRQ_XFORM, IRQ_SEQ_LOCKED, IRQ_PB_DONE) = (
+    regmap.bit_of(f"IRQ_{name}") for name in (
+        "LINK_ERROR", "LOCK_LOST", "MARKER_ERROR", "MODEL_SBE", "MODEL_DBE", "SWAP_DONE", "MISSING",
+        "CASCADE_ERROR", "REFUSED", "XFORM", "SEQ_LOCKED", "PB_DONE"))
+KIND_CRC, KIND_LENGTH, KIND_TIMING, KIND_XID = (
+    regmap.LANE_ERR_CRC, regmap.LANE_ERR_LENGTH, regmap.LANE_ERR_TIMING, regmap.LANE_ERR_XID)
 
 FAULT_NONE, FAULT_CRC, FAULT_MISSING, FAULT_LATE, FAULT_EARLY, FAULT_XID, FAULT_LENGTH = range(7)
 FAULT_GARBAGE = 7
@@ -383,8 +370,8 @@ class Block:
 
         # Lane checks and lock
         enable = self.regs[LANE_ENABLE]
-        good_needed = max(self.regs[LOCK_CFG] & 0xFF, 1)
-        bad_needed = max((self.regs[LOCK_CFG] >> 8) & 0xFF, 1)
+        good_needed = max(regmap.field(self.regs[LOCK_CFG], "LOCK_CFG_GOOD"), 1)
+        bad_needed = max(regmap.field(self.regs[LOCK_CFG], "LOCK_CFG_BAD"), 1)
         lane_counts = []
         for lane in range(16):
             if not enable >> lane & 1:
@@ -468,22 +455,23 @@ class Block:
         crossing.passed = 0
         if flags:
             default = self.regs[DEFAULT_DECISION]
-            trig, accept = default & 0xFF, (default >> 8) & 1
+            trig = regmap.field(default, "DEFAULT_TRIG")
+            accept = regmap.field(default, "DEFAULT_ACCEPT")
         else:
             trig = 0
             for bit, (ctrl, thresh, prescale) in enumerate(self.active_menu):
-                klass = (ctrl >> 1) & 3
-                if ctrl >> 3 & 1:
+                klass = regmap.field(ctrl, "TRIG_CLASS")
+                if regmap.field(ctrl, "TRIG_SOURCE"):
                     value, limit = result["scores"][klass], xform.sign_extend(thresh, 16)
                 else:
-                    value, limit = result["outputs"][klass], thresh & 0xFFFF
-                candidate = (ctrl & 1) and value >= limit
+                    value, limit = result["outputs"][klass], thresh & regmap.TRIG_THRESH_MASK
+                candidate = regmap.field(ctrl, "TRIG_ENABLE") and value >= limit
                 crossing.candidates |= int(bool(candidate)) << bit
-                passed = candidate and ((ctrl >> 8) & 0xF & crossing.veto) == 0
+                passed = candidate and (regmap.field(ctrl, "TRIG_VETO") & crossing.veto) == 0
                 if passed:
                     crossing.passed |= 1 << bit
-                    self.accumulators[bit] += 256
-                    factor = max(prescale & 0xFFFF, 256)
+                    self.accumulators[bit] += regmap.TRIG_PRESCALE_ONE
+                    factor = max(prescale & regmap.TRIG_PRESCALE_MASK, regmap.TRIG_PRESCALE_ONE)
                     if self.accumulators[bit] >= factor:
                         self.accumulators[bit] -= factor
                         trig |= 1 << bit
@@ -571,7 +559,7 @@ class Block:
             self.raise_irq(IRQ_SWAP_DONE, when + 2)
         if self.armed:
             self.armed = False
-            self.sticky |= 4
+            self.sticky |= regmap.ERR_SWAP_CANCELLED
         self.playback.soft_reset()
         self.soft_reset = 1
         self.monitor.soft_reset(first if any(c.release == first for c in self.in_flight) else None)
@@ -579,7 +567,7 @@ class Block:
 
     def relock(self, when, data):
         """One cycle of soft reset in cycle when + 1, so a marker from when + 2 on locks."""
-        if self.soft_reset or data & 1:
+        if self.soft_reset or data & regmap.CTRL_SOFT_RESET_MASK:
             raise ModelError("RELOCK while SOFT_RESET is set")
         self.enter_soft_reset(when)
         self.soft_reset = 0
@@ -588,7 +576,7 @@ class Block:
     # Host operations
 
     def refuse(self):
-        self.sticky |= 1
+        self.sticky |= regmap.ERR_REFUSED
         self.irq |= 1 << IRQ_REFUSED
         return SLVERR
 
@@ -597,11 +585,11 @@ class Block:
         if self.monitor.owns(addr):
             return self.monitor.write(addr, data)
         if addr == CTRL:
-            if data & 2:
+            if data & regmap.CTRL_RELOCK_MASK:
                 self.relock(self.now, data)
-            elif data & 1 and not self.soft_reset:
+            elif data & regmap.CTRL_SOFT_RESET_MASK and not self.soft_reset:
                 self.enter_soft_reset(self.now)
-            elif not data & 1 and self.soft_reset:
+            elif not data & regmap.CTRL_SOFT_RESET_MASK and self.soft_reset:
                 # The clearing write is performed at the end of now, so a
                 # marker in this cycle still finds the datapath in reset
                 self.soft_reset = 0
@@ -611,26 +599,29 @@ class Block:
             if not self.soft_reset:
                 return self.refuse()
             if addr == RX_OFFSET:
-                value = data & 0x3F
-                if not 8 <= value <= 63:
+                value = data & regmap.RX_OFFSET_MASK
+                if not regmap.RX_OFFSET_MIN <= value <= regmap.RX_OFFSET_MAX:
                     return self.refuse()
                 if value != self.rx:
                     raise ModelError("the stream header fixes RX_OFFSET")
             elif addr == LATENCY:
-                value = data & 0xFF
-                if not L_MIN <= value <= 176:
+                value = data & regmap.LATENCY_MASK
+                if not L_MIN <= value <= L_MAX:
                     return self.refuse()
                 if value != self.latency:
                     raise ModelError("the stream header fixes LATENCY")
             else:
-                value = data & 0xF1
+                value = data & (regmap.CASCADE_IGNORE_MASK | regmap.CASCADE_WAIT_MASK)
             regs[addr] = value
             return OKAY
         if addr in (LANE_ENABLE, LOCK_CFG, DEFAULT_DECISION, IRQ_ENABLE, MODEL_ADDR,
                     MODEL_WDATA_HI, MODEL_INJECT_LO, MODEL_INJECT_HI):
-            width = {LANE_ENABLE: 0xFFFF, LOCK_CFG: 0xFFFF, DEFAULT_DECISION: 0x1FF,
-                     IRQ_ENABLE: 0x3FFF, MODEL_ADDR: 0xFFFF, MODEL_WDATA_HI: 0x3FFF,
-                     MODEL_INJECT_LO: 0xFFFFFFFF, MODEL_INJECT_HI: 0x7F3FFF}[addr]
+            width = {LANE_ENABLE: regmap.LANE_MASK,
+                     LOCK_CFG: regmap.LOCK_CFG_GOOD_MASK | regmap.LOCK_CFG_BAD_MASK,
+                     DEFAULT_DECISION: regmap.DEFAULT_TRIG_MASK | regmap.DEFAULT_ACCEPT_MASK,
+                     IRQ_ENABLE: regmap.IRQ_ALL, MODEL_ADDR: regmap.MODEL_ADDR_MASK,
+                     MODEL_WDATA_HI: regmap.MODEL_HI_DATA_MASK, MODEL_INJECT_LO: 0xFFFFFFFF,
+                     MODEL_INJECT_HI: regmap.MODEL_HI_DATA_MASK | regmap.MODEL_HI_CHECK_MASK}[addr]
             regs[addr] = data & width
             return OKAY
         if addr == IRQ_STATUS:
@@ -646,19 +637,18 @@ class Block:
         if addr in self.counters:
             self.counters[addr] = 0
             return OKAY
-        if LANE_ERR <= addr < LANE_ERR + 0x100:
-            lane, kind = (addr - LANE_ERR) // 16, ((addr - LANE_ERR) % 16) // 4
+        if addr in LANE_ERR_AT:
+            lane, kind = LANE_ERR_AT[addr]
             self.lane_err[lane][kind] = 0
             return OKAY
-        if TRIG <= addr < TRIG + 0x80 and (addr & 0xF) < 0xC:
+        if addr in TRIG_AT:
             if self.commit_pending:
                 return self.refuse()
-            bit, field = (addr - TRIG) // 16, (addr & 0xF) // 4
-            mask = (0xF0F, 0xFFFF, 0xFFFF)[field]
-            self.staged[bit][field] = data & mask
+            bit, field = TRIG_AT[addr]
+            self.staged[bit][field] = data & TRIG_FIELD_MASKS[field]
             return OKAY
         if addr == MENU_COMMIT:
-            if data & 1 and not self.commit_pending:
+            if data & regmap.MENU_COMMIT_GO and not self.commit_pending:
                 # Only the informative latency budget places a crossing's entry to the decision unit
                 # (T0 + 72), so a request in that cycle or the one before has no specified outcome
                 entering = [e for e in self.events if e[2] == "decide" and self.now <= e[0] <= self.now + 1
@@ -675,7 +665,7 @@ class Block:
     def model_write(self, data):
         if self.armed or self.draining:
             self.armed = False
-            self.sticky |= 2
+            self.sticky |= regmap.ERR_SHADOW_WRITE
             return self.refuse()
         address = self.regs[MODEL_ADDR]
         width = image.item_width(address)
@@ -683,29 +673,31 @@ class Block:
             return self.refuse()
         value = ((self.regs[MODEL_WDATA_HI] << 32) | data) & ((1 << width) - 1)
         check = secded.encode(value, width)
-        value ^= (self.regs[MODEL_INJECT_LO] | ((self.regs[MODEL_INJECT_HI] & 0x3FFF) << 32)) \
+        inject_hi = self.regs[MODEL_INJECT_HI]
+        value ^= (self.regs[MODEL_INJECT_LO] | (regmap.field(inject_hi, "MODEL_HI_DATA") << 32)) \
             & ((1 << width) - 1)
-        check ^= (self.regs[MODEL_INJECT_HI] >> 16) & 0x7F
+        check ^= regmap.field(inject_hi, "MODEL_HI_CHECK")
         self.regs[MODEL_INJECT_LO] = 0
         self.regs[MODEL_INJECT_HI] = 0
         shadow = self.active_bank ^ 1
         self.stored[shadow][address] = (value, check)
         self.shapes[shadow] = None
         self.views[shadow].invalidate(address)
-        self.regs[MODEL_ADDR] = (address + 1) & 0xFFFF
+        self.regs[MODEL_ADDR] = (address + 1) & regmap.MODEL_ADDR_MASK
         return OKAY
 
     def swap_write(self, data):
-        if data >> 30 & 3 == 3:
+        arm = data & regmap.SWAP_CTRL_ARM
+        if arm and data & regmap.SWAP_CTRL_NOW:
             return self.refuse()
-        if data >> 31 & 1:
+        if data & regmap.SWAP_CTRL_NOW:
             if not self.soft_reset or self.armed:
                 return self.refuse()
             self.active_bank ^= 1
             self.last_swap_known = False
             return OKAY
-        if data >> 30 & 1:
-            xid = data & 0xFFF
+        if arm:
+            xid = regmap.field(data, "SWAP_CTRL_XID")
             if not self.locked or self.soft_reset or self.armed or self.draining:
                 return self.refuse()
             outcomes = {4 <= (xid - current) % 4096 <= 2047 for current in self.arm_slot_xids()}
@@ -739,8 +731,11 @@ class Block:
         if addr == CTRL:
             return self.soft_reset, OKAY
         if addr == STATUS:
-            return (int(self.locked) | (self.soft_reset << 1) | (int(self.armed) << 2)
-                    | (int(self.draining) << 3) | (self.active_bank << 4)), OKAY
+            return (regmap.place(int(self.locked), "STATUS_SEQ_LOCKED")
+                    | regmap.place(self.soft_reset, "STATUS_SOFT_RESET")
+                    | regmap.place(int(self.armed), "STATUS_SWAP_ARMED")
+                    | regmap.place(int(self.draining), "STATUS_DRAINING")
+                    | regmap.place(self.active_bank, "STATUS_ACTIVE_BANK")), OKAY
         if addr == LANE_LOCKED:
             return sum(1 << n for n in range(16) if self.lane_locked[n]
                        and self.regs[LANE_ENABLE] >> n & 1), OKAY
@@ -753,14 +748,17 @@ class Block:
                 return 0, self.refuse()
             address = regs[MODEL_ADDR]
             value, check = self.stored[self.active_bank ^ 1][address]
-            regs[MODEL_RDATA_HI] = ((value >> 32) & 0x3FFF) | (check << 16)
-            regs[MODEL_ADDR] = (address + 1) & 0xFFFF
+            regs[MODEL_RDATA_HI] = (regmap.place(value >> 32, "MODEL_HI_DATA")
+                                    | regmap.place(check, "MODEL_HI_CHECK"))
+            regs[MODEL_ADDR] = (address + 1) & regmap.MODEL_ADDR_MASK
             return value & 0xFFFFFFFF, OKAY
         if addr == SWAP_CTRL:
             return self.armed_xid, OKAY
         if addr == SWAP_STATUS:
-            return (int(self.armed) | (int(self.draining) << 1) | (self.active_bank << 2)
-                    | (self.last_swap << 16)), OKAY
+            return (regmap.place(int(self.armed), "SWAP_STATUS_ARMED")
+                    | regmap.place(int(self.draining), "SWAP_STATUS_DRAINING")
+                    | regmap.place(self.active_bank, "SWAP_STATUS_ACTIVE")
+                    | regmap.place(self.last_swap, "SWAP_STATUS_XID")), OKAY
         if addr == GEN_ACTIVE:
             stored = self.stored[self.active_bank].get(image.GENERATION)
             if stored is None:
@@ -768,13 +766,15 @@ class Block:
             return secded.decode(stored[0], stored[1], 32)[0] & 0xFFFF, OKAY
         if addr in self.counters:
             return self.counters[addr], OKAY
-        if LANE_ERR <= addr < LANE_ERR + 0x100:
-            lane, kind = (addr - LANE_ERR) // 16, ((addr - LANE_ERR) % 16) // 4
+        if addr in LANE_ERR_AT:
+            lane, kind = LANE_ERR_AT[addr]
             return self.lane_err[lane][kind], OKAY
-        if TRIG <= addr < TRIG + 0x80 and (addr & 0xF) < 0xC:
-            return self.staged[(addr - TRIG) // 16][(addr & 0xF) // 4], OKAY
+        if addr in TRIG_AT:
+            bit, field = TRIG_AT[addr]
+            return self.staged[bit][field], OKAY
         if addr == MENU_STATUS:
-            return int(self.commit_pending) | (self.menu_first << 16), OKAY
+            return (int(self.commit_pending) * regmap.MENU_STATUS_PENDING
+                    | regmap.place(self.menu_first, "MENU_STATUS_XID")), OKAY
         if addr in playback.REGISTERS:
             return self.playback.read(addr)
         return 0, self.refuse()
@@ -880,7 +880,7 @@ class Block:
             if (self.draining or self.armed) and self.events_between(low, high, ("drain_end",)):
                 raise ModelError("model write may meet the end of a drain")
             return
-        if op.op == "W" and TRIG <= op.addr < TRIG + 0x80:
+        if op.op == "W" and op.addr in TRIG_AT:
             if self.commit_pending and self.events_between(low, high, ("decide",)):
                 raise ModelError("menu write may meet the commit")
             return
@@ -899,4 +899,4 @@ class Block:
             if self.monitor.owns(op.addr):
                 op.mask &= self.monitor.last_mask
             if op.addr == SWAP_STATUS and not self.last_swap_known:
-                op.mask &= ~0x0FFF0000
+                op.mask &= ~regmap.SWAP_STATUS_XID_MASK
