@@ -43,6 +43,12 @@ def register_table():
     return table
 
 
+FAULTS = {"none": 0, "crc": 1, "missing": 2, "late": 3, "early": 4, "xid": 5, "length": 6}
+FAULTS["garbage"] = system.FAULT_GARBAGE
+MARKERS = {"normal": 0, "missing": 1, "mistimed": 2, "wrong": 3}
+RESPONSES = {"OKAY": 0, "SLVERR": 2}
+
+
 def number(value):
     return int(value, 0) if isinstance(value, str) else int(value)
 
