@@ -13,7 +13,7 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import gen_monitor  # noqa: E402
-from ashl_ref import batch, events, image, models, monitor, playback, playback_case, regmap, system  # noqa: E402
+from ashl_ref import batch, events, image, models, monitor, playback_case, regmap, system  # noqa: E402
 from ashl_ref.system import Op  # noqa: E402
 
 # Registers by name, from the register header. An indexed register is named with its

@@ -16,6 +16,8 @@ L_MIN = regmap.L_MIN
 L_MAX = regmap.L_MAX
 DRAIN_CYCLES = regmap.DRAIN_CYCLES
 DECIDE_AFTER_T0 = 72
+# A MENU_COMMIT accepted by T0 + 69, so performed by T0 + 70, is taken by that crossing
+MENU_CUT_AFTER_T0 = 70
 
 NUM_LANES = regmap.NUM_LANES
 NUM_TRIG = regmap.NUM_TRIG
@@ -198,6 +200,7 @@ class Crossing:
         self.released = False
         self.entry = None
         self.word = None
+        self.takes_menu = False
 
 
 class Block:
@@ -249,6 +252,8 @@ class Block:
         self.staged = [[0, 0, 0] for _ in range(8)]
         self.active_menu = [[0, 0, 0] for _ in range(8)]
         self.commit_pending = False
+        self.menu_taker = None
+        self.menu_taken_at = None
         self.menu_first = 0
         self.active_bank = 0
         self.armed = False
@@ -408,6 +413,7 @@ class Block:
         crossing.veto = record.veto
         self.monitor.start(crossing)
         self.in_flight.append(crossing)
+        self.push(crossing.decide - DECIDE_AFTER_T0 + MENU_CUT_AFTER_T0, "menu_cut", crossing)
         self.push(crossing.decide, "decide", crossing)
         self.push(crossing.release, "release", crossing)
 
@@ -438,13 +444,20 @@ class Block:
     def count(self, register):
         self.counters[register] = min(self.counters[register] + 1, 0xFFFF)
 
+    def on_menu_cut(self, crossing):
+        if not crossing.discarded and self.commit_pending and self.menu_taker is None:
+            crossing.takes_menu = True
+            self.menu_taker = crossing
+
     def on_decide(self, crossing):
         if crossing.discarded:
             return
-        if self.commit_pending:
+        if crossing.takes_menu:
             self.active_menu = [list(entry) for entry in self.staged]
             self.accumulators = [0] * 8
             self.commit_pending = False
+            self.menu_taker = None
+            self.menu_taken_at = self.now
             self.menu_first = crossing.xid
         crossing.word = self.decision(crossing)
 
@@ -533,6 +546,9 @@ class Block:
             crossing.discarded = True
             crossing.reset_at = first
         self.in_flight = [c for c in self.in_flight if not c.discarded]
+        if self.menu_taker is not None and self.menu_taker.discarded:
+            raise ModelError(f"reset at {first} discards slot {self.menu_taker.slot} after it has taken "
+                             f"the menu commit and before it enters the decision unit")
 
     def check_old_phase(self, when):
         """A locked sequencer starts a slot every 11 cycles whether or not the stream has a
@@ -641,6 +657,8 @@ class Block:
             lane, kind = LANE_ERR_AT[addr]
             self.lane_err[lane][kind] = 0
             return OKAY
+        if addr in TRIG_AT or addr == MENU_COMMIT:
+            self.check_menu_settled(addr)
         if addr in TRIG_AT:
             if self.commit_pending:
                 return self.refuse()
@@ -649,18 +667,22 @@ class Block:
             return OKAY
         if addr == MENU_COMMIT:
             if data & regmap.MENU_COMMIT_GO and not self.commit_pending:
-                # Only the informative latency budget places a crossing's entry to the decision unit
-                # (T0 + 72), so a request in that cycle or the one before has no specified outcome
-                entering = [e for e in self.events if e[2] == "decide" and self.now <= e[0] <= self.now + 1
-                            and not e[3].discarded]
-                if entering:
-                    raise ModelError(f"MENU_COMMIT requested in {self.now}, as slot {entering[0][3].slot} "
-                                     f"enters the decision unit")
                 self.commit_pending = True
             return OKAY
         if addr in playback.REGISTERS:
             return self.playback.write(addr, data)
         return self.refuse()
+
+    def check_menu_settled(self, addr):
+        """The pending commit clears when its crossing enters the decision unit, which only the
+        informative latency budget places (T0 + 72). We refuse a menu access from the commit's
+        cut-off to one cycle after that entry, because the design may clear the flag anywhere in it."""
+        if self.now is None:
+            return
+        cuts = {c.decide - DECIDE_AFTER_T0 + MENU_CUT_AFTER_T0 for c in self.in_flight if not c.discarded}
+        settling = self.menu_taker is not None or self.menu_taken_at == self.now - 1
+        if settling or (self.commit_pending and self.now in cuts):
+            raise ModelError(f"access {addr:#06x} in {self.now}, as a menu commit takes effect")
 
     def model_write(self, data):
         if self.armed or self.draining:
@@ -773,6 +795,7 @@ class Block:
             bit, field = TRIG_AT[addr]
             return self.staged[bit][field], OKAY
         if addr == MENU_STATUS:
+            self.check_menu_settled(addr)
             return (int(self.commit_pending) * regmap.MENU_STATUS_PENDING
                     | regmap.place(self.menu_first, "MENU_STATUS_XID")), OKAY
         if addr in playback.REGISTERS:
@@ -881,7 +904,7 @@ class Block:
                 raise ModelError("model write may meet the end of a drain")
             return
         if op.op == "W" and op.addr in TRIG_AT:
-            if self.commit_pending and self.events_between(low, high, ("decide",)):
+            if self.commit_pending and self.events_between(low, high + 1, ("menu_cut", "decide")):
                 raise ModelError("menu write may meet the commit")
             return
         if op.op == "W" and op.addr in (RX_OFFSET, LATENCY) and not self.soft_reset:

@@ -253,12 +253,11 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   which was fixed after the run, and the seed then passed.
 - The soak draws only what the generator accepts, so it never places a case
   that the generator refuses. The number of redraws is reported for every seed.
-- The specification places a crossing's entry to the decision unit only in
-  the informative latency budget (`T0 + 72`), so which crossing first uses a
-  menu committed around then is open, and the generator refuses a
-  `MENU_COMMIT` performed in `T0 + 71` or `T0 + 72` of any crossing. The soak
-  found that the design gives a commit performed in `T0 + 71` to the following
-  crossing. The specification could fix that cycle.
+- The specification clears a pending menu commit when its crossing enters
+  the decision unit, which only the informative latency budget places
+  (`T0 + 72`). The generator therefore refuses a `MENU_STATUS` read, a menu
+  write or a `MENU_COMMIT` performed from `T0 + 70` to `T0 + 73` of the
+  crossing that takes a commit.
 - A `SPY_CTRL.ARM` that takes effect in the cycle in which the spy buffer
   freezes is refused by the generator. The specification has the freeze happen
   first, but does not say whether the freezing crossing is also the first
