@@ -1060,9 +1060,9 @@ returns zero.
    * - ``0x0004``
      - ``CONFIG``
      - RO
-     - see text
-     - 7:0 engines (24), 11:8 trees per engine (11), 12 variant (0
-       standalone, 1 cascade)
+     - see `Identification`_
+     - 7:0 engines, 11:8 trees per engine, 12 variant, 15:13 classes, 23:16
+       features, 31:24 lanes
    * - ``0x0008``
      - ``CTRL``
      - RW
@@ -1129,6 +1129,11 @@ returns zero.
      - W1C
      - 0
      - 0 ``REFUSED``, 1 ``SHADOW_WRITE``, 2 ``SWAP_CANCELLED``
+   * - ``0x003C``
+     - ``VERSION``
+     - RO
+     - ``0x0000_0100``
+     - 7:0 minor, 15:8 major
    * - ``0x0040``
      - ``MODEL_ADDR``
      - RW
@@ -1334,6 +1339,71 @@ An increment in cycle ``E`` is therefore returned by a read accepted in cycle
 Registers marked "soft reset only" can be written only while
 ``CTRL.SOFT_RESET`` is 1. A write at other times, or one whose value is out
 of range, is refused. They always read back.
+
+Identification
+~~~~~~~~~~~~~~
+
+``ID``, ``CONFIG`` and ``VERSION`` are constants of the build and sit at the
+same addresses in both tops. Software finds the block by reading ``ID``,
+which holds ``0x4153_4244`` in either top. It then reads ``VERSION`` to learn
+the release (1.0 here) and ``CONFIG`` to learn which top it has and how large
+it is. A later minor version only adds registers or fields, so software
+written for release 1.0 checks that the major version is 1 and can accept any
+minor version.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - bits
+     - field
+     - standalone
+     - cascade
+   * - ``CONFIG``
+     - 7:0
+     - ``ENGINES``, tree engines
+     - 24
+     - 24
+   * - ``CONFIG``
+     - 11:8
+     - ``TREES``, trees per engine
+     - 11
+     - 11
+   * - ``CONFIG``
+     - 12
+     - ``CASCADE``, variant
+     - 0
+     - 1
+   * - ``CONFIG``
+     - 15:13
+     - ``CLASSES``, largest class count
+     - 4
+     - 4
+   * - ``CONFIG``
+     - 23:16
+     - ``FEATURES``, features per crossing
+     - 64
+     - 64
+   * - ``CONFIG``
+     - 31:24
+     - ``LANES``, link lanes
+     - 16
+     - 16
+   * - ``VERSION``
+     - 7:0
+     - ``MINOR``
+     - 0
+     - 0
+   * - ``VERSION``
+     - 15:8
+     - ``MAJOR``
+     - 1
+     - 1
+
+``CONFIG`` therefore reads ``0x1040_8B18`` in the standalone top and
+``0x1040_9B18`` in the cascade top. The number of trees in the build is
+``ENGINES`` times ``TREES`` (264). ``CLASSES`` is the most that a model can
+use, and the model's own class count is set in ``XF_CTRL.classes``.
 
 Interrupts
 ~~~~~~~~~~
@@ -1717,7 +1787,7 @@ would make ``LMIN`` exceed ``LATENCY`` is refused.
 Registers of the cascade top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``CONFIG.variant`` reads 1. The trigger menu (``TRIG_CTRL``,
+``CONFIG.CASCADE`` reads 1. The trigger menu (``TRIG_CTRL``,
 ``TRIG_THRESH``, ``TRIG_PRESCALE``, ``MENU_COMMIT``, ``MENU_STATUS``),
 ``DEFAULT_DECISION`` and the rate counters do not exist in the cascade top,
 and an access to them is refused. In the standalone top ``CASCADE_CFG`` can

@@ -158,6 +158,7 @@ package ashl_pkg;
   localparam logic [AXI_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0030;
   localparam logic [AXI_ADDR_W-1:0] REG_IRQ_ENABLE = 16'h0034;
   localparam logic [AXI_ADDR_W-1:0] REG_ERR_STICKY = 16'h0038;
+  localparam logic [AXI_ADDR_W-1:0] REG_VERSION = 16'h003C;
   localparam logic [AXI_ADDR_W-1:0] REG_MODEL_ADDR = 16'h0040;
   localparam logic [AXI_ADDR_W-1:0] REG_MODEL_WDATA_HI = 16'h0044;
   localparam logic [AXI_ADDR_W-1:0] REG_MODEL_DATA = 16'h0048;
@@ -176,7 +177,11 @@ package ashl_pkg;
   localparam logic [AXI_ADDR_W-1:0] REG_TRIG = 16'h0200;
   localparam logic [AXI_ADDR_W-1:0] REG_MENU_COMMIT = 16'h0280;
   localparam logic [AXI_ADDR_W-1:0] REG_MENU_STATUS = 16'h0284;
+
+  // Identification
   localparam logic [31:0] BLOCK_ID = 32'h4153_4244;
+  localparam int unsigned VERSION_MAJOR = 1;
+  localparam int unsigned VERSION_MINOR = 0;
 
   // Monitor register pages
   localparam logic [AXI_ADDR_W-1:0] REG_MON_FIRST = 16'h0300;
@@ -292,6 +297,22 @@ package ashl_pkg;
     logic [15:0]           thresh;
     logic [PRESCALE_W-1:0] prescale;
   } trig_cfg_t;
+
+  // Identification registers as read
+  typedef struct packed {
+    logic [7:0] lanes;
+    logic [7:0] features;
+    logic [2:0] classes;
+    logic       cascade;
+    logic [3:0] trees_per_engine;
+    logic [7:0] engines;
+  } config_reg_t;
+
+  typedef struct packed {
+    logic [15:0] reserved;
+    logic [7:0]  major;
+    logic [7:0]  minor;
+  } version_reg_t;
 
   // Configuration held by the register block
   typedef struct packed {

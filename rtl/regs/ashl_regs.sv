@@ -21,6 +21,28 @@ module ashl_regs
   localparam logic [1:0] RespSlvErr = 2'b10;
   localparam logic [COUNTER_W-1:0] CountMax = '1;
 
+  // Identification
+  localparam config_reg_t ConfigWord = '{
+      lanes: 8'(NUM_LANES),
+      features: 8'(NUM_FEATURES),
+      classes: 3'(NUM_CLASSES),
+      cascade: CASCADE,
+      trees_per_engine: 4'(TREES_PER_ENGINE),
+      engines: 8'(NUM_ENGINES)
+  };
+  localparam version_reg_t VersionWord = '{
+      reserved: '0,
+      major: 8'(VERSION_MAJOR),
+      minor: 8'(VERSION_MINOR)
+  };
+
+  if (int'(ConfigWord.lanes) != NUM_LANES || int'(ConfigWord.features) != NUM_FEATURES
+      || int'(ConfigWord.classes) != NUM_CLASSES
+      || int'(ConfigWord.trees_per_engine) != TREES_PER_ENGINE
+      || int'(ConfigWord.engines) != NUM_ENGINES) begin : g_config_fit
+    $error("a build size does not fit its CONFIG field");
+  end
+
   typedef enum logic [2:0] {
     StIdle,
     StCollect,
@@ -246,7 +268,7 @@ module ashl_regs
       wr_refuse = CASCADE || csr.menu_pending;
     end else begin
       unique case (aw_addr_q)
-        REG_ID, REG_CONFIG, REG_STATUS, REG_LMIN, REG_LANE_LOCKED: ;
+        REG_ID, REG_CONFIG, REG_VERSION, REG_STATUS, REG_LMIN, REG_LANE_LOCKED: ;
         REG_CTRL, REG_LANE_ENABLE, REG_LOCK_CFG: ;
         REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERR_STICKY: ;
         REG_DEFAULT_DECISION, REG_MENU_COMMIT, REG_MENU_STATUS: wr_refuse = CASCADE;
@@ -301,11 +323,8 @@ module ashl_regs
     end else begin
       unique case (ar_addr_q)
         REG_ID: rd_data = BLOCK_ID;
-        REG_CONFIG: begin
-          rd_data[7:0]  = 8'(NUM_ENGINES);
-          rd_data[11:8] = 4'(TREES_PER_ENGINE);
-          rd_data[12]   = CASCADE;
-        end
+        REG_CONFIG: rd_data = ConfigWord;
+        REG_VERSION: rd_data = VersionWord;
         REG_CTRL: rd_data[0] = soft_reset_q;
         REG_RX_OFFSET: rd_data[RX_OFFSET_W-1:0] = cfg_q.rx_offset;
         REG_LATENCY: rd_data[LAT_W-1:0] = cfg_q.latency;

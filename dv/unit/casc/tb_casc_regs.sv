@@ -149,8 +149,11 @@ module tb_casc_regs
     repeat (2) @(negedge clk_i);
 
     // Identity and the intrinsic latency at W = 0
+    expect_read(REG_ID, BLOCK_ID);
     read(REG_CONFIG, Okay, data);
     check(data[12] == 1'b1, "CONFIG.variant reads 1");
+    expect_read(REG_CONFIG, 32'h1040_9B18);
+    expect_read(REG_VERSION, 32'h0000_0100);
     expect_read(REG_LMIN, 32'd78);
     expect_read(REG_LATENCY, 32'd80);
 

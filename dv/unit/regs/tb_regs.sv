@@ -422,7 +422,8 @@ module tb_regs;
 
   task automatic test_reset_values();
     expect_read(REG_ID, BLOCK_ID);
-    expect_read(REG_CONFIG, 32'h0000_0B18);
+    expect_read(REG_CONFIG, 32'h1040_8B18);
+    expect_read(REG_VERSION, 32'h0000_0100);
     expect_read(REG_CTRL, 32'h1);
     expect_read(REG_STATUS, 32'h2);
     expect_read(REG_RX_OFFSET, 32'd8);
@@ -544,8 +545,12 @@ module tb_regs;
 
     // Read-only registers ignore writes
     write(REG_ID, 32'h0);
+    write(REG_CONFIG, 32'h0);
+    write(REG_VERSION, 32'h0);
     write(REG_LMIN, 32'h0);
     expect_read(REG_ID, BLOCK_ID);
+    expect_read(REG_CONFIG, 32'h1040_8B18);
+    expect_read(REG_VERSION, 32'h0000_0100);
     expect_read(REG_LMIN, 32'd76);
   endtask
 
