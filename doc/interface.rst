@@ -528,8 +528,9 @@ candidate, 512 every second one, and 384 two of every three.
 The menu registers are staging registers. Writing 1 to ``MENU_COMMIT``
 requests a commit. The decision unit copies the whole staged menu into its
 active menu when the next crossing enters it, and that crossing is the first
-to use the new menu. A commit requested in the cycle in which a crossing
-enters the decision unit takes effect with the following crossing.
+to use the new menu. A ``MENU_COMMIT`` write whose address and data have both
+been accepted by cycle ``T0 + 69`` of a crossing applies to that crossing,
+and one accepted in ``T0 + 70`` or later applies to the next crossing.
 ``MENU_STATUS`` reports the commit as pending until then
 and holds the ID of that first crossing afterwards. A write to a menu
 register while a commit is pending is refused (SLVERR). After a hardware

@@ -141,6 +141,17 @@ module tb_regs;
   assign csr.menu_pending   = menu_pending;
   assign csr.menu_first_xid = menu_first_xid;
 
+  // Cycles of the last write acceptance and of the last commit strobe
+  longint unsigned aw_cycle = 0;
+  longint unsigned w_cycle = 0;
+  longint unsigned commit_cycle = 0;
+
+  always @(posedge clk) begin
+    if (axi.awvalid && axi.awready) aw_cycle = cycle;
+    if (axi.wvalid && axi.wready) w_cycle = cycle;
+    if (csr.menu_commit) commit_cycle = cycle;
+  end
+
   // Crossing sequencer, a free-running slot counter held in either reset
   logic seq_run;
   logic seq_locked;
@@ -725,6 +736,7 @@ module tb_regs;
   endtask
 
   task automatic test_menu();
+    logic [1:0] resp;
     write(REG_TRIG + 16'h0030, 32'h0000_0B0D);
     write(REG_TRIG + 16'h0034, 32'h0000_8001);
     write(REG_TRIG + 16'h0038, 32'h0000_0180);
@@ -741,8 +753,13 @@ module tb_regs;
 
     write(REG_MENU_COMMIT, 32'h0);
     expect_equal(commit_strobes, 0, "commit of 0 ignored");
-    write(REG_MENU_COMMIT, 32'h1);
+    write_ext(REG_MENU_COMMIT, 32'h1, 4'hF, 0, 3, 0, resp);
+    expect_equal(resp, Okay, "commit resp");
     expect_equal(commit_strobes, 1, "commit strobe");
+
+    // Strobe timing decides which crossing takes the new menu
+    expect_equal(commit_cycle - w_cycle, 2, "commit strobe two cycles after the data is taken");
+    expect_true(aw_cycle < w_cycle, "commit address taken before its data");
     expect_read(REG_MENU_STATUS, 32'h1);
     write(REG_TRIG + 16'h0074, 32'h1234, SlvErr);
     expect_read(REG_TRIG + 16'h0074, 32'h0);
