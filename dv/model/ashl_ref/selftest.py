@@ -476,6 +476,11 @@ def test_header():
     check("header pair address",
           regmap.ITEM_PAIR(2, 3, 4, 1) == image.engine_base(2) + image.LEVEL[3] + 4 * 4 + 1)
 
+    check("identification values", system.CONFIG_VALUE == regmap.CONFIG_STANDALONE
+          and system.CONFIG_VALUE | cascade.VARIANT == regmap.CONFIG_CASCADE
+          and system.VERSION_VALUE == regmap.VERSION_VALUE,
+          [hex(system.CONFIG_VALUE), hex(system.VERSION_VALUE)])
+
     # A line the parser cannot read stops the import
     for bad in ("#define ASHL_BDT_X 0x10u ^ 1u", "#define ASHL_BDT_X(n) (4u * (uint32_t)(m))",
                 "#define OTHER_X 1u", "#undef ASHL_BDT_ID", "#define ASHL_BDT_X",

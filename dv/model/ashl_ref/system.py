@@ -9,7 +9,7 @@ from .regmap import (
     ID, CONFIG, CTRL, STATUS, RX_OFFSET, LATENCY, LMIN, LANE_ENABLE, LOCK_CFG, LANE_LOCKED,
     DEFAULT_DECISION, CASCADE_CFG, IRQ_STATUS, IRQ_ENABLE, ERR_STICKY, MODEL_ADDR, MODEL_WDATA_HI,
     MODEL_DATA, MODEL_RDATA_HI, MODEL_INJECT_LO, MODEL_INJECT_HI, SWAP_CTRL, SWAP_STATUS, GEN_ACTIVE,
-    SBE_COUNT, DBE_COUNT, MISSING_COUNT, MARKER_ERRORS, CASCADE_ERRORS, MENU_COMMIT, MENU_STATUS)
+    SBE_COUNT, DBE_COUNT, MISSING_COUNT, MARKER_ERRORS, CASCADE_ERRORS, MENU_COMMIT, MENU_STATUS, VERSION)
 
 SLOT_CYCLES = 11
 L_MIN = regmap.L_MIN
@@ -31,9 +31,17 @@ TRIG_FIELD_MASKS = (
     regmap.TRIG_ENABLE_MASK | regmap.TRIG_CLASS_MASK | regmap.TRIG_SOURCE_MASK | regmap.TRIG_VETO_MASK,
     regmap.TRIG_THRESH_MASK, regmap.TRIG_PRESCALE_MASK)
 
+# Identification
 BLOCK_ID = regmap.ID_VALUE
-CONFIG_VALUE = ((regmap.NUM_ENGINES << regmap.CONFIG_ENGINES_SHIFT)
-                | (regmap.TREES_PER_ENGINE << regmap.CONFIG_TREES_SHIFT))
+CONFIG_VALUE = (regmap.place(regmap.NUM_ENGINES, "CONFIG_ENGINES")
+                | regmap.place(regmap.TREES_PER_ENGINE, "CONFIG_TREES")
+                | regmap.place(regmap.NUM_CLASSES, "CONFIG_CLASSES")
+                | regmap.place(regmap.NUM_FEATURES, "CONFIG_FEATURES")
+                | regmap.place(regmap.NUM_LANES, "CONFIG_LANES"))
+VERSION_VALUE = (regmap.place(regmap.VERSION_MAJOR, "VERSION_MAJOR")
+                 | regmap.place(regmap.VERSION_MINOR, "VERSION_MINOR"))
+READ_ONLY = (ID, CONFIG, STATUS, LMIN, LANE_LOCKED, VERSION, MODEL_RDATA_HI, SWAP_STATUS, GEN_ACTIVE,
+             MENU_STATUS)
 
 OKAY = 0
 SLVERR = 2
@@ -671,6 +679,8 @@ class Block:
             return OKAY
         if addr in playback.REGISTERS:
             return self.playback.write(addr, data)
+        if addr in READ_ONLY:
+            return OKAY
         return self.refuse()
 
     def check_menu_settled(self, addr):
@@ -743,7 +753,7 @@ class Block:
 
     def read(self, addr):
         regs = self.regs
-        simple = {ID: BLOCK_ID, CONFIG: CONFIG_VALUE, LMIN: L_MIN}
+        simple = {ID: BLOCK_ID, CONFIG: CONFIG_VALUE, LMIN: L_MIN, VERSION: VERSION_VALUE}
         if addr in simple:
             return simple[addr], OKAY
         if self.monitor.owns(addr):
@@ -894,8 +904,10 @@ class Block:
                    and not getattr(e[3], "discarded", False) and (e[2] != "irq" or op.addr == IRQ_STATUS)]
         if op.addr != CTRL and not pending:
             return
-        if op.op == "R" and op.addr in (ID, CONFIG, CTRL, LMIN, RX_OFFSET, LATENCY, LOCK_CFG, LANE_ENABLE,
-                                        DEFAULT_DECISION, IRQ_ENABLE):
+        if op.op == "R" and op.addr in (ID, CONFIG, VERSION, CTRL, LMIN, RX_OFFSET, LATENCY, LOCK_CFG,
+                                        LANE_ENABLE, DEFAULT_DECISION, IRQ_ENABLE):
+            return
+        if op.op == "W" and op.addr in (ID, CONFIG, VERSION):
             return
         if op.op == "W" and op.addr in (MODEL_ADDR, MODEL_WDATA_HI, MODEL_INJECT_LO, MODEL_INJECT_HI):
             return
