@@ -1062,8 +1062,8 @@ returns zero.
      - ``CONFIG``
      - RO
      - see `Identification`_
-     - 7:0 engines, 11:8 trees per engine, 12 variant, 15:13 classes, 23:16
-       features, 31:24 lanes
+     - 7:0 ``ENGINES``, 11:8 ``TREES``, 12 ``CASCADE``, 15:13 ``CLASSES``,
+       23:16 ``FEATURES``, 31:24 ``LANES``
    * - ``0x0008``
      - ``CTRL``
      - RW
@@ -1134,7 +1134,7 @@ returns zero.
      - ``VERSION``
      - RO
      - ``0x0000_0100``
-     - 7:0 minor, 15:8 major
+     - 7:0 ``MINOR``, 15:8 ``MAJOR``
    * - ``0x0040``
      - ``MODEL_ADDR``
      - RW
@@ -1404,7 +1404,7 @@ minor version.
 ``CONFIG`` therefore reads ``0x1040_8B18`` in the standalone top and
 ``0x1040_9B18`` in the cascade top. The number of trees in the build is
 ``ENGINES`` times ``TREES`` (264). ``CLASSES`` is the most that a model can
-use, and the model's own class count is set in ``XF_CTRL.classes``.
+use, and the class count of a loaded model is set in ``XF_CTRL.classes``.
 
 Interrupts
 ~~~~~~~~~~
