@@ -76,12 +76,14 @@
 #define ASHL_BDT_NUM_CLASSES        4u
 #define ASHL_BDT_NUM_TRIG           8u
 #define ASHL_BDT_L_MIN              76u
+#define ASHL_BDT_L_MIN_CASCADE_BASE 78u
 #define ASHL_BDT_L_MAX              176u
 #define ASHL_BDT_RX_OFFSET_MIN      8u
 #define ASHL_BDT_RX_OFFSET_MAX      63u
 #define ASHL_BDT_SWAP_MIN_AHEAD     4u
 #define ASHL_BDT_SWAP_MAX_AHEAD     2047u
 #define ASHL_BDT_DRAIN_CYCLES       143u
+#define ASHL_BDT_DRAIN_CYCLES_CASCADE 165u
 #define ASHL_BDT_RATE_INTERVAL_MAX  0x00FFFFFFu
 #define ASHL_BDT_SPY_RECORDS        16u
 #define ASHL_BDT_SPY_WORDS          38u
