@@ -4,8 +4,8 @@ import numpy as np
 
 from . import batch, datapath, image, models, regmap, system, xform
 
-L_MIN_BASE = 78
-DRAIN_CYCLES = 165
+L_MIN_BASE = regmap.L_MIN_CASCADE_BASE
+DRAIN_CYCLES = regmap.DRAIN_CYCLES_CASCADE
 PARTIAL_AFTER_T0 = 37
 DEADLINE_AFTER_T0 = 39
 KEEP = 4
