@@ -122,7 +122,7 @@ fast.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers |
 | `make elab` | Yosys elaboration of both tops; fails on a latch, a loop, or an undriven or multiply driven net |
-| `make test` | model self-test, 11 unit testbenches, 64 top-level cases (47 on the standalone testbench, 17 on the cascade testbench) and the six soak seeds of `make soak-ci`, all on fixed seeds from random initial state with assertions on |
+| `make test` | model self-test, 11 unit testbenches, 67 top-level cases (49 on the standalone testbench, 18 on the cascade testbench) and the six soak seeds of `make soak-ci`, all on fixed seeds from random initial state with assertions on |
 | `make coverage` | merged line, branch and covergroup coverage of the runs of `make test`; fails below 90% of lines or branches of `rtl/` or on an unhit covergroup bin that is not a known miss |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
 | `make formal` | SymbiYosys proofs of SECDED, the model store, the register block, the cascade alignment buffer, the spy buffer and the elastic buffer (see `dv/README.rst`) |
@@ -245,12 +245,11 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   which was fixed after the run, and the seed then passed.
 - The soak draws only what the generator accepts, so it never places a case
   that the generator refuses. The number of redraws is reported for every seed.
-- The specification places a crossing's entry to the decision unit only in
-  the informative latency budget (`T0 + 72`), so which crossing first uses a
-  menu committed around then is open, and the generator refuses a
-  `MENU_COMMIT` performed in `T0 + 71` or `T0 + 72` of any crossing. The soak
-  found that the design gives a commit performed in `T0 + 71` to the following
-  crossing. The specification could fix that cycle.
+- The specification clears a pending menu commit when its crossing enters
+  the decision unit, which only the informative latency budget places
+  (`T0 + 72`). The generator therefore refuses a `MENU_STATUS` read, a menu
+  write or a `MENU_COMMIT` performed from `T0 + 70` to `T0 + 73` of the
+  crossing that takes a commit.
 - The generator still refuses a `SPY_CTRL.ARM` that takes effect in the cycle
   in which the spy buffer freezes. The specification now makes that crossing
   the first record of the new capture, which it can trigger, and the monitor
