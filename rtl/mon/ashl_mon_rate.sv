@@ -3,7 +3,8 @@
 // of each trigger bit and of accept, a flagged one in FLAGGED alone. The
 // crossing that completes an interval is added, the counts move to the
 // snapshot registers, the live counts restart and RATE_DONE is raised, all in
-// its release cycle. Register reads return the snapshots a cycle later.
+// its release cycle. A RATE_INTERVAL write or a soft reset starts a new
+// interval. Register reads return the snapshots a cycle later.
 module ashl_mon_rate
   import ashl_pkg::*;
 (
@@ -24,21 +25,32 @@ module ashl_mon_rate
   // Count k is PRE[k/2] for even k below 16 and POST[k/2] for odd k, in
   // register order, then the accept and flagged counts.
   logic [NumCounts-1:0][RATE_W-1:0] live_q;
+  logic [NumCounts-1:0][RATE_W-1:0] live_base;
   logic [NumCounts-1:0][RATE_W-1:0] live_next;
   logic [NumCounts-1:0][RATE_W-1:0] snap_q;
   logic [NumCounts-1:0]             increment;
   logic [   RATE_W-1:0]             interval_q;
   logic [   RATE_W-1:0]             last_q;
   logic [   RATE_W-1:0]             elapsed_q;
+  logic [   RATE_W-1:0]             elapsed_base;
   logic [  StatusW-1:0]             status_q;
   logic                             counting;
   logic                             flagged;
   logic                             interval_end;
   logic                             interval_write;
+  logic                             running_q;
+  logic                             soft_reset_start;
+
+  // The crossing released in the first cycle of a soft reset still leaves the
+  // block, so it is counted as the first crossing of the new interval. The
+  // live counts still hold the old interval in that cycle, so we add to zero.
+  assign soft_reset_start = running_q && !dp_rst_ni;
+  assign live_base = soft_reset_start ? '0 : live_q;
+  assign elapsed_base = soft_reset_start ? '0 : elapsed_q;
 
   // Increments of one released crossing
-  assign counting = rel.valid && dp_rst_ni && interval_q != '0;
-  assign flagged  = rel.word[12+:FLAG_W] != '0;
+  assign counting = rel.valid && (dp_rst_ni || running_q) && interval_q != '0;
+  assign flagged = rel.word[12+:FLAG_W] != '0;
 
   always_comb begin
     increment = '0;
@@ -55,10 +67,10 @@ module ashl_mon_rate
   end
 
   for (genvar k = 0; k < NumCounts; k++) begin : g_next
-    assign live_next[k] = live_q[k] + RATE_W'(increment[k]);
+    assign live_next[k] = live_base[k] + RATE_W'(increment[k]);
   end
 
-  assign interval_end = counting && elapsed_q == last_q;
+  assign interval_end = counting && elapsed_base == last_q;
   assign done_o = interval_end;
 
   // A write of RATE_INTERVAL restarts the counts after the crossing released
@@ -73,7 +85,10 @@ module ashl_mon_rate
       status_q   <= '0;
       interval_q <= '0;
       last_q     <= '0;
+      running_q  <= 1'b0;
     end else begin
+      running_q <= dp_rst_ni;
+
       if (interval_end) begin
         snap_q    <= live_next;
         status_q  <= status_q + 1'b1;
@@ -81,7 +96,10 @@ module ashl_mon_rate
         elapsed_q <= '0;
       end else if (counting) begin
         live_q    <= live_next;
-        elapsed_q <= elapsed_q + 1'b1;
+        elapsed_q <= elapsed_base + 1'b1;
+      end else if (soft_reset_start) begin
+        live_q    <= '0;
+        elapsed_q <= '0;
       end
 
       if (interval_write) begin
@@ -89,7 +107,7 @@ module ashl_mon_rate
         last_q     <= req.wdata[RATE_W-1:0] - 1'b1;
       end
 
-      if (interval_write || !dp_rst_ni) begin
+      if (interval_write) begin
         live_q    <= '0;
         elapsed_q <= '0;
       end

@@ -10,7 +10,9 @@ module ashl_mon_rate_chk
     input logic [RATE_W-1:0]             elapsed_i,
     input logic [RATE_W-1:0]             interval_i,
     input logic                          done_i,
-    input logic                          counting_i
+    input logic                          counting_i,
+    input logic                          write_i,
+    input logic                          soft_reset_start_i
 );
 
   // The interval position stays below N, and no count runs ahead of it
@@ -26,16 +28,27 @@ module ashl_mon_rate_chk
   a_done_counts :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> counting_i);
 
+  // A release in the first cycle of a soft reset opens the new interval
+  a_restart_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      soft_reset_start_i && counting_i && !done_i && !write_i |=> elapsed_i == RATE_W'(1));
+
+  a_restart_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      soft_reset_start_i && !counting_i |=> elapsed_i == '0);
+
 endmodule
 
 bind ashl_mon_rate ashl_mon_rate_chk #(
     .COUNTS(NumCounts)
 ) u_rate_chk (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .live_i    (live_q),
-    .elapsed_i (elapsed_q),
-    .interval_i(interval_q),
-    .done_i    (done_o),
-    .counting_i(counting)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .live_i            (live_q),
+    .elapsed_i         (elapsed_q),
+    .interval_i        (interval_q),
+    .done_i            (done_o),
+    .counting_i        (counting),
+    .write_i           (interval_write),
+    .soft_reset_start_i(soft_reset_start)
 );
