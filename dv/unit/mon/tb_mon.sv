@@ -87,6 +87,7 @@ module tb_mon;
   int               p_flag;
   xing_t            rel_at      [int];
   beat_t            feat_at     [int];
+  int               driven;
 
   function automatic xing_t new_crossing(logic [XID_W-1:0] xid);
     xing_t x;
@@ -110,6 +111,7 @@ module tb_mon;
   end
 
   function automatic void drive_cycle(int c);
+    driven = c;
     if (seq_on && dp_rst_n && c == seq_next) begin
       xing_t x;
       beat_t b;
@@ -195,6 +197,7 @@ module tb_mon;
   int          intervals;
   int          long_frozen_rearms;
   int          frozen_since;
+  int          done_cycles [$];
 
   function automatic void model_reset();
     m_state = Idle;
@@ -354,30 +357,37 @@ module tb_mon;
           end
         end
       end
+    end
 
-      if (r_interval != 0) begin
-        bit flagged;
-        flagged = rel.word[19:12] != 0;
-        if (flagged) begin
-          r_live[18]++;
-        end else begin
-          for (int b = 0; b < NUM_TRIG; b++) begin
-            r_live[2*b] += rel.candidate[b];
-            r_live[2*b+1] += rel.word[b];
-          end
-          r_live[16] += rel.candidate != 0;
-          r_live[17] += rel.word[8];
+    // Rate counters. A soft reset starts a new interval in its first cycle,
+    // and the crossing released in that cycle is the first one counted.
+    if (m_running && !dp_rst_n) begin
+      r_elapsed = 0;
+      foreach (r_live[k]) r_live[k] = 0;
+    end
+
+    if (rel.valid && (dp_rst_n || m_running) && r_interval != 0) begin
+      bit flagged;
+      flagged = rel.word[19:12] != 0;
+      if (flagged) begin
+        r_live[18]++;
+      end else begin
+        for (int b = 0; b < NUM_TRIG; b++) begin
+          r_live[2*b] += rel.candidate[b];
+          r_live[2*b+1] += rel.word[b];
         end
-        if (r_elapsed == r_interval - 1) begin
-          r_snap = r_live;
-          foreach (r_live[k]) r_live[k] = 0;
-          r_elapsed = 0;
-          r_status++;
-          expect_done = 1;
-          intervals++;
-        end else begin
-          r_elapsed++;
-        end
+        r_live[16] += rel.candidate != 0;
+        r_live[17] += rel.word[8];
+      end
+      if (r_elapsed == r_interval - 1) begin
+        r_snap = r_live;
+        foreach (r_live[k]) r_live[k] = 0;
+        r_elapsed = 0;
+        r_status++;
+        expect_done = 1;
+        intervals++;
+      end else begin
+        r_elapsed++;
       end
     end
 
@@ -447,10 +457,6 @@ module tb_mon;
 
     // Soft reset
     if (m_running && !dp_rst_n && (m_state == Armed || m_state == Triggered)) m_state = Idle;
-    if (!dp_rst_n) begin
-      r_elapsed = 0;
-      foreach (r_live[k]) r_live[k] = 0;
-    end
     if (m_state == Idle) begin
       m_records.delete();
       m_count = 0;
@@ -482,6 +488,7 @@ module tb_mon;
     end else begin
       check_answer("spy", spy_expect, spy_req.ack, spy_req.err, spy_req.rdata);
       check_answer("rate", rate_expect, rate_req.ack, rate_req.err, rate_req.rdata);
+      if (rate_done) done_cycles.push_back(cyc);
       model_cycle();
     end
   end
@@ -637,6 +644,188 @@ module tb_mon;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Interval restarts, checked against counts written out by hand. Count k is
+  // PRE[k/2] for even k below 16 and POST[k/2] for odd k, then PRE_ACCEPT,
+  // POST_ACCEPT and FLAGGED.
+
+  typedef int counts_t[NumCounts];
+
+  localparam counts_t CountsP = '{1, 1, 1, 0, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 0};
+  localparam counts_t CountsF = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1};
+  localparam counts_t CountsPQ = '{2, 1, 1, 0, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 2, 2, 0};
+  localparam counts_t CountsFQ = '{1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1};
+
+  function automatic xing_t fixed_crossing(logic [NUM_TRIG-1:0] trig,
+                                           logic [NUM_TRIG-1:0] candidate,
+                                           logic [FLAG_W-1:0] flags);
+    xing_t x;
+    x = new_crossing(seq_xid);
+    seq_xid = seq_xid + 1'b1;
+    x.word = {x.xid, flags, 2'b00, 1'b0, trig != '0, trig};
+    x.candidate = candidate;
+    return x;
+  endfunction
+
+  function automatic xing_t crossing_p();
+    return fixed_crossing(8'h05, 8'h07, '0);
+  endfunction
+
+  function automatic xing_t crossing_q();
+    return fixed_crossing(8'h80, 8'h81, '0);
+  endfunction
+
+  function automatic xing_t crossing_f();
+    return fixed_crossing('0, '0, FLAG_W'(1 << FLAG_LINK));
+  endfunction
+
+  task automatic run_until(int c);
+    while (driven < c) run_cycles(1);
+  endtask
+
+  task automatic expect_done_at(int first, int second, string what);
+    int wanted[$];
+    string seen;
+    bit same;
+    if (first >= 0) wanted.push_back(first);
+    if (second >= 0) wanted.push_back(second);
+    same = done_cycles.size() == wanted.size();
+    seen = "";
+    foreach (done_cycles[i]) begin
+      seen = {seen, $sformatf(" %0d", done_cycles[i])};
+      if (i < wanted.size() && done_cycles[i] != wanted[i]) same = 0;
+    end
+    check(same, $sformatf("%s: RATE_DONE in cycles%s, expected %0d %0d", what, seen, first,
+                          second));
+    done_cycles.delete();
+  endtask
+
+  task automatic expect_snapshot(counts_t counts, int status, string what);
+    logic [31:0] data;
+    logic err;
+    for (int k = 0; k < NumCounts; k++) begin
+      logic [15:0] addr;
+      addr = k < 16 ? REG_RATE_PRE + 16'(4 * k) : REG_RATE_PRE_ACCEPT + 16'(4 * (k - 16));
+      access(0, 0, addr, '0, data, err);
+      check(!err && data == 32'(counts[k]), $sformatf("%s: count %0d is %0d, expected %0d", what,
+                                                      k, data, counts[k]));
+    end
+    access(0, 0, REG_RATE_STATUS, '0, data, err);
+    check(!err && data == 32'(status & 16'hFFFF), $sformatf("%s: RATE_STATUS %0d, expected %0d",
+                                                            what, data, status));
+  endtask
+
+  // The unit bench releases only crossings whose features were broadcast, as
+  // the spy checker expects. Two beats in the next two cycles.
+  task automatic announce(xing_t x);
+    beat_t b;
+    for (int beat = 0; beat < FEAT_BEATS; beat++) begin
+      b.xid  = x.xid;
+      b.beat = 1'(beat);
+      for (int u = 0; u < FEAT_UNITS; u++) b.feature[u] = x.feature[beat*FEAT_UNITS+u];
+      feat_at[driven+1+beat] = b;
+    end
+    run_cycles(FEAT_BEATS);
+  endtask
+
+  // Cycle A + 1 of a write accepted in A is the cycle in which the request
+  // reaches the unit, and A + 2 is the first cycle of a soft reset.
+  task automatic directed_restarts();
+    logic [31:0] data;
+    logic err;
+    xing_t f, p, q;
+    int status;
+    int c;
+
+    // Quiet datapath, spy buffer stopped
+    seq_on = 0;
+    run_cycles(latency + 20);
+    spy_write(REG_SPY_CTRL, 32'h4);
+    access(0, 0, REG_RATE_STATUS, '0, data, err);
+    status = data;
+
+    // Soft reset held for four cycles, N = 2. Q in A + 1 ends the old
+    // interval, P in A + 2 opens the new one and Q after the reset ends it.
+    rate_write(REG_RATE_INTERVAL, 2);
+    f = crossing_f();
+    q = crossing_q();
+    p = crossing_p();
+    announce(f);
+    announce(q);
+    announce(p);
+    done_cycles.delete();
+    c = driven;
+    rel_at[c+3] = f;
+    rel_at[c+6] = q;
+    rel_at[c+7] = p;
+    run_until(c + 7);
+    dp_rst_n = 1'b0;
+    run_cycles(4);
+    dp_rst_n = 1'b1;
+    expect_done_at(c + 6, -1, "held soft reset, old interval");
+    expect_snapshot(CountsFQ, status + 1, "held soft reset, old interval");
+    q = crossing_q();
+    announce(q);
+    c = driven;
+    rel_at[c+4] = q;
+    run_until(c + 8);
+    expect_done_at(c + 4, -1, "held soft reset, new interval");
+    expect_snapshot(CountsPQ, status + 2, "held soft reset, new interval");
+
+    // One-cycle reset as for RELOCK, N = 1. Both releases end an interval.
+    rate_write(REG_RATE_INTERVAL, 1);
+    q = crossing_q();
+    p = crossing_p();
+    announce(q);
+    announce(p);
+    done_cycles.delete();
+    c = driven;
+    rel_at[c+3] = q;
+    rel_at[c+4] = p;
+    run_until(c + 4);
+    dp_rst_n = 1'b0;
+    run_cycles(1);
+    dp_rst_n = 1'b1;
+    run_cycles(4);
+    expect_done_at(c + 3, c + 4, "one-cycle reset, N = 1");
+    expect_snapshot(CountsP, status + 4, "one-cycle reset, N = 1");
+
+    // RATE_INTERVAL write from N = 1 to N = 2. F in A + 1 ends the old
+    // interval of one, P in A + 2 opens the new one and Q ends it.
+    f = crossing_f();
+    p = crossing_p();
+    announce(f);
+    announce(p);
+    c = driven;
+    rel_at[c+1] = f;
+    rel_at[c+2] = p;
+    rate_write(REG_RATE_INTERVAL, 2);
+    expect_snapshot(CountsF, status + 5, "interval write, old interval");
+    q = crossing_q();
+    announce(q);
+    rel_at[driven+3] = q;
+    run_cycles(6);
+    expect_done_at(c + 1, driven - 3, "interval write to N = 2");
+    expect_snapshot(CountsPQ, status + 6, "interval write, new interval");
+
+    // RATE_INTERVAL write from N = 2 to N = 1. Q in A + 1 is dropped with
+    // the old interval, P in A + 2 ends an interval of one.
+    q = crossing_q();
+    p = crossing_p();
+    announce(q);
+    announce(p);
+    c = driven;
+    rel_at[c+1] = q;
+    rel_at[c+2] = p;
+    rate_write(REG_RATE_INTERVAL, 1);
+    run_until(c + 6);
+    expect_done_at(c + 2, -1, "interval write to N = 1");
+    expect_snapshot(CountsP, status + 7, "interval write to N = 1");
+
+    seq_on = 1;
+    seq_next = driven + 3;
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -705,6 +894,8 @@ module tb_mon;
     start_datapath(L_MAX);
     run_cycles(50);
     check(m_state == Idle, "armed buffer idle after a soft reset");
+
+    directed_restarts();
 
     seq_on = 0;
     run_cycles(L_MAX + 20);
