@@ -161,8 +161,8 @@ stood, and the specification now carries the fix.
      - medium
      - The freeze happens first; a soft reset keeps the buffer frozen, and
        ``ARM`` or ``STOP`` discards it.
-     - specified and followed by the model; no case places the two in one
-       cycle; ``spy`` proof (a frozen record stays until a ``SPY_CTRL``
+     - ``spy_freeze_edges`` (a ``STOP`` and a soft reset in the freeze
+       cycle); ``spy`` proof (a frozen record stays until a ``SPY_CTRL``
        write)
    * - An ``ARM`` written while the soft reset was held could be kept or
        lost.

@@ -30,66 +30,82 @@ Standalone top ``ashl_bdt_top``
    * - port
      - dir
      - width
+     - reset
      - description
    * - ``clk_i``
      - in
      - 1
+     -
      - core clock
    * - ``rst_ni``
      - in
      - 1
+     -
      - hardware reset, active low, synchronous
    * - ``link_data_i``
      - in
      - 16 x 64
+     -
      - lane ``n`` occupies bits ``64n+63 : 64n``
    * - ``link_valid_i``
      - in
      - 16
+     -
      - word valid, one bit per lane
    * - ``link_sof_i``
      - in
      - 16
+     -
      - frame start, one bit per lane, high with word 0
    * - ``marker_i``
      - in
      - 1
+     -
      - crossing marker strobe
    * - ``marker_xid_i``
      - in
      - 12
+     -
      - crossing ID carried by the marker
    * - ``veto_i``
      - in
      - 4
+     -
      - external veto inputs
    * - ``dec_valid_o``
      - out
      - 1
+     - 0
      - decision word valid, one cycle per crossing
    * - ``dec_word_o``
      - out
      - 32
+     - not reset
      - decision word
    * - ``mon_valid_o``
      - out
      - 1
+     - 0
      - score monitoring beat valid
    * - ``mon_sop_o``
      - out
      - 1
+     - 0
      - first beat of a crossing's monitoring record
    * - ``mon_data_o``
      - out
      - 64
+     - not reset
      - score monitoring beat
    * - ``s_axi_*``
-     - 
-     - 
+     -
+     -
+     - 0
      - AXI4-Lite slave, 16-bit address, 32-bit data (see below)
    * - ``irq_o``
      - out
      - 1
+     - 0
      - level interrupt, active high
 
 The AXI4-Lite port has the usual channels: ``s_axi_awvalid``,
@@ -100,6 +116,11 @@ The AXI4-Lite port has the usual channels: ``s_axi_awvalid``,
 ``s_axi_araddr[15:0]``, ``s_axi_arprot[2:0]``, ``s_axi_rvalid``,
 ``s_axi_rready``, ``s_axi_rdata[31:0]`` and ``s_axi_rresp[1:0]``. The
 protection bits are ignored.
+
+The reset column gives an output's value while ``rst_ni`` is low, from the
+second cycle of the reset on (see `Hardware reset`_), and it applies to every
+output of the AXI4-Lite slave. An output that is not reset means something
+only while its valid is high.
 
 Cascade top ``ashl_bdt_cascade_top``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -114,22 +135,27 @@ adds the partial-score ports below. It has no decision unit. Its
    * - port
      - dir
      - width
+     - reset
      - description
    * - ``casc_in_valid_i``
      - in
      - 1
+     -
      - partner partial-score beat valid
    * - ``casc_in_data_i``
      - in
      - 64
+     -
      - partner partial-score beat
    * - ``casc_out_valid_o``
      - out
      - 1
+     - 0
      - own partial-score beat valid
    * - ``casc_out_data_o``
      - out
      - 64
+     - not reset
      - own partial-score beat
 
 Link frames
@@ -1450,7 +1476,7 @@ Hardware reset
 
 ``rst_ni`` low resets everything except the model banks. While it is low,
 ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` are low, no
-response is driven, ``dec_valid_o``, ``mon_valid_o``,
+response is driven, ``dec_valid_o``, ``mon_valid_o``, ``mon_sop_o``,
 ``casc_out_valid_o`` and ``irq_o`` are low, and the link, marker and cascade
 inputs are ignored. Every output is driven from a register, so the first
 cycle in which ``rst_ni`` is low is the exception: the outputs still show
