@@ -1,17 +1,15 @@
 # Ashland-BDT
 
-Ashland-BDT is a fixed-latency boosted-decision-tree trigger classifier for a
-collider level-1 trigger, written in SystemVerilog for ASAP7 at 440 MHz. Every
-11 core cycles a crossing arrives on 16 links. The block checks and deskews the
-links, sorts the objects, forms 64 features, evaluates 264 depth-6 trees on 24
-engines, sums up to four class scores, applies a Padé logistic or softmax and
-eight trigger bits, and emits one decision word per crossing at a programmed
-latency that is the same for every crossing.
-
-The block ships as two tops over one core. `ashl_bdt_top` is the standalone
-block with the full decision path. `ashl_bdt_cascade_top` has no decision unit
-and adds a partial-score input and output, so that two chips sum a 528-tree
-ensemble.
+Ashland-BDT is a fixed-latency boosted-decision-tree classifier for a
+collider level-1 trigger, written in SystemVerilog for ASAP7 at 440 MHz
+(2273 ps). A new crossing arrives every 11 core cycles on 16 links. The block
+checks and deskews the links, keeps the 8 highest-pT objects of each of four
+types, forms 64 features, evaluates 264 trees of depth up to 6 on 24 engines,
+and turns up to four class scores into a Padé logistic or softmax output and
+eight trigger bits. One decision word per crossing leaves exactly `L` cycles
+after the crossing's reference cycle `T0`, the last cycle in which its frames
+may end, whatever the data, the errors or the model. Nothing in the path can
+stall.
 
 ```
  16 links ─► ashl_mon ─► ashl_rx ──► ashl_sort ──► ashl_feat ──► ashl_bcast ──► ashl_tree ──► ashl_score ◄─► partner
@@ -29,67 +27,109 @@ ensemble.
                  └─► ashl_mon register pages
 ```
 
+## The two tops
+
+Both tops wrap the same core, `ashl_bdt_core`, and have flat ports. Their
+file lists are relative to the repository root. The bound checkers of
+`rtl/sva/` have lists of their own, which lint and simulation add after the
+design's list.
+
+| top | file list | checkers | what it is |
+|---|---|---|---|
+| `ashl_bdt_top` | `rtl/ashl_bdt_top.f` | `rtl/ashl_bdt_sva.f` | the standalone block, with `veto_i`, the decision unit, the trigger menu and the rate counters |
+| `ashl_bdt_cascade_top` | `rtl/ashl_bdt_cascade_top.f` | `rtl/ashl_bdt_cascade_sva.f` | one chip of a pair that sums a 528-tree ensemble, with a 64-bit partial-score input and output, no `veto_i` and no decision unit |
+
+The cascade chips exchange their exact class sums at `T0 + 37`, and the chip
+that adds its partner's sums waits until `T0 + 39 + W`, where `W` is the
+programmed wait point. Its result word, with the decision word's layout and
+no trigger bits, leaves at `T0 + L` like the decision word.
+
+## Integration
+
+- There is one clock, `clk_i`, and one clock domain. Every input is sampled
+  on the rising edge, every output comes from a flop, and resets are
+  synchronous (`rst_ni`, active low).
+- The RTL instantiates two RAM macros of the ASAP7 platform,
+  `fakeram7_128x64` and `fakeram_256x64`, through `ashl_ram_sp`. Their
+  simulation models are in `dv/macros`, and `syn/config.mk` adds their LEF
+  and Liberty files to the flow.
+- The model banks are not reset. After a hardware reset `CTRL.SOFT_RESET`
+  is 1 and the datapath waits. Software writes `RX_OFFSET` and `LATENCY`
+  (and `CASCADE_CFG` in the cascade top), loads a model into the shadow
+  bank, makes it active with `SWAP_CTRL.NOW`, writes and commits the trigger
+  menu (standalone top), and then clears `SOFT_RESET`. The sequencer locks
+  at the next marker, and crossings are flagged `LOCK` until every enabled
+  lane has sent `LOCK_CFG.GOOD` good frames. The top-level testbench sets
+  the block up in this order.
+- `L` runs from the intrinsic latency `L_MIN` to 176 and is written only in
+  soft reset. `L_MIN` is 76 in the standalone top and `78 + W` in the
+  cascade top, and the `LMIN` register reads it back. At `L` of 80 or less
+  every frame's last word is within 88 cycles of its decision.
+- Software uses the C register header `sw/ashl_bdt_regs.h`.
+
 ## Features
 
-- One clock domain and synchronous resets. A soft datapath reset keeps the
-  model, the registers and the menus, so the links can relock without a
-  reload.
 - Crossing sequencer locked to the crossing marker. Missing, mistimed and
   wrong-ID markers flag their crossing and never move the schedule.
-- Per-lane CRC-16-CCITT, elastic buffers that deskew up to 8 cycles, frame
-  length, timing and crossing-ID checks, lane lock and per-lane error counters.
-- Rank-based sorter: the top 8 by pT of 44 slots per object type, with ties
-  broken by slot, and per-type pT sums and counts above programmed thresholds.
-- 64 programmable features, each an object field, a sum or a count followed by
-  a signed scale, a rounding shift, an offset and saturation.
-- Feature broadcast with per-engine dual-window filters into two copies of a
-  64-entry local feature file per engine.
-- 24 tree engines of 11 trees each, one level per pipeline stage, early leaves
-  and shallow trees, up to 4 classes.
-- Active and shadow model banks. Every model item is SECDED-protected and
-  checked where it is used. Loads go through an indirect window, and the swap
+- Per-lane CRC-16-CCITT, elastic buffers that absorb up to 8 cycles of skew,
+  frame length, timing and crossing-ID checks, lane lock and per-lane error
+  counters.
+- Rank sorter for the top 8 by pT of 44 slots per object type, ties broken
+  by slot, and per-type pT sums and counts above programmed thresholds.
+- 64 programmable features, each an object field, a sum or a count with a
+  signed scale, a rounding shift, an offset and saturation.
+- Feature broadcast through two windows per engine into a 64-entry local
+  feature file.
+- 24 tree engines of 11 trees, one level per pipeline stage, with early
+  leaves, shallow trees and up to 4 classes.
+- Active and shadow model banks. Every model item carries SECDED and is
+  checked where it is used. Loads go through an indirect window, and a swap
   happens at a programmed crossing ID.
-- Padé rational approximation of the logistic, or of exp followed by
-  normalization, of order 3 to 6, with a divider that retires two quotient bits
-  per cycle.
+- Padé logistic, or exp followed by normalization, of order 3 to 6.
 - Eight trigger bits with thresholds, enables, veto masks and fractional
-  prescalers, and a staged menu committed at a crossing boundary.
-- Every decision leaves at exactly `T0 + L`, with a default decision on any
-  error.
-- Cascade top: exact partial sums out at `T0 + 37`, partner words aligned by
-  crossing ID and added before the single saturation at a programmed wait
-  point, with missing, late, flagged and other-generation partner words
-  flagged.
-- Monitor: per-bit rate counters before and after prescale over a programmed
-  interval, a spy buffer that freezes the 16 newest crossings (features,
-  scores, outputs, decision) a programmed number of crossings after a trigger
-  bit, an error, a crossing ID or software, and a playback injector that stands
-  in for the 16 links in self-test.
+  prescalers, and a staged menu that is committed at a crossing boundary.
+- A default decision for every crossing with an error flag, in the same
+  cycle `T0 + L`.
+- Monitor with per-bit rate counters over a programmed interval, a spy buffer
+  that keeps the 16 newest crossings around a trigger, and a playback
+  injector that stands in for the 16 links in self-test.
+- A soft datapath reset that keeps the model, the registers and the menus,
+  so the links can relock without a reload.
 
-The ports, registers and timing are specified in
-[doc/interface.rst](doc/interface.rst), the reviews of the plan are kept in
-[doc/design_review.rst](doc/design_review.rst), synthesis and the layout
-plan are described in [doc/implementation.rst](doc/implementation.rst), and
-the functional cover points and the cases that hit them are listed in
-[doc/test_plan.rst](doc/test_plan.rst).
-Software uses the C header [sw/ashl_bdt_regs.h](sw/ashl_bdt_regs.h).
+## Documents
+
+| document | where | contents |
+|---|---|---|
+| Ashland-BDT interface specification | [doc/interface.rst](doc/interface.rst) | ports, frames, timing, registers, resets, the cascade variant |
+| Implementation | [doc/implementation.rst](doc/implementation.rst) | synthesis, the layout plan and its pieces, constraints, gate-level checks |
+| Design review | [doc/design_review.rst](doc/design_review.rst) | the cases worked through the plan and the specification, their fixes and the tests that cover them |
+| Ashland-BDT functional coverage plan | [doc/test_plan.rst](doc/test_plan.rst) | the covergroups of the top-level testbenches and the cases that hit them |
+| Reference model and top-level test cases | [dv/README.rst](dv/README.rst) | the reference model, the case files, the formal proofs, coverage, the soak and the mutants |
 
 ## Layout
 
 | folder | contents |
 |---|---|
-| `rtl/` | RTL by unit, with the file lists `ashl_bdt_top.f`, `ashl_bdt_cascade_top.f` and their bound checkers `ashl_bdt_sva.f`, `ashl_bdt_cascade_sva.f` |
+| `rtl/` | RTL by unit, the file lists of both tops and of their checkers, and the bound checkers in `rtl/sva/` |
 | `dv/model/` | Python and NumPy reference model and case generator |
 | `dv/tb/` | top-level testbenches of the standalone block and of a cascade pair |
 | `dv/unit/` | unit testbenches |
-| `dv/tests/cases/` | top-level test case definitions |
+| `dv/tests/cases/` | top-level case definitions, and `dv/tests/known_issues.txt` |
+| `dv/formal/` | SymbiYosys proofs and their harnesses |
+| `dv/coverage/` | coverage scripts, exclusions and the known covergroup misses |
 | `dv/mutants/` | deliberate test bugs and their runner |
+| `dv/gate/` | gate-level checks of the unit netlists |
 | `dv/macros/` | simulation models of the RAM macros |
-| `doc/` | specification, design review, implementation |
-| `syn/` | flow configuration, constraints, synthesis and unit timing scripts |
+| `doc/` | specification, implementation, design review, coverage plan |
+| `syn/` | flow configuration, constraints, and the synthesis, timing and layout scripts |
 | `sw/` | C register header |
 
 ## Building and testing
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
+with Yices, Python 3 with NumPy and SciPy, and ccache. The synthesis, layout
+and gate-level targets also need the OpenROAD flow scripts with the ASAP7
+platform (`FLOW_HOME`), eqy and Icarus Verilog.
 
 The test command is
 
@@ -98,41 +138,47 @@ make ci
 ```
 
 It runs `make lint` and `make elab` side by side, then `make test`,
-`make coverage`, `make formal` and `make mutants`, and prints the time of each
-stage. `.ci/run` installs the Python packages and ccache and calls it. The
-tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
-Yices, Python 3 with NumPy and SciPy, ccache, and, for the synthesis and
-gate-level targets, the OpenROAD flow scripts with the ASAP7 platform and
-Icarus Verilog.
+`make coverage`, `make formal` and `make mutants`, and prints the time of
+each stage. `.ci/run` installs NumPy, SciPy and ccache and then calls it.
 
-Every simulation build writes its C++ with Verilator and compiles it in a
-sub-make through ccache, so all builds share the job limit of the calling make
-(`JOBS`, the number of cores by default) and a single cache in `build/ccache`.
-Run the test targets with `-j`, for example `make -j8 test`, or they build one
-file at a time. The builds are instrumented for coverage, so `make test` also
-leaves the coverage data that `make coverage` merges. The two top-level
-testbenches count coverage only in the files that no unit bench holds
-(`dv/coverage/top_scope.vlt`), and their C++ is joined into `JOBS` groups,
-because every generated file includes the 1 MB model header. A mutant copy builds
-with the same flags and finds most of its C++ in the cache (36 of 37 files
-for a receiver mutant), so `make mutants` must run after `make test` to be
-fast.
+The simulation builds write their C++ with Verilator and compile it in a
+sub-make through ccache, so every build shares the job limit of the calling
+make and one cache in `build/ccache`. `JOBS` (the number of cores by default)
+also sets how many cases run at once. Give the test targets `-j`, or they
+compile one file at a time:
+
+```
+make -j8 test
+make coverage
+make -j8 mutants
+```
+
+`make coverage` reads the data that `make test` leaves, and `make mutants`
+is fast only after `make test` has filled the compiler cache. To run one
+top-level case after the testbench is built:
+
+```
+make tb-build
+dv/tb/run_case.sh smoke
+```
+
+The case's files and `sim.log` are written to `build/cases/smoke`.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers |
 | `make elab` | Yosys elaboration of both tops; fails on a latch, a loop, or an undriven or multiply driven net |
-| `make test` | model self-test, 11 unit testbenches, 64 top-level cases (47 on the standalone testbench, 17 on the cascade testbench) and the six soak seeds of `make soak-ci`, all on fixed seeds from random initial state with assertions on |
-| `make coverage` | merged line, branch and covergroup coverage of the runs of `make test`; fails below 90% of lines or branches of `rtl/` or on an unhit covergroup bin that is not a known miss |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
-| `make formal` | SymbiYosys proofs of SECDED, the model store, the register block, the cascade alignment buffer, the spy buffer and the elastic buffer (see `dv/README.rst`) |
-| `make soak` | random cases drawn from `SEEDS` seeds (200) from `SEED0` (1), one in four on the cascade testbench (outside CI) |
-| `make soak-ci` | six fixed soak seeds on both testbenches, short enough for CI, run by `make test` |
+| `make test` | model self-test, 11 unit testbenches, 64 top-level cases (47 on the standalone testbench, 17 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
+| `make coverage` | merged line, branch and covergroup coverage of the runs of `make test`; fails below 90% of the lines or branches of `rtl/`, or on an unhit covergroup bin that is not a listed miss |
+| `make formal` | SymbiYosys proofs of SECDED, the model store, the register block, the cascade alignment buffer, the spy buffer and the elastic buffer |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
+| `make soak-ci` | six fixed soak seeds on both testbenches, run by `make test` |
+| `make soak` | random cases from `SEEDS` seeds (200) starting at `SEED0` (1), one in four on the cascade testbench (outside CI) |
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent (outside CI) |
 | `make synth-units` | synthesis and slow-corner timing of every unit alone, with a timing model of each (outside CI) |
-| `make synth` | full-size timing of a top (`TOP=ashl_bdt_top` or `ashl_bdt_cascade_top`), stitched from one netlist and timing model per distinct unit and a netlist of the glue (outside CI) |
+| `make synth` | timing of a whole top (`TOP=ashl_bdt_top` or `TOP=ashl_bdt_cascade_top`), stitched from the unit netlists and timing models and a netlist of the glue (outside CI) |
 | `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures (outside CI) |
-| `make gate` | unit netlists from reset with X in Icarus, and the `smoke` case with netlists in the top-level testbench (outside CI, see Implementation, Gate-level checks) |
+| `make gate` | unit netlists of `make synth-units` from reset with X in Icarus, and the `smoke` case with netlists in the top-level testbench (outside CI) |
 
 ## Measured results
 
