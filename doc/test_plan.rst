@@ -19,20 +19,20 @@ show (the model shape, the trigger candidates, the spy trigger cause, the
 end of a rate interval and the cascade partner condition) come from
 ``cover.txt``, which the generator writes next to ``expect.txt`` (format in
 ``dv/README.rst``), and are sampled only when the decision of that crossing
-has arrived. The cascade testbench does not check ``irq_o`` in every cycle,
-so its interrupt points come from the model's ``irq.txt`` and are checked
-only through the ``IRQ_STATUS`` reads of its cases.
+has arrived. The cascade testbench checks the ``irq_o`` of both chips in
+every cycle as well, but its interrupt points are sampled from each chip's
+``irq.txt`` when the case is loaded, not from the check.
 
 Collecting coverage
 -------------------
 
-Coverage needs the testbenches built with ``--coverage-user`` added to the
-usual Verilator flags. ``dv/tb/run_case.sh`` passes
+Every simulation build of ``make test`` is instrumented with
+``--coverage-line --coverage-user``, and ``dv/tb/run_case.sh`` passes
 ``+verilator+coverage+file+build/cases/<case>/coverage.dat`` to every run
-(a cascade case writes one file for both chips), so each case writes its own
-file, and the files are merged and checked with::
+(a cascade case writes one file for both chips). ``make coverage`` merges
+these files with those of the unit benches, leaving out the cases listed in
+``dv/tests/known_issues.txt``, and checks the bins of the merged file with::
 
-   verilator_coverage --write build/coverage/merged.dat build/cases/*/coverage.dat
    dv/coverage/cover_points.py build/coverage/merged.dat
 
 ``cover_points.py`` lists every covergroup bin with its count. It fails when
@@ -60,7 +60,10 @@ their own value. Fault kinds use the codes of ``xings.txt`` (0 none, 1 CRC,
      - cases that hit it
    * - lane faults
      - ``lane_cg``: each fault kind on each of the 16 lanes, each skew 0 to 8
-     - ``lane_fault_grid`` (every kind on every lane), ``pb_garbage`` (garbage), ``skew_max``
+     - ``lane_fault_grid`` (every kind but garbage on every lane), ``pb_garbage`` (garbage), ``skew_max``
+   * - host events
+     - ``event_cg``: an accepted ``SWAP_CTRL`` arm or ``NOW``, a hardware reset, and an accepted write that sets ``SOFT_RESET`` or ``RELOCK``
+     - every case (``SWAP_CTRL.NOW`` in the setup, ``SOFT_RESET`` at the end), ``hard_reset``, ``relock``
    * - markers
      - ``marker_cg``: normal, missing, mistimed, wrong ID
      - ``markers``, ``prescale_errors``, ``irq_sources``
@@ -90,7 +93,7 @@ their own value. Fault kinds use the codes of ``xings.txt`` (0 none, 1 CRC,
      - ``irq_sources``, ``xform_flag``, ``rate_counters``, ``spy_hard_reset``, ``pb_idle``, ``casc_partner_words``
    * - register access
      - ``refuse_cg``: each kind of refused access, SLVERR on the write and on the read channel
-     - ``lane_fault_grid`` (``ARM`` with ``NOW``, unlisted address), ``xform_shapes`` (``MODEL_DATA`` read in a drain), ``swap``, ``soft_reset``, ``spy_capture_l176``, ``pb_refusals``, ``casc_path_regs``
+     - ``lane_fault_grid`` (``ARM`` with ``NOW``, unlisted address), ``xform_shapes`` (``MODEL_DATA`` read in a drain), ``soft_reset_first_cycle`` (``NOW`` while running), ``swap``, ``soft_reset``, ``spy_capture_l176``, ``pb_refusals``, ``casc_path_regs``
    * - rate counters
      - ``rate_cg``: the end of an interval of one crossing and of a longer one
      - ``rate_counters``
