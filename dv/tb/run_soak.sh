@@ -32,7 +32,8 @@ one_seed() {
   [ "$case_seed" -ne 0 ] || case_seed=1
   if [ -x "$simulator" ]; then
     "$simulator" +case="build/cases/$name" +seed="$case_seed" +verilator+seed+"$case_seed" \
-      +verilator+rand+reset+2 >"build/cases/$name/sim.log" 2>&1
+      +verilator+rand+reset+2 +verilator+coverage+file+"build/cases/$name/coverage.dat" \
+      >"build/cases/$name/sim.log" 2>&1
     result=$(grep -m1 "^case $name: " "build/cases/$name/sim.log")
     [ -n "$result" ] || result="case $name: FAIL (no result line, see build/cases/$name/sim.log)"
   else
