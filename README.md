@@ -127,9 +127,9 @@ no trigger bits, leaves at `T0 + L` like the decision word.
 ## Building and testing
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
-with Yices, Python 3 with NumPy and SciPy, and ccache. The synthesis, layout
-and gate-level targets also need the OpenROAD flow scripts with the ASAP7
-platform (`FLOW_HOME`), eqy and Icarus Verilog.
+with Yices, Python 3 with NumPy and SciPy, and ccache. The targets outside
+CI also need the OpenROAD flow scripts with the ASAP7 platform
+(`FLOW_HOME`), eqy (`make mutant-equiv`) and Icarus Verilog (`make gate`).
 
 The test command is
 
@@ -167,9 +167,9 @@ The case's files and `sim.log` are written to `build/cases/smoke`.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers |
-| `make elab` | Yosys elaboration of both tops; fails on a latch, a loop, or an undriven or multiply driven net |
+| `make elab` | Yosys elaboration of both tops, which fails on a latch, a loop, or an undriven or multiply driven net |
 | `make test` | model self-test, 11 unit testbenches, 64 top-level cases (47 on the standalone testbench, 17 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
-| `make coverage` | merged line, branch and covergroup coverage of the runs of `make test`; fails below 90% of the lines or branches of `rtl/`, or on an unhit covergroup bin that is not a listed miss |
+| `make coverage` | merged line, branch and covergroup coverage of the runs of `make test`, which fails below 90% of the lines or branches of `rtl/`, or on an unhit covergroup bin that is not a listed miss |
 | `make formal` | SymbiYosys proofs of SECDED, the model store, the register block, the cascade alignment buffer, the spy buffer and the elastic buffer |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make soak-ci` | six fixed soak seeds on both testbenches, run by `make test` |
