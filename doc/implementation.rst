@@ -331,6 +331,50 @@ but it changes the engine ports, so it is left for a later revision.
 The broadcast alone maps to 351,952 cells (``make synth-units``), about
 14,700 per engine, so the per-engine filters are the bulk of it.
 
+Transform
+---------
+
+Each class lane of the transform runs a numerator and a denominator Horner
+chain of six steps (``ashl_xform_mac``), and every step takes two cycles, as
+the latency budget of the specification fixes. A step takes the chain value
+``p`` (20 bits) and the input ``s`` (18 bits) in its first cycle and the
+coefficient in its second.
+
+In the first version the first cycle held the whole 20 x 18 bit signed
+product, and the second cycle rounded it, added the coefficient and
+saturated. The multiply was the worst path of the unit at +426.3 ps, below
+the fifth of the period that we keep for wires.
+
+The step now splits ``s`` at bit 9. The first cycle registers two 20 x 9 bit
+products, ``p`` times the unsigned low half of ``s`` (``part_low_q``) and
+``p`` times its signed high half (``part_high_q``). The second cycle joins
+them, with the high part shifted up by 9 bits, and then rounds, adds the
+coefficient and saturates as before. The result is bit-exact with the single
+multiply. The step still takes two cycles, so the stage numbers,
+``LAT_XFORM`` and ``L_MIN`` are unchanged. The split costs 20 flip-flops per
+step, 960 over the 48 steps of the four lanes.
+
+The table gives the worst slack per stage after the split, from the same
+``make synth-units`` run as the unit figures below. Both halves of the step
+now clear the margin by about 200 ps, and the worst path of the unit has
+moved to the class scores coming in on the port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - endpoint
+     - worst setup slack (ps)
+   * - magnitude, from port ``score.score``
+     - ``offset_q``
+     - +626.0
+   * - join, round, add and saturate
+     - ``p_o``
+     - +653.2
+   * - partial products (20 x 9)
+     - ``part_low_q``, ``part_high_q``
+     - +656.1
+
 Measured figures
 ----------------
 
@@ -385,10 +429,10 @@ RTL with the look-ahead definition decode, run alone after the others.
      - +1022.6
      - 4.1
    * - transform
-     - 164,228
-     - 21,822
-     - +426.3
-     - 41.9
+     - 171,747
+     - 22,467
+     - +626.0
+     - 47.1
    * - decision unit
      - 6,452
      - 917
@@ -438,9 +482,11 @@ Short paths
 
 A unit with less than a fifth of the period (455 ps) of slack should be
 pipelined before layout, because wires will take most of that margin. The
-transform is below it. The two feature former rows are from the run before
-the look-ahead definition decode, which removed the first path, and the
-second run of the feature former (+479.2 ps) is above the margin.
+table lists the paths that were below it. The two feature former rows are
+from the run before the look-ahead definition decode, which removed the first
+path, and the second run of the feature former (+479.2 ps) is above the
+margin. The transform row is from the run before the Horner multiply was
+split, and the transform now has +626.0 ps (see Transform above).
 
 .. list-table::
    :header-rows: 1
@@ -564,8 +610,11 @@ and +935.0 ps (cascade), from ``rst_ni`` through the datapath reset gate to
 the unit reset inputs. That gate drives every unit and will be buffered
 in layout.
 
-Inside the units the worst path is the transform multiply (+426.3 ps), so
-the worst of the whole standalone or cascade top is that path.
+Both stitched runs used the transform netlist from before the Horner
+multiply was split, whose multiply (+426.3 ps) was then the worst path inside
+any unit and so the worst of either top. With the split, the lowest unit
+figure is the feature former's +479.2 ps. ``make synth`` has not been run
+again since.
 
 
 Layout

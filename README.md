@@ -171,7 +171,7 @@ These are not sign-off figures.
 | one tree engine | 53,412 | +1285.2 | `make synth-units` |
 | score accumulator, standalone | 13,084 | +1107.2 | `make synth-units` |
 | score accumulator, cascade | 19,714 | +1022.6 | `make synth-units` |
-| transform | 164,228 | +426.3 | `make synth-units` |
+| transform | 171,747 | +626.0 | `make synth-units` |
 | decision unit | 6,452 | +1130.2 | `make synth-units` |
 | latency controller | 18,641 | +1253.3 | `make synth-units` |
 | model store, standalone / cascade | 2,053 / 2,110 | +1052.5 / +1025.1 | `make synth-units` |
@@ -216,12 +216,11 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   carried into the units. The hold check of the stitched tops has not been
   read. The stitched timing used the feature former netlist from before its
   look-ahead definition decode, and its worst path between units (+588.2 ps,
-  sorter into the feature former's definition select) no longer exists. It has
-  not been run again.
-- The transform keeps a path below the fifth of the period (455 ps) that we
-  leave for wires: the 20 x 18 bit multiply of a Horner step (`s_q` to
-  `u_num.product_q`) has +426.3 ps after synthesis (`make synth-units`). It has
-  not been pipelined.
+  sorter into the feature former's definition select) no longer exists. It
+  also used the transform netlist from before the Horner multiply was split
+  into two registered partial products, which moved the transform's worst
+  path from +426.3 ps to +626.0 ps (`make synth-units`). It has not been run
+  again.
 - CI has not been run held to 2 cores. On 8 cores the stages took 23.8
   minutes and 158 CPU-minutes, so a 2-core machine needs at least 79 minutes,
   inside its limit of 120 but not by much. The 8-core figure comes from one
