@@ -216,6 +216,11 @@ class Case:
     def flip(self, name, address, kind):
         width = image.item_width(address)
         bits = self.rng.choice(width + 7, size=2 if kind == "dbe" else 1, replace=False)
+        # A double-bit error must not clear a leaf flag (bit 22 or 45 of a pair), so we draw again.
+        # Otherwise the traversal goes on into pairs the bank never loaded, which come up with
+        # unknown contents, and the crossing's SBE_COUNT and XFORM flag would depend on them.
+        while kind == "dbe" and width == 46 and {22, 45} & set(int(b) for b in bits):
+            bits = self.rng.choice(width + 7, size=2, replace=False)
         flip_data = sum(1 << int(b) for b in bits if b < width)
         flip_check = sum(1 << int(b - width) for b in bits if b >= width)
         self.injections[name][address] = (flip_data, flip_check)

@@ -243,14 +243,15 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   reset. The design sets no `SPY_FROZEN` in either and leaves the buffer idle
   after the soft reset, with `SPY_DATA` reads refused. The decisions and
   scores of those crossings are not affected.
-- `soak_89` fails and is listed in `dv/tests/known_issues.txt`. It injects a
-  double-bit error whose flip clears a leaf flag (bit 22 or 45 of a node
-  pair), so the model's traversal runs on into a pair that was never loaded
-  and the case generator stops with a `KeyError` before the simulation. The
-  generator keeps the flipped bits of double-bit errors off the words that end
-  a traversal, but not off the leaf flags. Of the 200 seeds of `make soak`,
-  seed 89 and seed 91 drew no case. Seed 91 met a bug in the soak's own draw,
-  which was fixed after the run, and the seed then passed.
+- `soak_89` fails and is listed in `dv/tests/known_issues.txt`. It is the
+  second draw of soak seed 89, and the generator refuses it because its
+  `MENU_COMMIT` (slot 122, phase 1) is requested in `T0 + 72` of slot 114 (see
+  the menu commit item below). The draw first stopped on a `KeyError`, when a
+  double-bit error cleared a leaf flag (bit 45 of a level 2 pair) and the
+  model's traversal ran on into pairs that were never loaded. The generator
+  now draws such a flip again, because the pairs below a cleared flag hold
+  whatever the bank came up with, and the `SBE_COUNT`, `MODEL_SBE` and
+  `XFORM` of the crossings that read them would depend on it.
 - The soak draws only what the generator accepts, so it never places a case
   that the generator refuses. The number of redraws is reported for every seed.
 - The specification places a crossing's entry to the decision unit only in
