@@ -45,6 +45,8 @@ class Plan:
 
     def __init__(self, rng, seed):
         self.rng = rng
+        # Draws added to the episodes later come from here, so older seeds keep their cases
+        self.extra = np.random.default_rng([seed, 1])
         self.spec = {"seed": seed}
         self.models = {}
         self.cursor = self.between(10, 16)
@@ -409,6 +411,8 @@ class StandalonePlan(Plan):
         if trigger == "force":
             self.act("write", arm + self.between(6, 12), phase=self.between(0, 10), reg="SPY_CTRL", data=2)
         released = trigger_slot + post + math.ceil((self.spec["rx_offset"] + 10 + self.spec["latency"]) / 11) + 2
+        if trigger == "match" and self.extra.random() < 0.3:
+            return self.arm_at_freeze(trigger_slot + post, released)
         self.act("read", released, phase=4, reg="SPY_CTRL")
         self.act("read", released + 1, phase=4, reg="SPY_STATUS")
         record = self.between(0, 15)
@@ -419,6 +423,15 @@ class StandalonePlan(Plan):
             self.act("write", end, phase=4, reg="SPY_CTRL", data=4)
             end += 1
         return end + 1
+
+    def arm_at_freeze(self, frozen_slot, released):
+        """ARM again in the release cycle of the crossing that freezes the buffer."""
+        ahead = self.spec["rx_offset"] + 8 + self.spec["latency"]
+        self.act("write", frozen_slot + ahead // 11, phase=ahead % 11, reg="SPY_CTRL", data=1)
+        self.act("read", released, phase=4, reg="SPY_CTRL")
+        self.act("read", released + 1, phase=4, reg="SPY_STATUS")
+        self.act("write", released + 2, phase=4, reg="SPY_CTRL", data=4)
+        return released + 3
 
     def playback(self, start):
         frames = self.between(1, self.image_frames)

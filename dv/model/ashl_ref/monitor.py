@@ -93,14 +93,15 @@ class Monitor:
         # A freeze comes before a SPY_CTRL command that takes effect in the same cycle
         command = [entry for entry in self.pending if entry[0] == now and entry[1] == SPY_CTRL]
         if command and self.freezes(crossing, now):
-            if command[0][2] == ARM:
-                refuse_case(f"ARM takes effect as slot {crossing.slot} freezes the spy buffer in {now}")
             self.pending = [entry for entry in self.pending if entry not in command]
             self.flush(now)
             self.count(crossing)
             self.record(crossing, now)
             for when, addr, data in command:
                 self.perform(when, addr, data)
+            # The freezing crossing is also the first record of the capture that ARM starts
+            if command[0][2] == ARM:
+                self.record(crossing, now)
         else:
             self.flush(now)
             self.count(crossing)

@@ -122,7 +122,7 @@ fast.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers |
 | `make elab` | Yosys elaboration of both tops; fails on a latch, a loop, or an undriven or multiply driven net |
-| `make test` | model self-test, 11 unit testbenches, 64 top-level cases (47 on the standalone testbench, 17 on the cascade testbench) and the six soak seeds of `make soak-ci`, all on fixed seeds from random initial state with assertions on |
+| `make test` | model self-test, 11 unit testbenches, 65 top-level cases (48 on the standalone testbench, 17 on the cascade testbench) and the six soak seeds of `make soak-ci`, all on fixed seeds from random initial state with assertions on |
 | `make coverage` | merged line, branch and covergroup coverage of the runs of `make test`; fails below 90% of lines or branches of `rtl/` or on an unhit covergroup bin that is not a known miss |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
 | `make formal` | SymbiYosys proofs of SECDED, the model store, the register block, the cascade alignment buffer, the spy buffer and the elastic buffer (see `dv/README.rst`) |
@@ -260,10 +260,6 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   `MENU_COMMIT` performed in `T0 + 71` or `T0 + 72` of any crossing. The soak
   found that the design gives a commit performed in `T0 + 71` to the following
   crossing. The specification could fix that cycle.
-- A `SPY_CTRL.ARM` that takes effect in the cycle in which the spy buffer
-  freezes is refused by the generator. The specification has the freeze happen
-  first, but does not say whether the freezing crossing is also the first
-  record of the new capture and can trigger it.
 - `MISSING` cannot be raised from the ports. The specification releases
   exactly one decision for every slot at `T0 + L`, with `L` never below
   `L_MIN`, so no case isolates it on `irq_o`, and its cover points are listed
