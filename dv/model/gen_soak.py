@@ -411,15 +411,16 @@ class StandalonePlan(Plan):
         if trigger == "force":
             self.act("write", arm + self.between(6, 12), phase=self.between(0, 10), reg="SPY_CTRL", data=2)
         released = trigger_slot + post + math.ceil((self.spec["rx_offset"] + 10 + self.spec["latency"]) / 11) + 2
+        record = self.between(0, 15)
+        word = self.between(20, 37)
+        stop = self.chance(0.4)
         if trigger == "match" and self.extra.random() < 0.3:
             return self.arm_at_freeze(trigger_slot + post, released)
         self.act("read", released, phase=4, reg="SPY_CTRL")
         self.act("read", released + 1, phase=4, reg="SPY_STATUS")
-        record = self.between(0, 15)
-        word = self.between(20, 37)
         self.act("spy_dump", released + 2, phase=4, records=[record, record], word=word)
         end = released + 2 + trail(41 - word)
-        if self.chance(0.4):
+        if stop:
             self.act("write", end, phase=4, reg="SPY_CTRL", data=4)
             end += 1
         return end + 1
