@@ -235,14 +235,6 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   `return`, even when the arm runs, as a small example shows. The unhit
   branches in `is_valid_item` of `ashl_model` and `count_next` of `ashl_regs`
   are of this kind. They stay in the branch figure.
-- `spy_freeze_edges` fails and is listed in `dv/tests/known_issues.txt`. A
-  `STOP` (accepted in slot 30 phase 8) and a soft reset (accepted in slot 58
-  phase 8) take effect in the release cycle of the crossing that should
-  freeze the spy buffer. The specification has the freeze happen first, so
-  `SPY_FROZEN` is set in both and the buffer stays frozen after the soft
-  reset. The design sets no `SPY_FROZEN` in either and leaves the buffer idle
-  after the soft reset, with `SPY_DATA` reads refused. The decisions and
-  scores of those crossings are not affected.
 - `soak_89` fails and is listed in `dv/tests/known_issues.txt`. It is the
   second draw of soak seed 89, and the generator refuses it because its
   `MENU_COMMIT` (slot 122, phase 1) is requested in `T0 + 72` of slot 114 (see
