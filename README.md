@@ -195,8 +195,8 @@ The case's files and `sim.log` are written to `build/cases/smoke`.
 | RTL line and branch coverage | at least 90% each | 99.4% of lines (2288 of 2302), 97.9% of branches (697 of 712), merged over the 11 unit benches and 62 top-level cases | `make coverage` |
 | functional cover points | every bin hit or listed | 378 of 383 bins hit, the 5 `MISSING` bins listed as misses with their reason | `make coverage` |
 | formal proofs | every proof decided | 9 proofs pass, all full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer) in 21 s; the latency controller proof is undecided and not run | `make formal` |
-| random soak | every seed passes | 200 seeds (149 standalone, 49 cascade, 2 not drawn), 33,120 crossings, 73 redraws: 198 passed, 2 failed because the generator could not draw them (see known issues), none failed in simulation; 54 min at `JOBS=3` on the shared machine | `make soak` |
-| soak CI seeds | under 2 minutes | 6 seeds, 1,096 crossings, all passed in 97 s on the shared machine while `make soak` ran | `make soak-ci` |
+| random soak | every seed passes | 70 of the 200 seeds (64 standalone, 6 cascade, among them the six of `make soak-ci`), 12,546 crossings, 20 redraws: all 70 passed. The run was stopped after 62 min on the heavily loaded shared machine (standalone seeds at `JOBS=3`, cascade seeds at `JOBS=2`), with five seeds cut in simulation and the rest not run. Commit 34cb953 | `make soak` (its `dv/tb/run_soak.sh`, standalone and cascade seeds as two runs) |
+| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, all passed, in 7.9 min at `JOBS=2` on the shared machine at a load of about 25 while the soak ran, so the target was not met in this measurement. Commit 34cb953 | `make soak-ci` |
 | control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 9 of 10 unit netlists (feature former and broadcast not run); `sum_sbe_o` and `sum_dbe_o` of the tree engine stayed X and are now reset in the RTL, which has not been through the check again | `make gate` |
 | `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, and with the decision unit, latency controller, model store and register block netlists together | `make gate` |
 | mutants | every one killed, at most two waived | 50 rows (25 control, 25 data): 45 killed, 3 proved equivalent (`make mutant-equiv`), 2 waived | `make mutants` |
@@ -280,14 +280,15 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   `return`, even when the arm runs, as a small example shows. The unhit
   branches in `is_valid_item` of `ashl_model` and `count_next` of `ashl_regs`
   are of this kind. They stay in the branch figure.
-- `soak_89` fails and is listed in `dv/tests/known_issues.txt`. It injects a
-  double-bit error whose flip clears a leaf flag (bit 22 or 45 of a node
-  pair), so the model's traversal runs on into a pair that was never loaded
-  and the case generator stops with a `KeyError` before the simulation. The
-  generator keeps the flipped bits of double-bit errors off the words that end
-  a traversal, but not off the leaf flags. Of the 200 seeds of `make soak`,
-  seed 89 and seed 91 drew no case. Seed 91 met a bug in the soak's own draw,
-  which was fixed after the run, and the seed then passed.
+- `soak_89` fails and is listed in `dv/tests/known_issues.txt`. It is the
+  second draw of soak seed 89, and the generator refuses it because its
+  `MENU_COMMIT` (slot 122, phase 1) is requested in `T0 + 72` of slot 114 (see
+  the menu commit item below). The draw first stopped on a `KeyError`, when a
+  double-bit error cleared a leaf flag (bit 45 of a level 2 pair) and the
+  model's traversal ran on into pairs that were never loaded. The generator
+  now draws such a flip again, because the pairs below a cleared flag hold
+  whatever the bank came up with, and the `SBE_COUNT`, `MODEL_SBE` and
+  `XFORM` of the crossings that read them would depend on it.
 - The soak draws only what the generator accepts, so it never places a case
   that the generator refuses. The number of redraws is reported for every seed.
 - The specification clears a pending menu commit when its crossing enters
@@ -295,10 +296,6 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   (`T0 + 72`). The generator therefore refuses a `MENU_STATUS` read, a menu
   write or a `MENU_COMMIT` performed from `T0 + 70` to `T0 + 73` of the
   crossing that takes a commit.
-- The generator still refuses a `SPY_CTRL.ARM` that takes effect in the cycle
-  in which the spy buffer freezes. The specification now makes that crossing
-  the first record of the new capture, which it can trigger, and the monitor
-  unit bench checks the design for it, but the model does not follow it yet.
 - `MISSING` cannot be raised from the ports. The specification releases
   exactly one decision for every slot at `T0 + L`, with `L` never below
   `L_MIN`, so no case isolates it on `irq_o`, and its cover points are listed
