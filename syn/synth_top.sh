@@ -78,7 +78,9 @@ else
 fi
 [ "${3:-}" = glue ] && exit 0
 
-# Units. An up-to-date netlist of make synth-units is used as it is.
+# Units. An up-to-date netlist of make synth-units is used as it is. The black-box
+# settings of the glue must not reach a unit run, which would empty the unit.
+unset SYNTH_BLACKBOXES SYN_UNITS SYN_UNIT_MODE SYNTH_CANONICALIZE_TCL
 while read -r unit shell list cascade; do
   wait_for_slot
   CASCADE=$cascade NUM_CORES=2 syn/unit_timing.sh "$shell" "$list" "$unit" > "$work/$unit.log" 2>&1 &
@@ -120,13 +122,18 @@ puts "== between units and glue registers"
 report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] -group_path_count 10 -endpoint_path_count 1 -unique_paths_to_endpoint -digits 1
 puts "worst setup slack [format %.1f [worst_slack -max]]"
 puts "setup tns [format %.1f [total_negative_slack -max]]"
+puts "== hold"
+report_checks -path_delay min -group_path_count 10 -endpoint_path_count 1 -unique_paths_to_endpoint -digits 1
+puts "worst hold slack [format %.1f [worst_slack -min]]"
+puts "hold tns [format %.1f [total_negative_slack -min]]"
 puts "glue cells [llength [get_cells -hierarchical -filter {ref_name =~ *_ASAP7_*}]]"
 foreach unit {$(awk '{print $1}' <<< "$units" | tr '\n' ' ')} {
   puts "instances \$unit [llength [get_cells -hierarchical -filter "ref_name == \$unit"]]"
 }
 TCL
 sta -no_init -exit "$work/sta.tcl" > "$work/sta.log" 2>&1 || { tail -20 "$work/sta.log"; echo "synth: sta failed"; exit 1; }
-grep -q "^worst setup slack" "$work/sta.log" || { echo "synth: no slack figure in $work/sta.log"; exit 1; }
+grep -q "^worst setup slack" "$work/sta.log" && grep -q "^worst hold slack" "$work/sta.log" ||
+  { echo "synth: no slack figure in $work/sta.log"; exit 1; }
 if grep -E "not found|Creating black box" "$work/sta.log"; then
   echo "synth: the stitched $top has a unit or pin without a model"
   exit 1
@@ -146,8 +153,10 @@ fi
   done <<< "$units"
   printf "%-18s %9d %9d %10d\n" glue 1 "$glue_cells" "$glue_cells"
   printf "%-18s %9s %9s %10d\n" total "" "" "$total"
-  grep -E "^worst setup slack|^setup tns" "$work/sta.log"
+  grep -E "^worst setup slack|^setup tns|^worst hold slack|^hold tns" "$work/sta.log"
   awk '/^Startpoint:/ {print "worst path from " $2} /^Endpoint:/ {print "worst path to " $2; exit}' "$work/sta.log"
   awk '/^== between units/ {found = 1} found && /^Startpoint:/ {print "worst path between units from " $2}
        found && /^Endpoint:/ {print "worst path between units to " $2} found && /slack \(/ {print "worst slack between units " $1; exit}' "$work/sta.log"
+  awk '/^== hold/ {found = 1} found && /^Startpoint:/ {print "worst hold path from " $2}
+       found && /^Endpoint:/ {print "worst hold path to " $2; exit}' "$work/sta.log"
 } | tee "$work/summary.txt"
