@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
 # Rename a unit netlist for simulation, with cells (Icarus) and flattened (Verilator)
-# Usage: dv/gate/prep.sh UNIT NETLIST OUTDIR
+# Usage: dv/gate/prep.sh UNIT NETLIST OUTDIR [NAME]   (NAME defaults to UNIT_netlist)
 set -euo pipefail
 unit=$1
 netlist=$2
 out=$3
+name=${4:-${unit}_netlist}
 [ -s "$netlist" ] || { echo "gate: no netlist for $unit at $netlist"; exit 1; }
 mkdir -p "$out"
 lib=$FLOW_HOME/platforms/asap7/lib/NLDM
@@ -16,14 +17,14 @@ yosys -q -l "$out/prep.log" -p "
   read_liberty -lib $lib/*_RVT_TT_nldm_2*.lib*
   read_verilog $netlist
   hierarchy -top $unit
-  rename $unit ${unit}_netlist
+  rename $unit $name
   write_verilog -noattr -noexpr $out/cells.v
   design -reset
   read_liberty -lib $lib/fakeram7_128x64.lib $lib/fakeram_256x64.lib
   read_liberty -ignore_miss_func $lib/*_RVT_TT_nldm_2*.lib*
   read_verilog $netlist
   hierarchy -top $unit
-  rename $unit ${unit}_netlist
+  rename $unit $name
   flatten
   opt_clean
   write_verilog -noattr $out/flat.v

@@ -1,14 +1,19 @@
 #!/usr/bin/env bash
 # Gate-level checks of the unit netlists: reset from X in Icarus, smoke in the top testbench
-# NETLISTS is the build folder of make synth-units, SMOKE the unit groups swapped into the top (empty for none).
+# NETLISTS is the build folder of make synth-units, UNITS the units of the reset check,
+# SMOKE the unit groups swapped into the top (empty for none), CASC_SMOKE those swapped into
+# the cascade top, which run CASC_CASE.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 netlists=${NETLISTS:-build}
 smoke=${SMOKE-dec dec+lat+model+regs}
+casc_smoke=${CASC_SMOKE-}
+casc_case=${CASC_CASE:-casc_pair_random}
 macros="dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv"
 
-# Shell, resets and control outputs per unit
-units="dec lat regs model score tree_engine mon rx xform sort"
+# Shell, resets and control outputs per unit. A name ending in _casc is the
+# cascade build of the unit, with the resets and outputs of the unit.
+units=${UNITS-dec lat regs model score tree_engine mon rx xform sort feat bcast score_casc model_casc regs_casc mon_casc}
 declare -A shell=(
   [dec]=ashl_dec_syn
   [lat]=ashl_lat_syn
@@ -20,7 +25,14 @@ declare -A shell=(
   [rx]=ashl_rx_syn
   [xform]=ashl_xform_syn
   [sort]=ashl_sort_syn
+  [feat]=ashl_feat_syn
+  [bcast]=ashl_bcast_syn
+  [score_casc]=ashl_score_casc_syn
+  [model_casc]=ashl_model_syn
+  [regs_casc]=ashl_regs_syn
+  [mon_casc]=ashl_mon_syn
 )
+declare -A variant=([model_casc]=casc [regs_casc]=casc [mon_casc]=casc)
 declare -A reset=(
   [dec]="rst_ni dp_rst_ni"
   [lat]="dp_rst_ni"
@@ -32,6 +44,8 @@ declare -A reset=(
   [rx]="dp_rst_ni"
   [xform]="rst_ni dp_rst_ni"
   [sort]="rst_ni dp_rst_ni"
+  [feat]="rst_ni dp_rst_ni"
+  [bcast]="dp_rst_ni"
 )
 declare -A soft=(
   [model]="csr.soft_reset"
@@ -47,21 +61,25 @@ declare -A control=(
   [rx]="csr.lane_crc csr.lane_length csr.lane_timing csr.lane_xid csr.marker_error csr.lock_lost csr.seq_locked_evt csr.seq_locked csr.lane_locked bank.seq_locked bank.slot_start seq.t0 seq.locked seq.slot_start obj.valid obj.sof obj.eof"
   [xform]="xout.valid"
   [sort]="sorted.valid"
+  [feat]="feat.valid"
+  [bcast]="ffile.valid ffile.beat ffile.copy ffile.wr"
 )
 status=0
 
 # Reset from X, every unit
 for unit in $units; do
-  netlist=$netlists/syn_${shell[$unit]}_unit/results/asap7/${shell[$unit]}/unit/1_2_yosys.v
-  if ! dv/gate/prep.sh "ashl_$unit" "$netlist" "build/gate/$unit"; then
+  base=${unit%_casc}
+  kind=${variant[$unit]:-unit}
+  netlist=$netlists/syn_${shell[$unit]}_$kind/results/asap7/${shell[$unit]}/$kind/1_2_yosys.v
+  if ! dv/gate/prep.sh "ashl_$base" "$netlist" "build/gate/$unit" "ashl_${unit}_netlist"; then
     echo "gate $unit reset: FAIL (netlist not prepared)"
     status=1
     continue
   fi
   soft_args=()
-  [ -n "${soft[$unit]:-}" ] && soft_args=(--soft ${soft[$unit]})
+  [ -n "${soft[$base]:-}" ] && soft_args=(--soft ${soft[$base]})
   if dv/gate/xcheck.py "build/gate/$unit/cells.v" "ashl_${unit}_netlist" "build/gate/$unit/xcheck" \
-    --reset ${reset[$unit]} "${soft_args[@]}" --control ${control[$unit]} --extra $macros; then
+    --reset ${reset[$base]} "${soft_args[@]}" --control ${control[$base]} --extra $macros; then
     echo "gate $unit reset: PASS"
   else
     echo "gate $unit reset: FAIL"
@@ -80,6 +98,19 @@ for group in $smoke; do
     status=1
   fi
   cp build/cases/smoke/sim.log "$out/smoke.log" 2>/dev/null
+done
+
+# The same in the cascade testbench, with a short cascade case
+for group in $casc_smoke; do
+  out=build/gate/tb_casc_${group//+/_}
+  if TB=casc dv/gate/tb_build.sh "$out" ${group//+/ } &&
+    CASC_SIMULATOR=$out/Vtb_casc_top dv/tb/run_case.sh "$casc_case"; then
+    echo "gate $group $casc_case: PASS"
+  else
+    echo "gate $group $casc_case: FAIL"
+    status=1
+  fi
+  cp "build/cases/$casc_case/sim.log" "$out/$casc_case.log" 2>/dev/null
 done
 
 exit $status

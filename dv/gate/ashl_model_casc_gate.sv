@@ -1,0 +1,61 @@
+// Model store netlist of the cascade build behind the RTL ports, for gate-level simulation only
+module ashl_model
+  import ashl_pkg::*;
+#(
+    parameter bit CASCADE = 1'b0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    ashl_csr_if.unit csr,
+    ashl_mreq_if.store mreq,
+    ashl_bank_if.store bank,
+    ashl_load_if.store load
+);
+
+  // The netlist is the cascade build, so a standalone top must not use it
+  if (!CASCADE) begin : g_standalone
+    $error("ashl_model netlist is synthesized with CASCADE = 1");
+  end
+
+  ashl_model_casc_netlist u_netlist (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .\csr.cfg                   (csr.cfg),
+      .\csr.soft_reset            (csr.soft_reset),
+      .\mreq.req                  (mreq.req),
+      .\mreq.we                   (mreq.we),
+      .\mreq.addr                 (mreq.addr),
+      .\mreq.wdata                (mreq.wdata),
+      .\mreq.ack                  (mreq.ack),
+      .\mreq.err                  (mreq.err),
+      .\mreq.rdata                (mreq.rdata),
+      .\mreq.swap_armed           (mreq.swap_armed),
+      .\mreq.swap_draining        (mreq.swap_draining),
+      .\mreq.swap_done            (mreq.swap_done),
+      .\mreq.shadow_write_refused (mreq.shadow_write_refused),
+      .\mreq.swap_cancelled       (mreq.swap_cancelled),
+      .\bank.seq_locked           (bank.seq_locked),
+      .\bank.slot_start           (bank.slot_start),
+      .\bank.slot_xid             (bank.slot_xid),
+      .\bank.tag                  (bank.tag),
+      .\bank.active               (bank.active),
+      .\load.wr_valid             (load.wr_valid),
+      .\load.rd_valid             (load.rd_valid),
+      .\load.bank                 (load.bank),
+      .\load.addr                 (load.addr),
+      .\load.wdata                (load.wdata),
+      .\load.wcheck               (load.wcheck),
+      .\load.rdata_sort           (load.rdata_sort),
+      .\load.rcheck_sort          (load.rcheck_sort),
+      .\load.rdata_feat           (load.rdata_feat),
+      .\load.rcheck_feat          (load.rcheck_feat),
+      .\load.rdata_tree           (load.rdata_tree),
+      .\load.rcheck_tree          (load.rcheck_tree),
+      .\load.rdata_score          (load.rdata_score),
+      .\load.rcheck_score         (load.rcheck_score),
+      .\load.rdata_xform          (load.rdata_xform),
+      .\load.rcheck_xform         (load.rcheck_xform),
+      .\load.gen_active           (load.gen_active)
+  );
+
+endmodule

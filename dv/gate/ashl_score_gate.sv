@@ -1,0 +1,61 @@
+// Score accumulator netlist behind the RTL ports, for gate-level simulation only
+module ashl_score
+  import ashl_pkg::*;
+#(
+    parameter bit CASCADE = 1'b0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic dp_rst_ni,
+    input logic seq_locked_i,
+    input logic marker_i,
+    input logic [XID_W-1:0] marker_xid_i,
+    input logic casc_ignore_i,
+    input logic [3:0] casc_wait_i,
+    input logic casc_in_valid_i,
+    input logic [CASC_W-1:0] casc_in_data_i,
+    output logic casc_out_valid_o,
+    output logic [CASC_W-1:0] casc_out_data_o,
+    ashl_esum_if.snk esum,
+    ashl_load_if.score load,
+    ashl_score_if.src score
+);
+
+  // The netlist is the standalone build, so a cascade top must not use it
+  if (CASCADE) begin : g_cascade
+    $error("ashl_score netlist is synthesized with CASCADE = 0");
+  end
+
+  ashl_score_netlist u_netlist (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .dp_rst_ni          (dp_rst_ni),
+      .seq_locked_i       (seq_locked_i),
+      .marker_i           (marker_i),
+      .marker_xid_i       (marker_xid_i),
+      .casc_ignore_i      (casc_ignore_i),
+      .casc_wait_i        (casc_wait_i),
+      .casc_in_valid_i    (casc_in_valid_i),
+      .casc_in_data_i     (casc_in_data_i),
+      .casc_out_valid_o   (casc_out_valid_o),
+      .casc_out_data_o    (casc_out_data_o),
+      .\esum.valid        (esum.valid),
+      .\esum.ctx          (esum.ctx),
+      .\esum.esum         (esum.esum),
+      .\load.wr_valid     (load.wr_valid),
+      .\load.rd_valid     (load.rd_valid),
+      .\load.bank         (load.bank),
+      .\load.addr         (load.addr),
+      .\load.wdata        (load.wdata),
+      .\load.wcheck       (load.wcheck),
+      .\load.rdata_score  (load.rdata_score),
+      .\load.rcheck_score (load.rcheck_score),
+      .\load.gen_active   (load.gen_active),
+      .\score.valid       (score.valid),
+      .\score.ctx         (score.ctx),
+      .\score.gen         (score.gen),
+      .\score.score       (score.score),
+      .\score.xsum        (score.xsum)
+  );
+
+endmodule
