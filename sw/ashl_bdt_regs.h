@@ -20,6 +20,7 @@
 #define ASHL_BDT_IRQ_STATUS         0x0030u
 #define ASHL_BDT_IRQ_ENABLE         0x0034u
 #define ASHL_BDT_ERR_STICKY         0x0038u
+#define ASHL_BDT_VERSION            0x003Cu
 #define ASHL_BDT_MODEL_ADDR         0x0040u
 #define ASHL_BDT_MODEL_WDATA_HI     0x0044u
 #define ASHL_BDT_MODEL_DATA         0x0048u
@@ -59,8 +60,15 @@
 #define ASHL_BDT_PB_DATA_LO         0x050Cu
 #define ASHL_BDT_PB_DATA_HI         0x0510u
 
-/* Fixed values */
+/* Identification values of this release */
 #define ASHL_BDT_ID_VALUE           0x41534244u
+#define ASHL_BDT_VERSION_MAJOR      1u
+#define ASHL_BDT_VERSION_MINOR      0u
+#define ASHL_BDT_VERSION_VALUE      0x00000100u
+#define ASHL_BDT_CONFIG_STANDALONE  0x10408B18u
+#define ASHL_BDT_CONFIG_CASCADE     0x10409B18u
+
+/* Fixed values */
 #define ASHL_BDT_NUM_LANES          16u
 #define ASHL_BDT_NUM_ENGINES        24u
 #define ASHL_BDT_TREES_PER_ENGINE   11u
@@ -68,12 +76,14 @@
 #define ASHL_BDT_NUM_CLASSES        4u
 #define ASHL_BDT_NUM_TRIG           8u
 #define ASHL_BDT_L_MIN              76u
+#define ASHL_BDT_L_MIN_CASCADE_BASE 78u
 #define ASHL_BDT_L_MAX              176u
 #define ASHL_BDT_RX_OFFSET_MIN      8u
 #define ASHL_BDT_RX_OFFSET_MAX      63u
 #define ASHL_BDT_SWAP_MIN_AHEAD     4u
 #define ASHL_BDT_SWAP_MAX_AHEAD     2047u
 #define ASHL_BDT_DRAIN_CYCLES       143u
+#define ASHL_BDT_DRAIN_CYCLES_CASCADE 165u
 #define ASHL_BDT_RATE_INTERVAL_MAX  0x00FFFFFFu
 #define ASHL_BDT_SPY_RECORDS        16u
 #define ASHL_BDT_SPY_WORDS          38u
@@ -87,6 +97,18 @@
 #define ASHL_BDT_CONFIG_TREES_MASK      0x00000F00u
 #define ASHL_BDT_CONFIG_CASCADE_SHIFT   12u
 #define ASHL_BDT_CONFIG_CASCADE_MASK    0x00001000u
+#define ASHL_BDT_CONFIG_CLASSES_SHIFT   13u
+#define ASHL_BDT_CONFIG_CLASSES_MASK    0x0000E000u
+#define ASHL_BDT_CONFIG_FEATURES_SHIFT  16u
+#define ASHL_BDT_CONFIG_FEATURES_MASK   0x00FF0000u
+#define ASHL_BDT_CONFIG_LANES_SHIFT     24u
+#define ASHL_BDT_CONFIG_LANES_MASK      0xFF000000u
+
+/* VERSION */
+#define ASHL_BDT_VERSION_MINOR_SHIFT    0u
+#define ASHL_BDT_VERSION_MINOR_MASK     0x000000FFu
+#define ASHL_BDT_VERSION_MAJOR_SHIFT    8u
+#define ASHL_BDT_VERSION_MAJOR_MASK     0x0000FF00u
 
 /* CTRL */
 #define ASHL_BDT_CTRL_SOFT_RESET_SHIFT  0u
