@@ -169,7 +169,8 @@ ashl_tree_engine syn/tree/engine.f``).
 
 Flip-flops went from 12,547 to 5,253 in this run. The flat synthesis of
 ``make synth-units`` gives 88,360 cells before, of which about 10,000 are
-buffers that the mapping inserts for fan-out, and 53,412 after. The flat
+buffers that the mapping inserts for fan-out, and 53,412 after (53,530 once
+the class-sum error flags were given a reset). The flat
 count moves by a few thousand cells with the mapping alone. An earlier form
 of the final RTL, with the feature file written through a variable copy
 index, mapped to 49,343 cells, but it made elaboration of the whole block
@@ -339,7 +340,12 @@ clock and no wires. The unit figures are measured by ``make synth-units`` on
 the unit module alone, with every port given a fifth of the period on the far
 side, and the synthesis time is the wall time of the two yosys steps on the
 shared machine with two runs side by side. The feature former row is the
-RTL with the look-ahead definition decode, run alone after the others.
+RTL with the look-ahead definition decode, run alone after the others. The
+tree engine row is the RTL with the reset class-sum error flags, synthesized
+again while the machine ran at a load of about 30, which explains its
+longer time. The receiver, monitor and standalone score accumulator were
+synthesized again in the same pass and gave the figures below to the cell
+and the tenth of a picosecond.
 
 .. list-table::
    :header-rows: 1
@@ -370,10 +376,10 @@ RTL with the look-ahead definition decode, run alone after the others.
      - +1124.4
      - 59.8
    * - one tree engine
-     - 53,412
-     - 12,677
-     - +1285.2
-     - 3.3
+     - 53,530
+     - 12,822
+     - +1274.9
+     - 10.7
    * - score accumulator, standalone
      - 13,084
      - 1,920
@@ -791,8 +797,14 @@ its flat-port shell, with every interface signal turned into a plain port
 for Icarus and once flattened into plain logic from the cell functions of the
 liberty files for Verilator. A wrapper in ``dv/gate`` takes the unit's name
 and interface ports back and instantiates the netlist, so it can replace the
-RTL file in any file list. The target looks for the netlists under ``build/``
-and takes another folder with ``NETLISTS=<folder>``. A missing netlist fails
+RTL file in any file list. The cascade builds of the score accumulator, model
+store, register block and monitor have wrappers of their own
+(``ashl_<unit>_casc_gate.sv``, netlist module ``<unit>_casc_netlist``). Every
+wrapper stops elaboration when the ``CASCADE`` parameter of the top does not
+match its netlist, so a standalone netlist can never stand in for a cascade
+one. The target looks for the netlists under ``build/`` and takes another
+folder with ``NETLISTS=<folder>``. ``UNITS`` picks the units of the reset
+check (a cascade build is named ``<unit>_casc``). A missing netlist fails
 the target, and so does a netlist without the unit module, as the shells of
 an older ``make synth-units`` give.
 
@@ -850,7 +862,7 @@ known at once).
      - ``rst_ni``, ``dp_rst_ni``
      - ``sum_valid_o``, ``sum_sbe_o``, ``sum_dbe_o``
      - 3 of 3
-     - fail, ``sum_sbe_o`` and ``sum_dbe_o`` are X in every cycle from 0 to 39
+     - pass
    * - link receiver (``ashl_rx``)
      - ``dp_rst_ni``
      - ``csr.lane_crc``, ``csr.lane_length``, ``csr.lane_timing``, ``csr.lane_xid``, ``csr.marker_error``, ``csr.lock_lost``, ``csr.seq_locked_evt``, ``csr.seq_locked``, ``csr.lane_locked``, ``bank.seq_locked``, ``bank.slot_start``, ``seq.t0``, ``seq.locked``, ``seq.slot_start``, ``obj.valid``, ``obj.sof``, ``obj.eof``
@@ -866,6 +878,16 @@ known at once).
      - ``sorted.valid``
      - 1 of 1
      - pass
+   * - feature former (``ashl_feat``)
+     - ``rst_ni``, ``dp_rst_ni``
+     - ``feat.valid``
+     - 1 of 1
+     - pass
+   * - feature broadcast (``ashl_bcast``)
+     - ``dp_rst_ni``
+     - ``ffile.valid``, ``ffile.beat``, ``ffile.copy``, ``ffile.wr``
+     - not run
+     - not run
 
 Data outputs are not checked. Two of them stay X after reset in the netlists,
 and the RTL has no reset on them either. ``rel.candidate`` of the latency controller is a data
@@ -875,17 +897,24 @@ which the specification leaves unreset. The trigger bits of the decision unit
 (``dec.trig``, ``dec.accept``, ``dec.candidate``) were known in every cycle of
 a first run that counted them as control outputs.
 
-The tree engine fails. ``sum_sbe_o`` and ``sum_dbe_o`` are flip-flops without
-reset that load only together with ``sum_valid_o``, so they stay X until the
-engine sums its first crossing. The RTL has the same registers, and
-``ashl_tree`` reads both flags only under ``sum_valid``, so the X does not
-reach the top outputs. They are error flags, so the check stays as it is and
-the failure is listed as a known issue.
+The rows of the tree engine and the feature former are from the netlists of
+the current RTL. The others are from the earlier netlists of ``make
+synth-units``, and the register block and monitor rows predate the
+identification registers and the spy buffer fix. The tree engine first
+failed here, because ``sum_sbe_o`` and ``sum_dbe_o`` were flip-flops without
+reset that stayed X until the engine summed its first crossing. Both flags
+are now reset in the RTL, and the new netlist (53,530 cells) passes, with all
+three outputs X before the first edge.
 
-The feature former and the feature broadcast are not in the check. They have
-over 300,000 cells each, and we did not simulate them in Icarus for lack of
-time. The cascade variants of the score accumulator, model store, register
-block and monitor are not checked either.
+The feature former check took 37 minutes on the loaded machine: 22 minutes
+for ``dv/gate/prep.sh`` to write and flatten the 314,592 cells, and about 15
+minutes in Icarus. Of its unit outputs, only ``feat.valid`` has a reset in
+the RTL. ``feat.beat`` and the features are data that the broadcast reads
+only under ``feat.valid``, so they are not control outputs here. The
+broadcast has not been through the check, because its netlist was still
+being synthesized when we stopped. Its control outputs are the entry
+controls that the engines write their files with. The cascade builds are in
+the default ``UNITS`` list but have not been run either.
 
 Smoke case with netlists in the top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -895,9 +924,15 @@ testbench with a group of unit netlists in place of their RTL and run the
 ``smoke`` case on it (``dv/gate/tb_build.sh``). The checkers that bind into a
 replaced unit are left out, since the signals they probe no longer exist. The
 testbench starts every register at a random value, as ``make test`` does, not
-at X. A build took 24 to 26 minutes on the shared machine, which is why the groups
-are few. ``SMOKE="<group> ..."`` picks other groups, with the
-units of a group joined by ``+`` (``SMOKE="dec+lat"``).
+at X. A build took 24 to 26 minutes on the shared machine with the C++ at
+``-Os``, and close to an hour when the machine ran at a load of about 30, which is
+why the groups are few. The score accumulator build (four output groups,
+``-Os``) took 55 minutes that way and its ``smoke`` run 40 seconds. The C++ is
+now compiled at ``-O0`` to shorten the build.
+``SMOKE="<group> ..."`` picks other groups, with the units of a group joined
+by ``+`` (``SMOKE="dec+lat"``). ``CASC_SMOKE`` does the same in the cascade
+testbench, which runs ``casc_pair_random`` (``CASC_CASE``), the shortest
+cascade case of plain pair operation.
 
 .. list-table::
    :header-rows: 1
@@ -907,6 +942,8 @@ units of a group joined by ``+`` (``SMOKE="dec+lat"``).
    * - decision unit
      - pass, 50 decisions of 50 at exactly ``T0 + 80``
    * - decision unit, latency controller, model store, register block
+     - pass, 50 decisions of 50 at exactly ``T0 + 80``
+   * - score accumulator
      - pass, 50 decisions of 50 at exactly ``T0 + 80``
 
 Not run yet

@@ -36,9 +36,11 @@ for unit in "$@"; do
   gate+=("$netlist" "dv/gate/ashl_${unit}_gate.sv")
 done
 
-# Checkers bound into a replaced unit are left out, since their probes are gone
+# Checkers bound into a replaced unit are left out, since their probes are gone. The C++
+# is compiled without optimization to shorten the build, because the cases run here are short.
 rm -f "$out/V$top"
 verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
-  -j 2 --build-jobs 2 --output-groups 4 -O1 -Mdir "$out" $rtl $sva "${gate[@]}" \
+  -j 2 --build-jobs 2 --output-groups 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+  -O1 -Mdir "$out" $rtl $sva "${gate[@]}" \
   dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv -f $tb_list \
   --top-module $top > "$out/build.log" 2>&1 || { tail -30 "$out/build.log"; echo "gate: testbench build failed"; exit 1; }

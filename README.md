@@ -151,8 +151,8 @@ fast.
 | formal proofs | every proof decided | 9 proofs pass, all full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer) in 21 s; the latency controller proof is undecided and not run | `make formal` |
 | random soak | every seed passes | 200 seeds (149 standalone, 49 cascade, 2 not drawn), 33,120 crossings, 73 redraws: 198 passed, 2 failed because the generator could not draw them (see known issues), none failed in simulation; 54 min at `JOBS=3` on the shared machine | `make soak` |
 | soak CI seeds | under 2 minutes | 6 seeds, 1,096 crossings, all passed in 97 s on the shared machine while `make soak` ran | `make soak-ci` |
-| control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 9 of 10 unit netlists (feature former and broadcast not run); `sum_sbe_o` and `sum_dbe_o` of the tree engine stayed X and are now reset in the RTL, which has not been through the check again | `make gate` |
-| `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, and with the decision unit, latency controller, model store and register block netlists together | `make gate` |
+| control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 11 unit netlists, the tree engine and the feature former among them; the broadcast and the cascade builds not run | `make gate` |
+| `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, with the score accumulator netlist, and with the decision unit, latency controller, model store and register block netlists together; the other units and the cascade testbench not run | `make gate` |
 | mutants | every one killed, at most two waived | 50 rows (25 control, 25 data): 45 killed, 3 proved equivalent (`make mutant-equiv`), 2 waived | `make mutants` |
 | mutants, top-level column | measured outside CI | 27 rows run: 25 killed by a top-level case, and none kills the waived M13 and M48; 3 rows equivalent; 20 rows not run (M26 to M45 except M30, and M55) | `dv/mutants/top.sh` |
 | CI time | about half an hour for the whole `.ci/run` on 8 cores | 23.8 min on 8 cores on a clean clone with an empty HOME: `make lint` and `make elab` 3.6 (6.8 CPU-min), `make test` 11.7 (87 CPU-min), `make coverage` 0.03, `make formal` 0.35, `make mutants` 8.3 (63 CPU-min). Not measured on 2 cores; the 158 CPU-min of the stages put it at no less than 79 min there | `.ci/run` (see known issues) |
@@ -168,7 +168,7 @@ These are not sign-off figures.
 | sorter | 137,038 | +1113.3 | `make synth-units` |
 | feature former | 314,592 | +479.2 | `make synth-units` |
 | broadcast to 24 engines | 351,952 | +1124.4 | `make synth-units` |
-| one tree engine | 53,412 | +1285.2 | `make synth-units` |
+| one tree engine | 53,530 | +1274.9 | `make synth-units` |
 | score accumulator, standalone | 13,084 | +1107.2 | `make synth-units` |
 | score accumulator, cascade | 19,714 | +1022.6 | `make synth-units` |
 | transform | 164,228 | +426.3 | `make synth-units` |
