@@ -489,9 +489,13 @@ Whole top
 ~~~~~~~~~
 
 The table gives the cells of both tops, stitched by ``make synth`` and
-``make synth TOP=ashl_bdt_cascade_top`` from the unit netlists above. The
-glue (top, core, engine sums and load decode of ``ashl_tree``, and the result
-words of the cascade build) maps to 5,571 cells in each top.
+``make synth TOP=ashl_bdt_cascade_top`` from an earlier set of unit
+netlists. The feature former netlist in that set is from before the
+look-ahead definition decode (304,203 cells), and the tree engine netlist
+from before the reset of its error flags. The stitch has not been run with
+the current netlists (see Not run yet). The glue (top, core, engine sums and
+load decode of ``ashl_tree``, and the result words of the cascade build)
+maps to 5,571 cells in each top.
 
 .. list-table::
    :header-rows: 1
@@ -557,8 +561,8 @@ words of the cascade build) maps to 5,571 cells in each top.
      - 2,399,772
      - 2,391,601
 
-Both tops have a worst setup slack of +588.2 ps between units and no
-negative path. The worst path is the same in both: the bank bit of the
+In that run both tops had a worst setup slack of +588.2 ps between units and no
+negative path. The worst path was the same in both: the bank bit of the
 crossing context leaves the sorter's output register (``sorted.ctx[9]``,
 92.2 ps after the clock) and takes the feature former path of the table
 above. It is better than the unit figure because the sorter drives the port
@@ -956,13 +960,46 @@ not been run (see Results above).
 The stitched tops are timed with a model of each unit's ports, so a path
 is never followed through a unit. Paths inside units come from the unit
 runs alone, and a unit is never timed with the constants that the top ties
-to it. The hold check of the stitched tops has not been read.
+to it.
 
-The unit netlists were made in one pass, two runs at a time, with the
-netlists of the broadcast and the feature former taking about an hour each
-on the shared machine. The feature former was synthesized again
-after its look-ahead definition decode went in (22.7 minutes, +479.2 ps from
-``add_shift_q`` to ``feature_o`` in one unit), but the stitched tops were timed
-with its earlier netlist, in which the worst path between units ran from the
+The stitched timing has not been run with the current RTL. The tops were
+last stitched with the feature former netlist from before its look-ahead
+definition decode, in which the worst path between units ran from the
 sorter into the feature former's definition select (+588.2 ps). That path no
-longer exists, and the stitched timing has not been run again.
+longer exists. A new pass of ``make synth`` was started from an empty
+``build/`` and did not finish in the time we had, on a machine that ran at a
+load of 25 to 35 with under 8 GB of memory free for most of the pass, so
+that ``make synth`` started a second unit run only now and then.
+
+The first attempt emptied every unit. ``syn/synth_top.sh`` exported the
+black-box settings of the glue (``SYN_UNIT_MODE=blackbox`` and the engine in
+``SYNTH_BLACKBOXES``), and the unit runs it started inherited them, so the
+receiver, sorter, feature former and broadcast came out as empty shells in
+seconds and their timing failed. The earlier stitch never met this, because
+it found every unit netlist up to date. The script now clears those
+settings before the unit runs.
+
+In the new pass the tree engine, score accumulator, receiver and monitor
+were synthesized (figures in the table of measured figures). The feature
+former netlist was taken from its run after the look-ahead decode, whose
+sources are identical to the current ones. The transform, whose Horner
+multiply is now split into two registered partial products, is taken from
+the run of that change once it ends, again with identical sources. The
+broadcast was still in synthesis, and the sorter, latency controller,
+decision unit, model store, register block and the cascade builds had not
+started.
+
+The identification registers added constants and types to ``ashl_pkg``,
+which every unit reads. No other unit uses them, so we kept the unit
+netlists made before that change and touched them after the merge, rather
+than synthesizing all of them again. The monitor netlist above
+predates the spy buffer fix and the register block has no netlist of the
+current RTL yet. Both are synthesized again by the next ``make synth``.
+
+``syn/synth_top.sh`` now also reports the hold check of the stitched top
+(``worst hold slack``, ``hold tns`` and the worst hold path). It is read at
+the slow corner only, since the unit models are written at that corner,
+and a unit model carries one clock-to-output delay for both checks. An
+output that goes through logic after its flop then looks slower than it is,
+which makes its hold figure optimistic.
+The check has not been read yet.

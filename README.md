@@ -177,8 +177,8 @@ These are not sign-off figures.
 | model store, standalone / cascade | 2,053 / 2,110 | +1052.5 / +1025.1 | `make synth-units` |
 | register block, standalone / cascade | 11,332 / 9,924 | +1361.8 / +1420.2 | `make synth-units` |
 | monitor, standalone / cascade | 34,852 / 27,854 | +947.3 / +925.3 | `make synth-units` |
-| `ashl_bdt_top`, stitched | 2,399,772 | +588.2 between units | `make synth` |
-| `ashl_bdt_cascade_top`, stitched | 2,391,601 | +588.2 between units | `make synth TOP=ashl_bdt_cascade_top` |
+| `ashl_bdt_top`, stitched, earlier feature former | 2,399,772 | +588.2 between units | `make synth` |
+| `ashl_bdt_cascade_top`, stitched, earlier feature former | 2,391,601 | +588.2 between units | `make synth TOP=ashl_bdt_cascade_top` |
 
 Layout goes piece by piece (`make pnr`, outside CI), because the whole
 block does not fit one run on the machine we share. Units under about
@@ -213,11 +213,14 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   latency controller and the monitor have not been laid out.
 - `make synth` times the stitched tops with a timing model per unit, so paths
   inside units come from the unit runs, and constants tied at the top are not
-  carried into the units. The hold check of the stitched tops has not been
-  read. The stitched timing used the feature former netlist from before its
-  look-ahead definition decode, and its worst path between units (+588.2 ps,
-  sorter into the feature former's definition select) no longer exists. It has
-  not been run again.
+  carried into the units. The stitched figures above used the feature former
+  netlist from before its look-ahead definition decode, and their worst path
+  between units (+588.2 ps, sorter into the feature former's definition
+  select) no longer exists. A new pass did not finish on the loaded machine,
+  so the stitched timing of the current RTL, and its hold check (now in the
+  script), have not been read. Its first attempt found that the script passed
+  the glue's black-box settings on to the unit runs and emptied every unit
+  that was not up to date. That is fixed.
 - The transform keeps a path below the fifth of the period (455 ps) that we
   leave for wires: the 20 x 18 bit multiply of a Horner step (`s_q` to
   `u_num.product_q`) has +426.3 ps after synthesis (`make synth-units`). It has
@@ -280,13 +283,14 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
 - The receiver's unit testbench checks against a reference written together
   with the unit. The top-level cases, whose model was written from the
   specification alone, check the receiver independently.
-- `make gate` found the tree engine's `sum_sbe_o` and `sum_dbe_o` at X after
-  reset, because they had no reset (`ashl_tree` read them only under
-  `sum_valid`, so no X reached the top). They are now reset in the RTL, and the
-  engine netlist has not been through the check again. The feature former and
-  broadcast netlists have not been through the gate-level checks, and only the
-  decision unit, latency controller, model store and register block have run
-  the `smoke` case as netlists.
+- The broadcast netlist and the cascade builds of the score accumulator,
+  model store, register block and monitor have not been through the reset
+  check of `make gate`. Only the decision unit, latency controller, model
+  store, register block and score accumulator have run the `smoke` case as
+  netlists, and the cascade testbench has not been built with netlists. A
+  build of the top with the tree engine netlist was stopped because it left
+  the machine without free memory. The tree engine passes the reset check
+  since its class-sum error flags were given a reset.
 - Mutants M13 and M48 are waived (reasons in `dv/mutants/waived.tsv`). M48
   sets the broadcast's file copy bit to 1 in reset, where `ffile.valid` is low,
   and every reader of the bit qualifies it with `ffile.valid`. An eqy proof over
