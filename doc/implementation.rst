@@ -344,8 +344,10 @@ RTL with the look-ahead definition decode, run alone after the others. The
 tree engine row is the RTL with the reset class-sum error flags, synthesized
 again while the machine ran at a load of about 30, which explains its
 longer time. The receiver, monitor and standalone score accumulator were
-synthesized again in the same pass and gave the figures below to the cell
-and the tenth of a picosecond.
+synthesized again in the same pass and gave the same cells, area and slack
+as their rows below, in 27.1, 16.9 and 5.5 minutes. The transform row is
+the run of its split Horner multiply, made with the same script in the
+branch of that change while our pass ran, from sources identical to ours.
 
 .. list-table::
    :header-rows: 1
@@ -391,10 +393,10 @@ and the tenth of a picosecond.
      - +1022.6
      - 4.1
    * - transform
-     - 164,228
-     - 21,822
-     - +426.3
-     - 41.9
+     - 171,747
+     - 22,467
+     - +626.0
+     - 47.1
    * - decision unit
      - 6,452
      - 917
@@ -443,10 +445,16 @@ Short paths
 ~~~~~~~~~~~
 
 A unit with less than a fifth of the period (455 ps) of slack should be
-pipelined before layout, because wires will take most of that margin. The
-transform is below it. The two feature former rows are from the run before
-the look-ahead definition decode, which removed the first path, and the
-second run of the feature former (+479.2 ps) is above the margin.
+pipelined before layout, because wires will take most of that margin. No
+unit is below it now. The table keeps the three paths that were. The two
+feature former rows are from the run before the look-ahead definition
+decode, which removed the first path, and the second run of the feature
+former (+479.2 ps) is above the margin. The transform row is from before
+the Horner multiply was split into two registered 20 x 9 partial products.
+After the split the worst register to register path of the transform is the
+join of the two parts (``part_high_q`` to ``p_o`` in
+``g_lane[0].u_lane.g_step[5].u_num``, +653.2 ps), and the worst of the unit
+runs from the port ``score.score`` to ``offset_q`` (+626.0 ps).
 
 .. list-table::
    :header-rows: 1
@@ -574,8 +582,10 @@ and +935.0 ps (cascade), from ``rst_ni`` through the datapath reset gate to
 the unit reset inputs. That gate drives every unit and will be buffered
 in layout.
 
-Inside the units the worst path is the transform multiply (+426.3 ps), so
-the worst of the whole standalone or cascade top is that path.
+Inside the units the worst path was then the transform multiply
+(+426.3 ps), so the worst of the whole standalone or cascade top was that
+path. In the unit figures of the table above, the worst path is now the
+feature former's (+479.2 ps).
 
 
 Layout
@@ -983,8 +993,8 @@ In the new pass the tree engine, score accumulator, receiver and monitor
 were synthesized (figures in the table of measured figures). The feature
 former netlist was taken from its run after the look-ahead decode, whose
 sources are identical to the current ones. The transform, whose Horner
-multiply is now split into two registered partial products, is taken from
-the run of that change once it ends, again with identical sources. The
+multiply is now split into two registered partial products, was taken from
+the run of that change, again with identical sources. The
 broadcast was still in synthesis, and the sorter, latency controller,
 decision unit, model store, register block and the cascade builds had not
 started.

@@ -171,7 +171,7 @@ These are not sign-off figures.
 | one tree engine | 53,530 | +1274.9 | `make synth-units` |
 | score accumulator, standalone | 13,084 | +1107.2 | `make synth-units` |
 | score accumulator, cascade | 19,714 | +1022.6 | `make synth-units` |
-| transform | 164,228 | +426.3 | `make synth-units` |
+| transform | 171,747 | +626.0 | `make synth-units` |
 | decision unit | 6,452 | +1130.2 | `make synth-units` |
 | latency controller | 18,641 | +1253.3 | `make synth-units` |
 | model store, standalone / cascade | 2,053 / 2,110 | +1052.5 / +1025.1 | `make synth-units` |
@@ -221,10 +221,6 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   script), have not been read. Its first attempt found that the script passed
   the glue's black-box settings on to the unit runs and emptied every unit
   that was not up to date. That is fixed.
-- The transform keeps a path below the fifth of the period (455 ps) that we
-  leave for wires: the 20 x 18 bit multiply of a Horner step (`s_q` to
-  `u_num.product_q`) has +426.3 ps after synthesis (`make synth-units`). It has
-  not been pipelined.
 - CI has not been run held to 2 cores. On 8 cores the stages took 23.8
   minutes and 158 CPU-minutes, so a 2-core machine needs at least 79 minutes,
   inside its limit of 120 but not by much. The 8-core figure comes from one
