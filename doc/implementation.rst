@@ -347,7 +347,8 @@ longer time. The receiver, monitor and standalone score accumulator were
 synthesized again in the same pass and gave the same cells, area and slack
 as their rows below, in 27.1, 16.9 and 5.5 minutes. The transform row is
 the run of its split Horner multiply, made with the same script in the
-branch of that change while our pass ran, from sources identical to ours.
+branch of that change while our pass ran, from the same sources apart from
+the identification constants in ``ashl_pkg`` (see Not run yet).
 
 .. list-table::
    :header-rows: 1
@@ -994,7 +995,7 @@ were synthesized (figures in the table of measured figures). The feature
 former netlist was taken from its run after the look-ahead decode, whose
 sources are identical to the current ones. The transform, whose Horner
 multiply is now split into two registered partial products, was taken from
-the run of that change, again with identical sources. The
+the run of that change, whose sources differ from ours only in ``ashl_pkg``. The
 broadcast was still in synthesis, and the sorter, latency controller,
 decision unit, model store, register block and the cascade builds had not
 started.
