@@ -216,8 +216,11 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   carried into the units. The stitched figures above used the feature former
   netlist from before its look-ahead definition decode, and their worst path
   between units (+588.2 ps, sorter into the feature former's definition
-  select) no longer exists. A new pass did not finish on the loaded machine,
-  so the stitched timing of the current RTL, and its hold check (now in the
+  select) no longer exists. They also used the transform netlist from before
+  the Horner multiply was split into two registered partial products, which
+  moved the transform's worst path from +426.3 ps to +626.0 ps (`make
+  synth-units`). A new pass did not finish on the loaded machine, so the
+  stitched timing of the current RTL, and its hold check (now in the
   script), have not been read. Its first attempt found that the script passed
   the glue's black-box settings on to the unit runs and emptied every unit
   that was not up to date. That is fixed.
