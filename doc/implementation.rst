@@ -999,6 +999,16 @@ cascade case of plain pair operation.
      - pass, 50 decisions of 50 at exactly ``T0 + 80``
    * - score accumulator
      - pass, 50 decisions of 50 at exactly ``T0 + 80``
+   * - tree engine
+     - not built, Verilator ran out of memory
+
+The build with the tree engine netlist, whose 24 instances are each
+flattened into plain logic, grew to 9.2 GB in Verilator before the C++ was
+written and was stopped by the kernel when the shared machine ran out of
+memory. It needs a machine with more memory to spare, or a netlist that
+keeps the cells as instances. The receiver, sorter, transform, monitor,
+feature former and broadcast netlists have not been built into the top, and
+the cascade testbench has not been built with any netlist.
 
 Not run yet
 -----------

@@ -279,8 +279,8 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   check of `make gate`. Only the decision unit, latency controller, model
   store, register block and score accumulator have run the `smoke` case as
   netlists, and the cascade testbench has not been built with netlists. A
-  build of the top with the tree engine netlist was stopped because it left
-  the machine without free memory. The tree engine passes the reset check
+  build of the top with the tree engine netlist grew to 9.2 GB in Verilator
+  and was killed when the machine ran out of memory. The tree engine passes the reset check
   since its class-sum error flags were given a reset.
 - Mutants M13 and M48 are waived (reasons in `dv/mutants/waived.tsv`). M48
   sets the broadcast's file copy bit to 1 in reset, where `ffile.valid` is low,
