@@ -169,7 +169,8 @@ ashl_tree_engine syn/tree/engine.f``).
 
 Flip-flops went from 12,547 to 5,253 in this run. The flat synthesis of
 ``make synth-units`` gives 88,360 cells before, of which about 10,000 are
-buffers that the mapping inserts for fan-out, and 53,412 after. The flat
+buffers that the mapping inserts for fan-out, and 53,412 after (53,530 once
+the class-sum error flags were given a reset). The flat
 count moves by a few thousand cells with the mapping alone. An earlier form
 of the final RTL, with the feature file written through a variable copy
 index, mapped to 49,343 cells, but it made elaboration of the whole block
@@ -383,7 +384,13 @@ clock and no wires. The unit figures are measured by ``make synth-units`` on
 the unit module alone, with every port given a fifth of the period on the far
 side, and the synthesis time is the wall time of the two yosys steps on the
 shared machine with two runs side by side. The feature former row is the
-RTL with the look-ahead definition decode, run alone after the others.
+RTL with the look-ahead definition decode, run alone after the others. The
+tree engine row is the RTL with the reset class-sum error flags, synthesized
+again while the machine ran at a load of about 30, which explains its
+longer time. The receiver, monitor and standalone score accumulator were
+synthesized again in the same pass and gave the same cells, area and slack
+as their rows below, in 27.1, 16.9 and 5.5 minutes. The transform row is
+the run after its Horner multiply was split (see Transform above).
 
 .. list-table::
    :header-rows: 1
@@ -414,10 +421,10 @@ RTL with the look-ahead definition decode, run alone after the others.
      - +1124.4
      - 59.8
    * - one tree engine
-     - 53,412
-     - 12,677
-     - +1285.2
-     - 3.3
+     - 53,530
+     - 12,822
+     - +1274.9
+     - 10.7
    * - score accumulator, standalone
      - 13,084
      - 1,920
@@ -529,9 +536,13 @@ Whole top
 ~~~~~~~~~
 
 The table gives the cells of both tops, stitched by ``make synth`` and
-``make synth TOP=ashl_bdt_cascade_top`` from the unit netlists above. The
-glue (top, core, engine sums and load decode of ``ashl_tree``, and the result
-words of the cascade build) maps to 5,571 cells in each top.
+``make synth TOP=ashl_bdt_cascade_top`` from an earlier set of unit
+netlists. The feature former netlist in that set is from before the
+look-ahead definition decode (304,203 cells), and the tree engine netlist
+from before the reset of its error flags. The stitch has not been run with
+the current netlists (see Not run yet). The glue (top, core, engine sums and
+load decode of ``ashl_tree``, and the result words of the cascade build)
+maps to 5,571 cells in each top.
 
 .. list-table::
    :header-rows: 1
@@ -597,8 +608,8 @@ words of the cascade build) maps to 5,571 cells in each top.
      - 2,399,772
      - 2,391,601
 
-Both tops have a worst setup slack of +588.2 ps between units and no
-negative path. The worst path is the same in both: the bank bit of the
+In that run both tops had a worst setup slack of +588.2 ps between units and no
+negative path. The worst path was the same in both: the bank bit of the
 crossing context leaves the sorter's output register (``sorted.ctx[9]``,
 92.2 ps after the clock) and takes the feature former path of the table
 above. It is better than the unit figure because the sorter drives the port
@@ -840,8 +851,14 @@ its flat-port shell, with every interface signal turned into a plain port
 for Icarus and once flattened into plain logic from the cell functions of the
 liberty files for Verilator. A wrapper in ``dv/gate`` takes the unit's name
 and interface ports back and instantiates the netlist, so it can replace the
-RTL file in any file list. The target looks for the netlists under ``build/``
-and takes another folder with ``NETLISTS=<folder>``. A missing netlist fails
+RTL file in any file list. The cascade builds of the score accumulator, model
+store, register block and monitor have wrappers of their own
+(``ashl_<unit>_casc_gate.sv``, netlist module ``<unit>_casc_netlist``). Every
+wrapper stops elaboration when the ``CASCADE`` parameter of the top does not
+match its netlist, so a standalone netlist can never stand in for a cascade
+one. The target looks for the netlists under ``build/`` and takes another
+folder with ``NETLISTS=<folder>``. ``UNITS`` picks the units of the reset
+check (a cascade build is named ``<unit>_casc``). A missing netlist fails
 the target, and so does a netlist without the unit module, as the shells of
 an older ``make synth-units`` give.
 
@@ -899,7 +916,7 @@ known at once).
      - ``rst_ni``, ``dp_rst_ni``
      - ``sum_valid_o``, ``sum_sbe_o``, ``sum_dbe_o``
      - 3 of 3
-     - fail, ``sum_sbe_o`` and ``sum_dbe_o`` are X in every cycle from 0 to 39
+     - pass
    * - link receiver (``ashl_rx``)
      - ``dp_rst_ni``
      - ``csr.lane_crc``, ``csr.lane_length``, ``csr.lane_timing``, ``csr.lane_xid``, ``csr.marker_error``, ``csr.lock_lost``, ``csr.seq_locked_evt``, ``csr.seq_locked``, ``csr.lane_locked``, ``bank.seq_locked``, ``bank.slot_start``, ``seq.t0``, ``seq.locked``, ``seq.slot_start``, ``obj.valid``, ``obj.sof``, ``obj.eof``
@@ -915,6 +932,16 @@ known at once).
      - ``sorted.valid``
      - 1 of 1
      - pass
+   * - feature former (``ashl_feat``)
+     - ``rst_ni``, ``dp_rst_ni``
+     - ``feat.valid``
+     - 1 of 1
+     - pass
+   * - feature broadcast (``ashl_bcast``)
+     - ``dp_rst_ni``
+     - ``ffile.valid``, ``ffile.beat``, ``ffile.copy``, ``ffile.wr``
+     - not run
+     - not run
 
 Data outputs are not checked. Two of them stay X after reset in the netlists,
 and the RTL has no reset on them either. ``rel.candidate`` of the latency controller is a data
@@ -924,17 +951,24 @@ which the specification leaves unreset. The trigger bits of the decision unit
 (``dec.trig``, ``dec.accept``, ``dec.candidate``) were known in every cycle of
 a first run that counted them as control outputs.
 
-The tree engine fails. ``sum_sbe_o`` and ``sum_dbe_o`` are flip-flops without
-reset that load only together with ``sum_valid_o``, so they stay X until the
-engine sums its first crossing. The RTL has the same registers, and
-``ashl_tree`` reads both flags only under ``sum_valid``, so the X does not
-reach the top outputs. They are error flags, so the check stays as it is and
-the failure is listed as a known issue.
+The rows of the tree engine and the feature former are from the netlists of
+the current RTL. The others are from the earlier netlists of ``make
+synth-units``, and the register block and monitor rows predate the
+identification registers and the spy buffer fix. The tree engine first
+failed here, because ``sum_sbe_o`` and ``sum_dbe_o`` were flip-flops without
+reset that stayed X until the engine summed its first crossing. Both flags
+are now reset in the RTL, and the new netlist (53,530 cells) passes, with all
+three outputs X before the first edge.
 
-The feature former and the feature broadcast are not in the check. They have
-over 300,000 cells each, and we did not simulate them in Icarus for lack of
-time. The cascade variants of the score accumulator, model store, register
-block and monitor are not checked either.
+The feature former check took 37 minutes on the loaded machine: 22 minutes
+for ``dv/gate/prep.sh`` to write and flatten the 314,592 cells, and about 15
+minutes in Icarus. Of its unit outputs, only ``feat.valid`` has a reset in
+the RTL. ``feat.beat`` and the features are data that the broadcast reads
+only under ``feat.valid``, so they are not control outputs here. The
+broadcast has not been through the check, because its netlist was still
+being synthesized when we stopped. Its control outputs are the entry
+controls that the engines write their files with. The cascade builds are in
+the default ``UNITS`` list but have not been run either.
 
 Smoke case with netlists in the top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -944,9 +978,15 @@ testbench with a group of unit netlists in place of their RTL and run the
 ``smoke`` case on it (``dv/gate/tb_build.sh``). The checkers that bind into a
 replaced unit are left out, since the signals they probe no longer exist. The
 testbench starts every register at a random value, as ``make test`` does, not
-at X. A build took 24 to 26 minutes on the shared machine, which is why the groups
-are few. ``SMOKE="<group> ..."`` picks other groups, with the
-units of a group joined by ``+`` (``SMOKE="dec+lat"``).
+at X. A build took 24 to 26 minutes on the shared machine with the C++ at
+``-Os``, and close to an hour when the machine ran at a load of about 30, which is
+why the groups are few. The score accumulator build (four output groups,
+``-Os``) took 55 minutes that way and its ``smoke`` run 40 seconds. The C++ is
+now compiled at ``-O0`` to shorten the build.
+``SMOKE="<group> ..."`` picks other groups, with the units of a group joined
+by ``+`` (``SMOKE="dec+lat"``). ``CASC_SMOKE`` does the same in the cascade
+testbench, which runs ``casc_pair_random`` (``CASC_CASE``), the shortest
+cascade case of plain pair operation.
 
 .. list-table::
    :header-rows: 1
@@ -957,6 +997,18 @@ units of a group joined by ``+`` (``SMOKE="dec+lat"``).
      - pass, 50 decisions of 50 at exactly ``T0 + 80``
    * - decision unit, latency controller, model store, register block
      - pass, 50 decisions of 50 at exactly ``T0 + 80``
+   * - score accumulator
+     - pass, 50 decisions of 50 at exactly ``T0 + 80``
+   * - tree engine
+     - not built, Verilator ran out of memory
+
+The build with the tree engine netlist, whose 24 instances are each
+flattened into plain logic, grew to 9.2 GB in Verilator before the C++ was
+written and was stopped by the kernel when the shared machine ran out of
+memory. It needs a machine with more memory to spare, or a netlist that
+keeps the cells as instances. The receiver, sorter, transform, monitor,
+feature former and broadcast netlists have not been built into the top, and
+the cascade testbench has not been built with any netlist.
 
 Not run yet
 -----------
@@ -968,13 +1020,46 @@ not been run (see Results above).
 The stitched tops are timed with a model of each unit's ports, so a path
 is never followed through a unit. Paths inside units come from the unit
 runs alone, and a unit is never timed with the constants that the top ties
-to it. The hold check of the stitched tops has not been read.
+to it.
 
-The unit netlists were made in one pass, two runs at a time, with the
-netlists of the broadcast and the feature former taking about an hour each
-on the shared machine. The feature former was synthesized again
-after its look-ahead definition decode went in (22.7 minutes, +479.2 ps from
-``add_shift_q`` to ``feature_o`` in one unit), but the stitched tops were timed
-with its earlier netlist, in which the worst path between units ran from the
+The stitched timing has not been run with the current RTL. The tops were
+last stitched with the feature former netlist from before its look-ahead
+definition decode, in which the worst path between units ran from the
 sorter into the feature former's definition select (+588.2 ps). That path no
-longer exists, and the stitched timing has not been run again.
+longer exists. A new pass of ``make synth`` was started from an empty
+``build/`` and did not finish in the time we had, on a machine that ran at a
+load of 25 to 35 with under 8 GB of memory free for most of the pass, so
+that ``make synth`` started a second unit run only now and then.
+
+The first attempt emptied every unit. ``syn/synth_top.sh`` exported the
+black-box settings of the glue (``SYN_UNIT_MODE=blackbox`` and the engine in
+``SYNTH_BLACKBOXES``), and the unit runs it started inherited them, so the
+receiver, sorter, feature former and broadcast came out as empty shells in
+seconds and their timing failed. The earlier stitch never met this, because
+it found every unit netlist up to date. The script now clears those
+settings before the unit runs.
+
+In the new pass the tree engine, score accumulator, receiver and monitor
+were synthesized (figures in the table of measured figures). The feature
+former netlist was taken from its run after the look-ahead decode, whose
+sources are identical to the current ones. The transform, whose Horner
+multiply is now split into two registered partial products, was taken from
+the run of that change, whose sources differ from ours only in ``ashl_pkg``. The
+broadcast was still in synthesis, and the sorter, latency controller,
+decision unit, model store, register block and the cascade builds had not
+started.
+
+The identification registers added constants and types to ``ashl_pkg``,
+which every unit reads. No other unit uses them, so we kept the unit
+netlists made before that change and touched them after the merge, rather
+than synthesizing all of them again. The monitor netlist above
+predates the spy buffer fix and the register block has no netlist of the
+current RTL yet. Both are synthesized again by the next ``make synth``.
+
+``syn/synth_top.sh`` now also reports the hold check of the stitched top
+(``worst hold slack``, ``hold tns`` and the worst hold path). It is read at
+the slow corner only, since the unit models are written at that corner,
+and a unit model carries one clock-to-output delay for both checks. An
+output that goes through logic after its flop then looks slower than it is,
+which makes its hold figure optimistic.
+The check has not been read yet.

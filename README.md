@@ -195,10 +195,10 @@ The case's files and `sim.log` are written to `build/cases/smoke`.
 | RTL line and branch coverage | at least 90% each | 99.4% of lines (2288 of 2302), 97.9% of branches (697 of 712), merged over the 11 unit benches and 62 top-level cases | `make coverage` |
 | functional cover points | every bin hit or listed | 378 of 383 bins hit, the 5 `MISSING` bins listed as misses with their reason | `make coverage` |
 | formal proofs | every proof decided | 9 proofs pass, all full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer) in 21 s; the latency controller proof is undecided and not run | `make formal` |
-| random soak | every seed passes | 70 of the 200 seeds (64 standalone, 6 cascade, among them the six of `make soak-ci`), 12,546 crossings, 20 redraws: all 70 passed. The run was stopped after 62 min on the heavily loaded shared machine (standalone seeds at `JOBS=3`, cascade seeds at `JOBS=2`), with five seeds cut in simulation and the rest not run. Commit 34cb953 | `make soak` (its `dv/tb/run_soak.sh`, standalone and cascade seeds as two runs) |
+| random soak | every seed passes | 70 of the 200 seeds (64 standalone, 6 cascade, among them the six of `make soak-ci`), 12,546 crossings, 20 redraws: all 70 passed. The run was stopped after 62 min on the heavily loaded shared machine (standalone seeds at `JOBS=3`, cascade seeds at `JOBS=2`), with five seeds cut in simulation and the rest not run. Commit 34cb953. An earlier run of all 200 seeds, before the spy buffer, rate counter, menu commit and identification changes, drew 198 and passed all 198 (33,120 crossings) | `make soak` (its `dv/tb/run_soak.sh`, standalone and cascade seeds as two runs) |
 | soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, all passed, in 7.9 min at `JOBS=2` on the shared machine at a load of about 25 while the soak ran, so the target was not met in this measurement. Commit 34cb953 | `make soak-ci` |
-| control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 9 of 10 unit netlists (feature former and broadcast not run); `sum_sbe_o` and `sum_dbe_o` of the tree engine stayed X and are now reset in the RTL, which has not been through the check again | `make gate` |
-| `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, and with the decision unit, latency controller, model store and register block netlists together | `make gate` |
+| control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 11 unit netlists, the tree engine and the feature former among them; the broadcast and the cascade builds not run | `make gate` |
+| `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, with the score accumulator netlist, and with the decision unit, latency controller, model store and register block netlists together; the other units and the cascade testbench not run | `make gate` |
 | mutants | every one killed, at most two waived | 50 rows (25 control, 25 data): 45 killed, 3 proved equivalent (`make mutant-equiv`), 2 waived | `make mutants` |
 | mutants, top-level column | measured outside CI | 27 rows run: 25 killed by a top-level case, and none kills the waived M13 and M48; 3 rows equivalent; 20 rows not run (M26 to M45 except M30, and M55) | `dv/mutants/top.sh` |
 | CI time | about half an hour for the whole `.ci/run` on 8 cores | 23.8 min on 8 cores on a clean clone with an empty HOME: `make lint` and `make elab` 3.6 (6.8 CPU-min), `make test` 11.7 (87 CPU-min), `make coverage` 0.03, `make formal` 0.35, `make mutants` 8.3 (63 CPU-min). Not measured on 2 cores; the 158 CPU-min of the stages put it at no less than 79 min there | `.ci/run` (see known issues) |
@@ -214,7 +214,7 @@ These are not sign-off figures.
 | sorter | 137,038 | +1113.3 | `make synth-units` |
 | feature former | 314,592 | +479.2 | `make synth-units` |
 | broadcast to 24 engines | 351,952 | +1124.4 | `make synth-units` |
-| one tree engine | 53,412 | +1285.2 | `make synth-units` |
+| one tree engine | 53,530 | +1274.9 | `make synth-units` |
 | score accumulator, standalone | 13,084 | +1107.2 | `make synth-units` |
 | score accumulator, cascade | 19,714 | +1022.6 | `make synth-units` |
 | transform | 171,747 | +626.0 | `make synth-units` |
@@ -223,8 +223,8 @@ These are not sign-off figures.
 | model store, standalone / cascade | 2,053 / 2,110 | +1052.5 / +1025.1 | `make synth-units` |
 | register block, standalone / cascade | 11,332 / 9,924 | +1361.8 / +1420.2 | `make synth-units` |
 | monitor, standalone / cascade | 34,852 / 27,854 | +947.3 / +925.3 | `make synth-units` |
-| `ashl_bdt_top`, stitched | 2,399,772 | +588.2 between units | `make synth` |
-| `ashl_bdt_cascade_top`, stitched | 2,391,601 | +588.2 between units | `make synth TOP=ashl_bdt_cascade_top` |
+| `ashl_bdt_top`, stitched, earlier feature former | 2,399,772 | +588.2 between units | `make synth` |
+| `ashl_bdt_cascade_top`, stitched, earlier feature former | 2,391,601 | +588.2 between units | `make synth TOP=ashl_bdt_cascade_top` |
 
 Layout goes piece by piece (`make pnr`, outside CI), because the whole
 block does not fit one run on the machine we share. Units under about
@@ -259,14 +259,17 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   latency controller and the monitor have not been laid out.
 - `make synth` times the stitched tops with a timing model per unit, so paths
   inside units come from the unit runs, and constants tied at the top are not
-  carried into the units. The hold check of the stitched tops has not been
-  read. The stitched timing used the feature former netlist from before its
-  look-ahead definition decode, and its worst path between units (+588.2 ps,
-  sorter into the feature former's definition select) no longer exists. It
-  also used the transform netlist from before the Horner multiply was split
-  into two registered partial products, which moved the transform's worst
-  path from +426.3 ps to +626.0 ps (`make synth-units`). It has not been run
-  again.
+  carried into the units. The stitched figures above used the feature former
+  netlist from before its look-ahead definition decode, and their worst path
+  between units (+588.2 ps, sorter into the feature former's definition
+  select) no longer exists. They also used the transform netlist from before
+  the Horner multiply was split into two registered partial products, which
+  moved the transform's worst path from +426.3 ps to +626.0 ps (`make
+  synth-units`). A new pass did not finish on the loaded machine, so the
+  stitched timing of the current RTL, and its hold check (now in the
+  script), have not been read. Its first attempt found that the script passed
+  the glue's black-box settings on to the unit runs and emptied every unit
+  that was not up to date. That is fixed.
 - CI has not been run held to 2 cores. On 8 cores the stages took 23.8
   minutes and 158 CPU-minutes, so a 2-core machine needs at least 79 minutes,
   inside its limit of 120 but not by much. The 8-core figure comes from one
@@ -313,13 +316,14 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
 - The receiver's unit testbench checks against a reference written together
   with the unit. The top-level cases, whose model was written from the
   specification alone, check the receiver independently.
-- `make gate` found the tree engine's `sum_sbe_o` and `sum_dbe_o` at X after
-  reset, because they had no reset (`ashl_tree` read them only under
-  `sum_valid`, so no X reached the top). They are now reset in the RTL, and the
-  engine netlist has not been through the check again. The feature former and
-  broadcast netlists have not been through the gate-level checks, and only the
-  decision unit, latency controller, model store and register block have run
-  the `smoke` case as netlists.
+- The broadcast netlist and the cascade builds of the score accumulator,
+  model store, register block and monitor have not been through the reset
+  check of `make gate`. Only the decision unit, latency controller, model
+  store, register block and score accumulator have run the `smoke` case as
+  netlists, and the cascade testbench has not been built with netlists. A
+  build of the top with the tree engine netlist grew to 9.2 GB in Verilator
+  and was killed when the machine ran out of memory. The tree engine passes the reset check
+  since its class-sum error flags were given a reset.
 - Mutants M13 and M48 are waived (reasons in `dv/mutants/waived.tsv`). M48
   sets the broadcast's file copy bit to 1 in reset, where `ffile.valid` is low,
   and every reader of the bit qualifies it with `ffile.valid`. An eqy proof over
