@@ -154,7 +154,7 @@ fast.
 | control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 9 of 10 unit netlists (feature former and broadcast not run); `sum_sbe_o` and `sum_dbe_o` of the tree engine stayed X and are now reset in the RTL, which has not been through the check again | `make gate` |
 | `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, and with the decision unit, latency controller, model store and register block netlists together | `make gate` |
 | mutants | every one killed, at most two waived | 50 rows (25 control, 25 data): 45 killed, 3 proved equivalent (`make mutant-equiv`), 2 waived | `make mutants` |
-| mutants, top-level column | measured outside CI | 27 rows run: 25 killed by a top-level case, and none kills the waived M13 and M48; 3 rows equivalent; 20 rows not run (M26 to M45 except M30, and M55) | `dv/mutants/top.sh` |
+| mutants, top-level column | measured outside CI | 38 rows run: 36 killed by a top-level case, and none kills the waived M13 and M48; 3 rows equivalent; 9 rows not run (M29, M33, M34, M37, M38, and the cascade rows M42 to M45) | `dv/mutants/top.sh` |
 | CI time | about half an hour for the whole `.ci/run` on 8 cores | 23.8 min on 8 cores on a clean clone with an empty HOME: `make lint` and `make elab` 3.6 (6.8 CPU-min), `make test` 11.7 (87 CPU-min), `make coverage` 0.03, `make formal` 0.35, `make mutants` 8.3 (63 CPU-min). Not measured on 2 cores; the 158 CPU-min of the stages put it at no less than 79 min there | `.ci/run` (see known issues) |
 
 Worst setup slack of every unit alone after synthesis, at the slow corner
@@ -293,8 +293,17 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   the broadcast and one engine was stopped by the 30-minute limit of
   `dv/mutants/equiv.sh` while still partitioning.
 - The `top` column of `dv/mutants/mutants.tsv` is measured outside CI by
-  `dv/mutants/top.sh` and is not complete. The rows marked `-` (M26 to M45
-  except M30, and M55) have not been run against the top-level cases, among
-  them the four cascade rows M42 to M45, which need a build of the cascade
-  testbench. Of the rows measured, only the waived M13 and M48 are caught by
-  no top-level case.
+  `dv/mutants/top.sh` and is not complete. Every row run on the standalone
+  testbench is killed by a top-level case, except the waived M13 and M48,
+  which no case catches. Their reasons in `dv/mutants/waived.tsv` say why no
+  port shows them. Rows M29, M33, M34 and M37 were not run, for lack of time.
+  M38 was stopped after six playback cases had passed, before it reached the
+  spy cases, and stays open. The four cascade rows M42 to M45 have not been
+  run, because the unmutated cascade build, one object for each of its 295
+  generated files, had compiled about 30 files in 22 minutes on the shared
+  machine and was stopped to leave the cores to the standalone rows.
+- M29 is one of the rows not run at the top level, and we expect no
+  top-level case to catch it. It sets bits 45:32 of the load word of every
+  32-bit model item to one. Every unit that stores a 32-bit item keeps only
+  bits 31:0, with check bits computed from those bits, so the fault never
+  reaches a port. This was read from the RTL and has not been proved.
