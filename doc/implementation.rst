@@ -471,10 +471,10 @@ the run after its Horner multiply was split (see Transform above).
      - +1420.2
      - 1.8
    * - monitor, standalone
-     - 34,852
-     - 13,620
-     - +947.3
-     - 4.6
+     - 33,252
+     - 
+     - +792.7
+     - 
    * - monitor, cascade
      - 27,854
      - 12,651
@@ -526,11 +526,13 @@ split, and the transform now has +626.0 ps (see Transform above).
 
 The first feature former path starts at the sorter's output register, so the
 sorter's clock-to-output delay comes on top of it in the block. The monitor
-is well clear. Its worst path runs from the register request data to the
-interval register of the rate counters (+947.3 ps), and its worst register
-to register path is the playback CRC rewrite into the lane output register
-(+1174.7 ps), so neither the select fan-out nor the per-lane CRC of the
-injector needs a stage.
+is well clear. After the rate counters began to count the release in the
+first cycle of a soft reset, its worst path runs from ``dp_rst_ni`` through
+the end-of-interval compare to ``csr.rate_done`` (+792.7 ps), and its worst
+register to register path has +1274.5 ps, so neither the select fan-out nor
+the per-lane CRC of the injector needs a stage. That run predates the spy
+buffer fix, and the area and synthesis time of the standalone row were not
+read from it. The cascade row predates both fixes.
 
 Whole top
 ~~~~~~~~~

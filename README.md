@@ -201,7 +201,7 @@ The case's files and `sim.log` are written to `build/cases/smoke`.
 | `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, with the score accumulator netlist, and with the decision unit, latency controller, model store and register block netlists together; the other units and the cascade testbench not run | `make gate` |
 | mutants | every one killed, at most two waived | 50 rows (25 control, 25 data): 45 killed, 3 proved equivalent (`make mutant-equiv`), 2 waived | `make mutants` |
 | mutants, top-level column | measured outside CI | 38 rows run: 36 killed by a top-level case, and none kills the waived M13 and M48; 3 rows equivalent; 9 rows not run (M29, M33, M34, M37, M38, and the cascade rows M42 to M45) | `dv/mutants/top.sh` |
-| CI time | about half an hour for the whole `.ci/run` on 8 cores | 23.8 min on 8 cores on a clean clone with an empty HOME: `make lint` and `make elab` 3.6 (6.8 CPU-min), `make test` 11.7 (87 CPU-min), `make coverage` 0.03, `make formal` 0.35, `make mutants` 8.3 (63 CPU-min). Not measured on 2 cores; the 158 CPU-min of the stages put it at no less than 79 min there | `.ci/run` (see known issues) |
+| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 23.8 min on 8 cores on a clean clone with an empty HOME: `make lint` and `make elab` 3.6 (6.8 CPU-min), `make test` 11.7 (87 CPU-min), `make coverage` 0.03, `make formal` 0.35, `make mutants` 8.3 (63 CPU-min). Held to 2 cores: 84.8 min (lint and elab 5.8, test 42.3, coverage 0.04, formal 0.4, mutants 36.2; 150 CPU-min) | `.ci/run` (see known issues) |
 
 Worst setup slack of every unit alone after synthesis, at the slow corner
 (WC) and 2273 ps, without wires and with every port given a fifth of the
@@ -222,7 +222,7 @@ These are not sign-off figures.
 | latency controller | 18,641 | +1253.3 | `make synth-units` |
 | model store, standalone / cascade | 2,053 / 2,110 | +1052.5 / +1025.1 | `make synth-units` |
 | register block, standalone / cascade | 11,332 / 9,924 | +1361.8 / +1420.2 | `make synth-units` |
-| monitor, standalone / cascade | 34,852 / 27,854 | +947.3 / +925.3 | `make synth-units` |
+| monitor, standalone / cascade | 33,252 / 27,854 | +792.7 / +925.3 (the cascade figure predates the rate counter fix, and both predate the spy buffer fix) | `make synth-units` |
 | `ashl_bdt_top`, stitched, earlier feature former | 2,399,772 | +588.2 between units | `make synth` |
 | `ashl_bdt_cascade_top`, stitched, earlier feature former | 2,391,601 | +588.2 between units | `make synth TOP=ashl_bdt_cascade_top` |
 
@@ -270,15 +270,13 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   script), have not been read. Its first attempt found that the script passed
   the glue's black-box settings on to the unit runs and emptied every unit
   that was not up to date. That is fixed.
-- CI has not been run held to 2 cores. On 8 cores the stages took 23.8
-  minutes and 158 CPU-minutes, so a 2-core machine needs at least 79 minutes,
-  inside its limit of 120 but not by much. The 8-core figure comes from one
-  `.ci/run` on a clean clone whose `make coverage` stopped on the missing data
-  of `soak_89`, which never reaches its simulation. The target now leaves out
-  the cases listed in `dv/tests/known_issues.txt`, and `make coverage`,
-  `make formal` and `make mutants` were then run in the same tree. The largest
-  parts are the two top-level testbench builds (about 7 minutes) and the 64
-  cases with the soak seeds.
+- `.ci/run` held to 2 cores (`taskset -c 0,1`, so `JOBS` is 2) took 84.8
+  minutes on a clean clone with an empty HOME, inside the 120-minute limit of
+  a 2-core machine but not far inside it. It ran on the commit before the
+  identification registers, the spy buffer and rate counter fixes and their
+  cases, which add four cases and one proof change, while the other six cores
+  of the machine carried layout runs and other builds. `make test` is most of
+  it (42.3 minutes), then `make mutants` (36.2 minutes).
 - Verilator 5.052 never counts the `if` arm of an `if` whose body is a
   `return`, even when the arm runs, as a small example shows. The unhit
   branches in `is_valid_item` of `ashl_model` and `count_next` of `ashl_regs`
