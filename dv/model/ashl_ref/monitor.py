@@ -58,7 +58,6 @@ class Monitor:
         self.live = self.zero_counts()
         self.snapshot = self.zero_counts()
         self.intervals = 0
-        self.last_end = None
 
         # Spy buffer
         self.state = IDLE
@@ -127,7 +126,6 @@ class Monitor:
             self.live = self.zero_counts()
             self.seen = 0
             self.intervals = (self.intervals + 1) & regmap.RATE_STATUS_MASK
-            self.last_end = self.block.now
             self.block.irq |= 1 << IRQ_RATE_DONE
 
     def record(self, crossing, now):
@@ -250,8 +248,7 @@ class Monitor:
 
     def perform(self, when, addr, data):
         if addr == RATE_INTERVAL:
-            if self.last_end == when - 1:
-                refuse_case(f"RATE_INTERVAL write meets the end of an interval in cycle {when - 1}")
+            # An interval ended by the crossing of A + 1 has already taken its snapshot
             self.interval = data
             self.live = self.zero_counts()
             self.seen = 0
