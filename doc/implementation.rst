@@ -790,6 +790,51 @@ synthesized count before buffering.
      - 0
      - 7,442 of 7,442
      - ``make pnr`` (``syn/pnr.sh``, flow resumed after global routing)
+   * - ``ashl_rx_slice``
+     - 4,860
+     - 0
+     - 43%
+     - +852.2
+     - +17.3
+     - 0
+     - 4,977 of 4,977
+     - ``make pnr`` (``syn/pnr.sh``), second run
+   * - ``ashl_regs_syn``
+     - 11,244
+     - 0
+     - 43%
+     - +984.4
+     - +10.6
+     - 0
+     - 11,747 of 11,747
+     - ``make pnr`` (``syn/pnr.sh``)
+   * - ``ashl_score_syn``
+     - 12,842
+     - 0
+     - 45%
+     - +787.0
+     - +20.0
+     - 0
+     - 16,997 of 16,997
+     - ``make pnr`` (``syn/pnr.sh``)
+   * - ``ashl_lat_syn``
+     - 18,205
+     - 0
+     - 41%
+     - +425.4
+     - +23.8
+     - 0
+     - 17,326 of 17,326
+     - ``make pnr`` (``syn/pnr.sh``)
+   * - ``ashl_score_casc_syn``
+     - 19,599
+     - 0
+     - 44%
+     - +678.5
+     - +13.9
+     - 0
+     - 23,564 of 23,564
+     - ``make pnr`` (``syn/pnr.sh``)
 
 The model store meets sign-off. Its die is 28.9 um square at the default
 utilization, and its 521 pins fill almost half of the pin slots, so the
@@ -806,6 +851,23 @@ it was resumed from the global route database with the same flow and
 constraints. Its BC hold slack of +3.3 ps is small but not negative, and at WC
 the hold slack is +11.6 ps.
 
+The receiver slice, register block, both score accumulator builds and the
+latency controller ran side by side, three or four at a time, on a machine that also
+carried a CI run held to two cores and several testbench builds (load average
+15 to 35 on 8 cores), which is why each took two to four hours, most of it in
+detailed routing. The first receiver slice run routed cleanly but ended at
+-1.3 ps of BC hold (-1.9 ps at WC), because the hold repair before routing
+aimed at zero and the routed parasitics took a little more. The
+configuration now repairs hold to 20 ps above zero (``HOLD_SLACK_MARGIN``),
+and the second run ended at +17.3 ps. The register block and latency
+controller runs had passed clock tree synthesis before that change and met
+hold without it. The latency controller keeps +425.4 ps of WC setup slack
+after routing, the least of the pieces, against +1253.3 ps after synthesis.
+
+Every run above except the register block's is of RTL that has not changed
+since. The register block was laid out before the identification registers
+(``VERSION`` and the new ``CONFIG`` fields, constant read data) were added.
+
 Runs that did not reach the end of the flow:
 
 .. list-table::
@@ -816,10 +878,22 @@ Runs that did not reach the end of the flow:
      - where it stands
    * - ``ashl_tree_engine``
      - 53,412
-     - second run stopped in the antenna repair at the end of global routing, twice (at 21:03 when the process that started it ended, and at 21:55 after it had been resumed from clock tree synthesis), so that the CI run had the machine
-   * - ``ashl_rx_slice``
-     - 4,860
-     - paused in global routing at 19:55 so that only one small piece ran beside the engine, and ended at 21:03
+     - first run stopped in clock tree synthesis (hold repair out of buffers); second run stopped in the antenna repair at the end of global routing, twice, once when the process that started it ended and once so that a CI run had the machine; best figure +549.9 ps WC setup after clock tree synthesis
+   * - ``ashl_xform_slice``
+     - 
+     - first run killed by the kernel in detailed routing (out of memory, 7.3 GB peak) while a CI run and four other layouts shared the machine; it had reached 20% of the first pass with no violations
+   * - ``ashl_feat_slice``
+     - 
+     - first run stopped in detailed routing (first optimization pass, 2,810 violations at 70%) when the layout runs were stopped
+   * - ``ashl_mon_syn``
+     - 33,252
+     - started and stopped in its first minutes to leave memory for the CI run
+   * - ``ashl_sort_type``
+     - 
+     - started and stopped in its first minutes when the layout runs were stopped
+   * - ``ashl_bcast_slice``
+     - 
+     - not run
 
 The first engine run (committed configuration, started at 19:00) stopped in
 clock tree synthesis. With the inputs at the ideal clock edge, 3,179
@@ -831,16 +905,9 @@ before clock tree synthesis. Before clock tree synthesis the clock is ideal
 and the reference pin sits at the clock edge, so both versions of the
 constraints give the same placement. After clock tree synthesis the engine
 had 110 hold endpoints, repaired with 241 buffers, and a worst setup slack
-of +549.9 ps at WC (``4_cts_final.rpt`` of the ``make pnr`` flow).
-
-The other pieces of ``make pnr`` (register block, both score accumulator
-builds, broadcast slice, latency controller, transform slice, sorter type,
-feature former slice and monitor) have not been laid out. While the engine
-was in routing we ran one small piece at a time beside it, and on this
-machine one detailed route of a few thousand cells takes most of an hour.
-The feature former slice is written against the feature unit with the
-look-ahead definition decode (ports ``def_en_i``, ``def_beat_i`` and
-``def_bank_i``), and it has not been laid out.
+of +549.9 ps at WC (``4_cts_final.rpt`` of the ``make pnr`` flow). A third
+engine run needs about 18 GB and several quiet hours, which the shared
+machine has not had.
 
 Gate-level checks
 -----------------

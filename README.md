@@ -192,7 +192,7 @@ The case's files and `sim.log` are written to `build/cases/smoke`.
 | order-4 logistic error over \|x\| < 8 | within 2^-10 | 1.53e-4 (0.156 of 2^-10), constant outside the range | `make test` (`unit-xform`, model self-test) |
 | scores and trigger bits | bit-exact with the model | bit-exact in every passing case; 528-tree pair sums bit-exact | `make test` (`casc_pair_random`, `casc_pair_trained`) |
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case and of both chips of every cascade case | `make test` |
-| RTL line and branch coverage | at least 90% each | 99.4% of lines (2288 of 2302), 97.9% of branches (697 of 712), merged over the 11 unit benches and 62 top-level cases | `make coverage` |
+| RTL line and branch coverage | at least 90% each | 99.4% of lines (2300 of 2314), 97.9% of branches (703 of 718), merged over the 11 unit benches and 69 top-level cases | `make coverage` |
 | functional cover points | every bin hit or listed | 378 of 383 bins hit, the 5 `MISSING` bins listed as misses with their reason | `make coverage` |
 | formal proofs | every proof decided | 9 proofs pass, all full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer) in 21 s; the latency controller proof is undecided and not run | `make formal` |
 | random soak | every seed passes | 70 of the 200 seeds (64 standalone, 6 cascade, among them the six of `make soak-ci`), 12,546 crossings, 20 redraws: all 70 passed. The run was stopped after 62 min on the heavily loaded shared machine (standalone seeds at `JOBS=3`, cascade seeds at `JOBS=2`), with five seeds cut in simulation and the rest not run. Commit 34cb953. An earlier run of all 200 seeds, before the spy buffer, rate counter, menu commit and identification changes, drew 198 and passed all 198 (33,120 crossings) | `make soak` (its `dv/tb/run_soak.sh`, standalone and cascade seeds as two runs) |
@@ -201,7 +201,7 @@ The case's files and `sim.log` are written to `build/cases/smoke`.
 | `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, with the score accumulator netlist, and with the decision unit, latency controller, model store and register block netlists together; the other units and the cascade testbench not run | `make gate` |
 | mutants | every one killed, at most two waived | 50 rows (25 control, 25 data): 45 killed, 3 proved equivalent (`make mutant-equiv`), 2 waived | `make mutants` |
 | mutants, top-level column | measured outside CI | 38 rows run: 36 killed by a top-level case, and none kills the waived M13 and M48; 3 rows equivalent; 9 rows not run (M29, M33, M34, M37, M38, and the cascade rows M42 to M45) | `dv/mutants/top.sh` |
-| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 23.8 min on 8 cores on a clean clone with an empty HOME: `make lint` and `make elab` 3.6 (6.8 CPU-min), `make test` 11.7 (87 CPU-min), `make coverage` 0.03, `make formal` 0.35, `make mutants` 8.3 (63 CPU-min). Held to 2 cores: 84.8 min (lint and elab 5.8, test 42.3, coverage 0.04, formal 0.4, mutants 36.2; 150 CPU-min) | `.ci/run` (see known issues) |
+| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 23.8 min on 8 cores on a clean clone with an empty HOME and a quiet machine: `make lint` and `make elab` 3.6 (6.8 CPU-min), `make test` 11.7 (87 CPU-min), `make coverage` 0.03, `make formal` 0.35, `make mutants` 8.3 (63 CPU-min). Held to 2 cores: 84.8 min (lint and elab 5.8, test 42.3, coverage 0.04, formal 0.4, mutants 36.2; 150 CPU-min). The last 8-core run, with four layout runs beside it, took 71.8 min (test 45.5, mutants 20.7; 170 CPU-min) | `.ci/run` (see known issues) |
 
 Worst setup slack of every unit alone after synthesis, at the slow corner
 (WC) and 2273 ps, without wires and with every port given a fifth of the
@@ -242,21 +242,28 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
 |---|---|---|---|---|---|---|
 | model store, whole | 2,067 | +750.7 | +49.6 | 0 | 0 of 3,125 | `make pnr` |
 | decision unit, whole | 6,352 | +707.7 | +3.3 | 0 | 0 of 7,442 | `make pnr` |
+| receiver slice (sequencer and one lane) | 4,860 | +852.2 | +17.3 | 0 | 0 of 4,977 | `make pnr` |
+| register block, whole, before the identification registers | 11,244 | +984.4 | +10.6 | 0 | 0 of 11,747 | `make pnr` |
+| score accumulator, standalone, whole | 12,842 | +787.0 | +20.0 | 0 | 0 of 16,997 | `make pnr` |
+| latency controller, whole | 18,205 | +425.4 | +23.8 | 0 | 0 of 17,326 | `make pnr` |
+| score accumulator, cascade, with the cascade score path | 19,599 | +678.5 | +13.9 | 0 | 0 of 23,564 | `make pnr` |
 
 ## Known issues
 
-- `make pnr` has laid out two pieces, the model store and the decision unit,
-  and both meet sign-off. The tree engine did not finish in two runs. The
-  first stopped in clock tree synthesis because every input was timed from
-  the ideal clock edge, so 3,179 endpoints failed hold and the repair ran out
-  of buffers. The constraints now count input delays from the clock of one of
-  the piece's own flops. The second run got through clock tree synthesis
-  (+549.9 ps of WC setup slack, 110 hold endpoints repaired with 241 buffers)
-  and was stopped twice in the antenna repair at the end of global routing,
-  the second time to give the machine to a CI run. The receiver slice was
-  stopped in global routing, and the register block, both score accumulator
-  builds, the broadcast, transform, sorter and feature former slices, the
-  latency controller and the monitor have not been laid out.
+- `make pnr` has laid out seven pieces, and all seven meet sign-off: the
+  model store, decision unit, receiver slice, register block, both score
+  accumulator builds and latency controller. The register block was laid out
+  before the identification registers were added. The first receiver slice
+  run missed BC hold by 1.3 ps, so the flow now repairs hold to 20 ps above
+  zero before routing, and the second run met it. The tree engine did not
+  finish in two runs (the first stopped in clock tree synthesis, the second
+  was stopped twice at the end of global routing, with +549.9 ps of WC setup
+  slack after clock tree synthesis as its best figure). The transform slice
+  was killed by the kernel in detailed routing when the machine ran out of
+  memory. The feature former slice was stopped in detailed routing, and the
+  sorter type and the monitor in their first minutes, when the layout runs
+  were stopped to leave the machine to CI. The broadcast slice has
+  not been laid out. See Implementation, Layout.
 - `make synth` times the stitched tops with a timing model per unit, so paths
   inside units come from the unit runs, and constants tied at the top are not
   carried into the units. The stitched figures above used the feature former
@@ -277,19 +284,17 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   cases, which add four cases and one proof change, while the other six cores
   of the machine carried layout runs and other builds. `make test` is most of
   it (42.3 minutes), then `make mutants` (36.2 minutes).
+- The last `.ci/run` before landing (8 cores, clean clone, empty HOME) ran
+  beside four layout runs and took 71.8 minutes. Its `make mutants` stopped
+  on three register block rows (M08, M11, M18) whose lines had moved with the
+  identification registers and whose text is not unique in the file. Their
+  line numbers were corrected, and those rows, `make mutants` and
+  `make coverage` were then run again in the same tree, with `soak_89` (which
+  passed in that run) no longer listed as a known issue.
 - Verilator 5.052 never counts the `if` arm of an `if` whose body is a
   `return`, even when the arm runs, as a small example shows. The unhit
   branches in `is_valid_item` of `ashl_model` and `count_next` of `ashl_regs`
   are of this kind. They stay in the branch figure.
-- `soak_89` fails and is listed in `dv/tests/known_issues.txt`. It is the
-  second draw of soak seed 89, and the generator refuses it because its
-  `MENU_COMMIT` (slot 122, phase 1) is requested in `T0 + 72` of slot 114 (see
-  the menu commit item below). The draw first stopped on a `KeyError`, when a
-  double-bit error cleared a leaf flag (bit 45 of a level 2 pair) and the
-  model's traversal ran on into pairs that were never loaded. The generator
-  now draws such a flip again, because the pairs below a cleared flag hold
-  whatever the bank came up with, and the `SBE_COUNT`, `MODEL_SBE` and
-  `XFORM` of the crossings that read them would depend on it.
 - The soak draws only what the generator accepts, so it never places a case
   that the generator refuses. The number of redraws is reported for every seed.
 - The specification clears a pending menu commit when its crossing enters
@@ -297,6 +302,15 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   (`T0 + 72`). The generator therefore refuses a `MENU_STATUS` read, a menu
   write or a `MENU_COMMIT` performed from `T0 + 70` to `T0 + 73` of the
   crossing that takes a commit.
+- The specification does not say what data a model word with an
+  uncorrectable error gives to the crossing that reads it. The model uses the
+  stored word as it is, which decides only the `XFORM` flag of a crossing that
+  is already flagged `MODEL`. The generator keeps double-bit flips off leaf
+  flags, because the pairs below a cleared flag hold whatever the bank came
+  up with.
+- Writes to read-only registers are answered OKAY and ignored, as the
+  specification says, but the top-level cases write only `ID`, `CONFIG` and
+  `VERSION` among them (`id_regs`, `casc_id_regs`).
 - `MISSING` cannot be raised from the ports. The specification releases
   exactly one decision for every slot at `T0 + L`, with `L` never below
   `L_MIN`, so no case isolates it on `irq_o`, and its cover points are listed
@@ -336,7 +350,9 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   spy cases, and stays open. The four cascade rows M42 to M45 have not been
   run, because the unmutated cascade build, one object for each of its 295
   generated files, had compiled about 30 files in 22 minutes on the shared
-  machine and was stopped to leave the cores to the standalone rows.
+  machine and was stopped to leave the cores to the standalone rows. The
+  spy buffer row M36 was run before the spy buffer fix, and its killing case
+  has not been run on it again.
 - M29 is one of the rows not run at the top level, and we expect no
   top-level case to catch it. It sets bits 45:32 of the load word of every
   32-bit model item to one. Every unit that stores a 32-bit item keeps only
