@@ -390,7 +390,12 @@ again while the machine ran at a load of about 30, which explains its
 longer time. The receiver, monitor and standalone score accumulator were
 synthesized again in the same pass and gave the same cells, area and slack
 as their rows below, in 27.1, 16.9 and 5.5 minutes. The transform row is
-the run after its Horner multiply was split (see Transform above).
+the run after its Horner multiply was split (see Transform above). The four
+cascade rows are from the current RTL, synthesized one at a time with
+``NUM_CORES=2`` while a testbench build used two other cores. The score
+accumulator and model store came out as in their earlier runs, and the
+register block and monitor now include the identification registers and
+the spy buffer and rate counter fixes of the monitor.
 
 .. list-table::
    :header-rows: 1
@@ -434,7 +439,7 @@ the run after its Horner multiply was split (see Transform above).
      - 19,714
      - 2,888
      - +1022.6
-     - 4.1
+     - 2.0
    * - transform
      - 171,747
      - 22,467
@@ -459,27 +464,27 @@ the run after its Horner multiply was split (see Transform above).
      - 2,110
      - 292
      - +1025.1
-     - 0.6
+     - 0.4
    * - register block, standalone
      - 11,332
      - 1,524
      - +1361.8
      - 2.0
    * - register block, cascade
-     - 9,924
-     - 1,406
-     - +1420.2
-     - 1.8
+     - 9,872
+     - 1,398
+     - +1446.9
+     - 1.1
    * - monitor, standalone
      - 33,252
      - 
      - +792.7
      - 
    * - monitor, cascade
-     - 27,854
-     - 12,651
-     - +925.3
-     - 3.2
+     - 27,648
+     - 12,645
+     - +991.5
+     - 3.8
 
 The engine area includes its 12 macros and the monitor area its 24 macros
 (spy buffer and playback images, all ``fakeram7_128x64``).
@@ -532,7 +537,9 @@ the end-of-interval compare to ``csr.rate_done`` (+792.7 ps), and its worst
 register to register path has +1274.5 ps, so neither the select fan-out nor
 the per-lane CRC of the injector needs a stage. That run predates the spy
 buffer fix, and the area and synthesis time of the standalone row were not
-read from it. The cascade row predates both fixes.
+read from it. The cascade build of the current RTL has +991.5 ps from
+``rel.word[27]`` to ``csr.spy_frozen``, and +1215.8 ps from register to
+register inside the injector.
 
 Whole top
 ~~~~~~~~~
@@ -1011,6 +1018,26 @@ known at once).
      - ``ffile.valid``, ``ffile.beat``, ``ffile.copy``, ``ffile.wr``
      - not run
      - not run
+   * - score accumulator, cascade (``score_casc``)
+     - as the standalone build
+     - as the standalone build
+     - 2 of 2
+     - pass
+   * - model store, cascade (``model_casc``)
+     - as the standalone build
+     - as the standalone build
+     - 11 of 11
+     - pass
+   * - register block, cascade (``regs_casc``)
+     - as the standalone build
+     - as the standalone build
+     - 14 of 14
+     - pass
+   * - monitor, cascade (``mon_casc``)
+     - as the standalone build
+     - as the standalone build
+     - 2 of 7
+     - pass
 
 Data outputs are not checked. Two of them stay X after reset in the netlists,
 and the RTL has no reset on them either. ``rel.candidate`` of the latency controller is a data
@@ -1020,10 +1047,10 @@ which the specification leaves unreset. The trigger bits of the decision unit
 (``dec.trig``, ``dec.accept``, ``dec.candidate``) were known in every cycle of
 a first run that counted them as control outputs.
 
-The rows of the tree engine and the feature former are from the netlists of
-the current RTL. The others are from the earlier netlists of ``make
-synth-units``, and the register block and monitor rows predate the
-identification registers and the spy buffer fix. The tree engine first
+The rows of the tree engine, the feature former and the four cascade builds
+are from netlists of the current RTL. The others are from the earlier
+netlists of ``make synth-units``, and the register block and monitor rows
+predate the identification registers and the spy buffer fix. The tree engine first
 failed here, because ``sum_sbe_o`` and ``sum_dbe_o`` were flip-flops without
 reset that stayed X until the engine summed its first crossing. Both flags
 are now reset in the RTL, and the new netlist (53,530 cells) passes, with all
@@ -1036,8 +1063,13 @@ the RTL. ``feat.beat`` and the features are data that the broadcast reads
 only under ``feat.valid``, so they are not control outputs here. The
 broadcast has not been through the check, because its netlist was still
 being synthesized when we stopped. Its control outputs are the entry
-controls that the engines write their files with. The cascade builds are in
-the default ``UNITS`` list but have not been run either.
+controls that the engines write their files with.
+
+The cascade builds ran with
+``make gate UNITS="score_casc model_casc regs_casc mon_casc" SMOKE=``, each
+in under two minutes. In the cascade score accumulator both control outputs
+start at X, while the standalone build ties ``casc_out_valid_o`` to 0, which
+is why its row shows 1 of 2.
 
 Smoke case with netlists in the top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1053,9 +1085,7 @@ why the groups are few. The score accumulator build (four output groups,
 ``-Os``) took 55 minutes that way and its ``smoke`` run 40 seconds. The C++ is
 now compiled at ``-O0`` to shorten the build.
 ``SMOKE="<group> ..."`` picks other groups, with the units of a group joined
-by ``+`` (``SMOKE="dec+lat"``). ``CASC_SMOKE`` does the same in the cascade
-testbench, which runs ``casc_pair_random`` (``CASC_CASE``), the shortest
-cascade case of plain pair operation.
+by ``+`` (``SMOKE="dec+lat"``).
 
 .. list-table::
    :header-rows: 1
@@ -1076,8 +1106,44 @@ flattened into plain logic, grew to 9.2 GB in Verilator before the C++ was
 written and was stopped by the kernel when the shared machine ran out of
 memory. It needs a machine with more memory to spare, or a netlist that
 keeps the cells as instances. The receiver, sorter, transform, monitor,
-feature former and broadcast netlists have not been built into the top, and
-the cascade testbench has not been built with any netlist.
+feature former and broadcast netlists have not been built into the top.
+
+Cascade case with netlists in the pair
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate`` also builds the cascade testbench (``TB=casc`` in
+``dv/gate/tb_build.sh``) with the cascade score accumulator netlist in both
+chips of the pair, and runs ``casc_saturation`` on it. That is the shortest
+pair case (100 slots). Its class sums saturate only once the partner's
+partial scores are added, so the partial-score port and the partner sum of
+the netlist are both compared with the model.
+``CASC_SMOKE`` picks other groups for this testbench (``score_casc`` by
+default) and ``CASC_CASE`` another case.
+
+The build took 11.5 and 9.0 minutes in two runs on the shared machine, at
+loads of about 14 and 10, with the C++ at ``-O0`` and two jobs. Verilator
+spent about 3.3 minutes before the C++ compile and was the largest process of
+the build, at a peak of 1.5 GB. ``casc_saturation`` ran in 79 and 96 seconds.
+We also ran ``casc_pair_random`` (180 slots) by hand on the same build,
+which took about 7.5 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - netlists in both chips
+     - case
+     - result
+   * - score accumulator, cascade
+     - ``casc_saturation``
+     - pass, 90 results of 90 on each chip at exactly ``T0 + 80``, 282 of 282
+       partial-score beats matched on each chip
+   * - score accumulator, cascade
+     - ``casc_pair_random``
+     - pass, 170 results of 170 on each chip at exactly ``T0 + 80``, 522 of
+       522 partial-score beats matched on each chip
+
+The model store, register block and monitor cascade netlists have not been
+built into the cascade testbench.
 
 Not run yet
 -----------

@@ -2,13 +2,13 @@
 # Gate-level checks of the unit netlists: reset from X in Icarus, smoke in the top testbench
 # NETLISTS is the build folder of make synth-units, UNITS the units of the reset check,
 # SMOKE the unit groups swapped into the top (empty for none), CASC_SMOKE those swapped into
-# the cascade top, which run CASC_CASE.
+# the cascade top, which run CASC_CASE (the shortest pair case, whose sums saturate only when added).
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 netlists=${NETLISTS:-build}
 smoke=${SMOKE-dec dec+lat+model+regs}
-casc_smoke=${CASC_SMOKE-}
-casc_case=${CASC_CASE:-casc_pair_random}
+casc_smoke=${CASC_SMOKE-score_casc}
+casc_case=${CASC_CASE:-casc_saturation}
 macros="dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv"
 
 # Shell, resets and control outputs per unit. A name ending in _casc is the
