@@ -392,10 +392,10 @@ synthesized again in the same pass and gave the same cells, area and slack
 as their rows below, in 27.1, 16.9 and 5.5 minutes. The transform row is
 the run after its Horner multiply was split (see Transform above). The four
 cascade rows are from the current RTL, synthesized one at a time with
-``NUM_CORES=2`` while a testbench build used two other cores. The score
-accumulator and model store came out as in their earlier runs, and the
-register block and monitor now include the identification registers and
-the spy buffer and rate counter fixes of the monitor.
+``NUM_CORES=2``, the last three while a testbench build used two other
+cores. The score accumulator and model store came out as in their earlier
+runs. The register block now has the identification registers, and the
+monitor has the spy buffer and rate counter fixes.
 
 .. list-table::
    :header-rows: 1
