@@ -552,15 +552,31 @@ accumulator unchanged. A prescale factor of 256 (1.0) passes every
 candidate, 512 every second one, and 384 two of every three.
 
 The menu registers are staging registers. Writing 1 to ``MENU_COMMIT``
-requests a commit. The decision unit copies the whole staged menu into its
-active menu when the next crossing enters it, and that crossing is the first
-to use the new menu. A ``MENU_COMMIT`` write whose address and data have both
-been accepted by cycle ``T0 + 69`` of a crossing applies to that crossing,
-and one accepted in ``T0 + 70`` or later applies to the next crossing.
-``MENU_STATUS`` reports the commit as pending until then
-and holds the ID of that first crossing afterwards. A write to a menu
-register while a commit is pending is refused (SLVERR). After a hardware
-reset the active menu is all zero, so no bit can fire.
+requests a commit. For a write accepted in cycle ``A`` (see `AXI4-Lite
+behaviour`_) the commit is pending from cycle ``A + 3``, and it is taken by
+the first crossing whose cycle ``T0 + 72`` is at or after ``A + 3``. So a
+``MENU_COMMIT`` accepted by ``T0 + 69`` of a crossing applies to that
+crossing, and one accepted in ``T0 + 70`` or later applies to the next
+crossing. The commit takes effect in cycle ``T0 + 72`` of the taking
+crossing, when the crossing enters the decision unit. The decision unit then
+copies the whole staged menu into its active menu, and that crossing is the
+first to use the new menu. From cycle ``T0 + 73`` on the pending flag of
+``MENU_STATUS`` reads 0 and the register holds the ID of that crossing.
+
+A menu register write and a ``MENU_COMMIT`` write are checked against the
+pending flag in cycle ``A + 1``. A menu register write that finds a commit
+pending there is refused (SLVERR). A ``MENU_COMMIT`` that finds one pending
+is answered OKAY and has no further effect. For example, a menu register
+write accepted in ``T0 + 70`` or ``T0 + 71`` of the crossing that takes a
+commit is refused, and one accepted in ``T0 + 72`` or ``T0 + 73`` is written
+into the staged menu after the copy. A ``MENU_COMMIT`` accepted in
+``T0 + 70`` or ``T0 + 71`` has no effect, and one accepted in ``T0 + 72`` or
+later makes a new commit pending, which the next crossing takes. A
+``MENU_STATUS`` read follows the general rule and samples the register at
+the end of ``A + 1``, so it reads the commit as pending when accepted in
+``T0 + 71`` and as taken, with the crossing's ID, when accepted in
+``T0 + 72``. After a hardware reset the active menu is all zero, so no bit
+can fire.
 
 Default decision
 ~~~~~~~~~~~~~~~~
@@ -1621,10 +1637,14 @@ Requests that meet
      - refused, see `Bank swap`_
    * - path-length register write while running
      - refused
-   * - menu register write while a commit is pending
+   * - menu register write while a commit is pending in its cycle ``A + 1``
      - refused
-   * - ``MENU_COMMIT`` while a commit is pending
-     - accepted, no further effect
+   * - ``MENU_COMMIT`` while a commit is pending in its cycle ``A + 1``
+     - answered OKAY, no further effect
+   * - menu register write, ``MENU_COMMIT`` or ``MENU_STATUS`` read and the
+       crossing that takes a commit
+     - the access sees the pending flag of its cycle ``A + 1``, which reads 0
+       from ``T0 + 73`` of that crossing, see `Trigger decision`_
    * - AXI read and write presented together
      - the write is served first
    * - soft reset and an armed swap
@@ -1636,7 +1656,9 @@ Latency budget
 --------------
 
 The budget below is the design's, counted from ``T0``. It is informative
-except for ``L_MIN``, which is normative and readable in ``LMIN``.
+except for ``L_MIN``, which is normative and readable in ``LMIN``, and for the
+decision unit's input at ``T0 + 72``, where a pending menu commit takes effect
+(see `Trigger decision`_).
 
 .. list-table::
    :header-rows: 1

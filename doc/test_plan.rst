@@ -93,7 +93,7 @@ their own value. Fault kinds use the codes of ``xings.txt`` (0 none, 1 CRC,
      - ``irq_sources``, ``xform_flag``, ``rate_counters``, ``spy_hard_reset``, ``pb_idle``, ``casc_partner_words``
    * - register access
      - ``refuse_cg``: each kind of refused access, SLVERR on the write and on the read channel
-     - ``lane_fault_grid`` (``ARM`` with ``NOW``, unlisted address), ``xform_shapes`` (``MODEL_DATA`` read in a drain), ``soft_reset_first_cycle`` (``NOW`` while running), ``swap``, ``soft_reset``, ``spy_capture_l176``, ``pb_refusals``, ``casc_path_regs``
+     - ``lane_fault_grid`` (``ARM`` with ``NOW``, unlisted address), ``xform_shapes`` (``MODEL_DATA`` read in a drain), ``soft_reset_first_cycle`` (``NOW`` while running), ``menu_commit_clear`` (menu register while a commit is pending), ``swap``, ``soft_reset``, ``spy_capture_l176``, ``pb_refusals``, ``casc_path_regs``
    * - rate counters
      - ``rate_cg``: the end of an interval of one crossing and of a longer one
      - ``rate_counters``

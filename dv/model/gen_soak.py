@@ -27,6 +27,7 @@ HOST_READS = ("STATUS", "LANE_LOCKED", "SWAP_STATUS", "GEN_ACTIVE", "IRQ_STATUS"
               "SBE_COUNT", "DBE_COUNT", "MISSING_COUNT", "MARKER_ERRORS", "LMIN", "CONFIG",
               "IRQ_ENABLE", "LANE_ENABLE")
 HOST_PHASES = (2, 3, 4, 5, 9)
+SLOT_CYCLES = system.SLOT_CYCLES
 EDITS = ("delay", "drop", "xid", "generation", "flags", "drop_beat", "beat_number", "gap",
          "order", "repeat")
 
@@ -47,6 +48,7 @@ class Plan:
         self.rng = rng
         # Draws added to the episodes later come from here, so older seeds keep their cases
         self.extra = np.random.default_rng([seed, 1])
+        self.menu_extra = np.random.default_rng([seed, 2])
         self.spec = {"seed": seed}
         self.models = {}
         self.cursor = self.between(10, 16)
@@ -272,9 +274,33 @@ class StandalonePlan(Plan):
         self.act("read", start, phase=self.host_phase(), reg="MENU_STATUS")
         self.act("menu", menu=self.menu())
         commit = start + 1 + trail(25)
-        self.act("commit", commit, phase=self.between(0, 10))
+        phase = self.between(0, 10)
+        self.act("commit", commit, phase=phase)
+        if self.menu_extra.random() < 0.5:
+            self.taking_access(SLOT_CYCLES * commit + phase)
         self.act("read", commit + 3, phase=self.host_phase(), reg="MENU_STATUS")
         return commit + 4
+
+    def taking_access(self, accepted):
+        """A menu access in T0 + 70 to T0 + 73 of the crossing that takes the commit accepted
+        in cycle accepted."""
+        rx = self.spec["rx_offset"]
+        taker = -(-(accepted + 3 - rx - 10 - system.DECIDE_AFTER_T0) // SLOT_CYCLES)
+        first = SLOT_CYCLES * taker + rx + 10 + system.DECIDE_AFTER_T0 - 2
+        # A timed access starts at least 9 cycles after the commit
+        cycles = [first + j for j in range(4) if first + j >= accepted + 9]
+        if not cycles:
+            return
+        slot, phase = divmod(cycles[int(self.menu_extra.integers(0, len(cycles)))], SLOT_CYCLES)
+        kind = int(self.menu_extra.integers(0, 3))
+        if kind == 0:
+            self.act("read", slot, phase=phase, reg="MENU_STATUS")
+        elif kind == 1:
+            field = ("TRIG_CTRL", "TRIG_THRESH", "TRIG_PRESCALE")[int(self.menu_extra.integers(0, 3))]
+            self.act("write", slot, phase=phase, reg=f"{field}{int(self.menu_extra.integers(0, 8))}",
+                     data=hex(int(self.menu_extra.integers(0, 0x10000))))
+        else:
+            self.act("commit", slot, phase=phase)
 
     def swap(self, start):
         slot = start

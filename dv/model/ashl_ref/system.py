@@ -15,8 +15,9 @@ SLOT_CYCLES = 11
 L_MIN = regmap.L_MIN
 L_MAX = regmap.L_MAX
 DRAIN_CYCLES = regmap.DRAIN_CYCLES
+# A pending menu commit takes effect in T0 + 72 of its crossing, and a MENU_COMMIT
+# accepted by T0 + 69 (pending from T0 + 72, performed by T0 + 70) is taken by that crossing
 DECIDE_AFTER_T0 = 72
-# A MENU_COMMIT accepted by T0 + 69, so performed by T0 + 70, is taken by that crossing
 MENU_CUT_AFTER_T0 = 70
 
 NUM_LANES = regmap.NUM_LANES
@@ -261,7 +262,6 @@ class Block:
         self.active_menu = [[0, 0, 0] for _ in range(8)]
         self.commit_pending = False
         self.menu_taker = None
-        self.menu_taken_at = None
         self.menu_first = 0
         self.active_bank = 0
         self.armed = False
@@ -465,7 +465,6 @@ class Block:
             self.accumulators = [0] * 8
             self.commit_pending = False
             self.menu_taker = None
-            self.menu_taken_at = self.now
             self.menu_first = crossing.xid
         crossing.word = self.decision(crossing)
 
@@ -665,8 +664,8 @@ class Block:
             lane, kind = LANE_ERR_AT[addr]
             self.lane_err[lane][kind] = 0
             return OKAY
-        if addr in TRIG_AT or addr == MENU_COMMIT:
-            self.check_menu_settled(addr)
+        # Checked in A + 1 ahead of that cycle's events, so a menu write or commit performed
+        # in T0 + 72 of the taking crossing still finds the commit pending
         if addr in TRIG_AT:
             if self.commit_pending:
                 return self.refuse()
@@ -682,17 +681,6 @@ class Block:
         if addr in READ_ONLY:
             return OKAY
         return self.refuse()
-
-    def check_menu_settled(self, addr):
-        """The pending commit clears when its crossing enters the decision unit, which only the
-        informative latency budget places (T0 + 72). We refuse a menu access from the commit's
-        cut-off to one cycle after that entry, because the design may clear the flag anywhere in it."""
-        if self.now is None:
-            return
-        cuts = {c.decide - DECIDE_AFTER_T0 + MENU_CUT_AFTER_T0 for c in self.in_flight if not c.discarded}
-        settling = self.menu_taker is not None or self.menu_taken_at == self.now - 1
-        if settling or (self.commit_pending and self.now in cuts):
-            raise ModelError(f"access {addr:#06x} in {self.now}, as a menu commit takes effect")
 
     def model_write(self, data):
         if self.armed or self.draining:
@@ -805,7 +793,6 @@ class Block:
             bit, field = TRIG_AT[addr]
             return self.staged[bit][field], OKAY
         if addr == MENU_STATUS:
-            self.check_menu_settled(addr)
             return (int(self.commit_pending) * regmap.MENU_STATUS_PENDING
                     | regmap.place(self.menu_first, "MENU_STATUS_XID")), OKAY
         if addr in playback.REGISTERS:
