@@ -269,7 +269,6 @@ class Block:
         self.draining = False
         self.drain_end = None
         self.last_swap = 0
-        self.last_swap_known = True
         self.monitor = monitor.Monitor(self)
         self.playback.hardware_reset()
         self.datapath_reset()
@@ -368,7 +367,6 @@ class Block:
             self.draining = True
             self.drain_end = marker + self.drain_cycles
             self.last_swap = self.seq_xid
-            self.last_swap_known = True
             self.push(self.drain_end, "drain_end", self.drain_end)
 
         t0 = marker + self.rx + 10
@@ -714,7 +712,6 @@ class Block:
             if not self.soft_reset or self.armed:
                 return self.refuse()
             self.active_bank ^= 1
-            self.last_swap_known = False
             return OKAY
         if arm:
             xid = regmap.field(data, "SWAP_CTRL_XID")
@@ -920,5 +917,3 @@ class Block:
             op.read, op.resp = self.read(op.addr)
             if self.monitor.owns(op.addr):
                 op.mask &= self.monitor.last_mask
-            if op.addr == SWAP_STATUS and not self.last_swap_known:
-                op.mask &= ~regmap.SWAP_STATUS_XID_MASK
