@@ -891,7 +891,7 @@ class Block:
         if op.op == "R" and op.addr in (ID, CONFIG, VERSION, CTRL, LMIN, RX_OFFSET, LATENCY, LOCK_CFG,
                                         LANE_ENABLE, DEFAULT_DECISION, IRQ_ENABLE):
             return
-        if op.op == "W" and op.addr in (ID, CONFIG, VERSION):
+        if op.op == "W" and op.addr in READ_ONLY:
             return
         if op.op == "W" and op.addr in (MODEL_ADDR, MODEL_WDATA_HI, MODEL_INJECT_LO, MODEL_INJECT_HI):
             return
