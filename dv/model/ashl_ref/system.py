@@ -15,8 +15,9 @@ SLOT_CYCLES = 11
 L_MIN = regmap.L_MIN
 L_MAX = regmap.L_MAX
 DRAIN_CYCLES = regmap.DRAIN_CYCLES
+# A pending menu commit takes effect in T0 + 72 of its crossing, and a MENU_COMMIT
+# accepted by T0 + 69 (pending from T0 + 72, performed by T0 + 70) is taken by that crossing
 DECIDE_AFTER_T0 = 72
-# A MENU_COMMIT accepted by T0 + 69, so performed by T0 + 70, is taken by that crossing
 MENU_CUT_AFTER_T0 = 70
 
 NUM_LANES = regmap.NUM_LANES
@@ -261,7 +262,6 @@ class Block:
         self.active_menu = [[0, 0, 0] for _ in range(8)]
         self.commit_pending = False
         self.menu_taker = None
-        self.menu_taken_at = None
         self.menu_first = 0
         self.active_bank = 0
         self.armed = False
@@ -269,7 +269,6 @@ class Block:
         self.draining = False
         self.drain_end = None
         self.last_swap = 0
-        self.last_swap_known = True
         self.monitor = monitor.Monitor(self)
         self.playback.hardware_reset()
         self.datapath_reset()
@@ -368,7 +367,6 @@ class Block:
             self.draining = True
             self.drain_end = marker + self.drain_cycles
             self.last_swap = self.seq_xid
-            self.last_swap_known = True
             self.push(self.drain_end, "drain_end", self.drain_end)
 
         t0 = marker + self.rx + 10
@@ -465,7 +463,6 @@ class Block:
             self.accumulators = [0] * 8
             self.commit_pending = False
             self.menu_taker = None
-            self.menu_taken_at = self.now
             self.menu_first = crossing.xid
         crossing.word = self.decision(crossing)
 
@@ -665,8 +662,8 @@ class Block:
             lane, kind = LANE_ERR_AT[addr]
             self.lane_err[lane][kind] = 0
             return OKAY
-        if addr in TRIG_AT or addr == MENU_COMMIT:
-            self.check_menu_settled(addr)
+        # Checked in A + 1 ahead of that cycle's events, so a menu write or commit performed
+        # in T0 + 72 of the taking crossing still finds the commit pending
         if addr in TRIG_AT:
             if self.commit_pending:
                 return self.refuse()
@@ -682,17 +679,6 @@ class Block:
         if addr in READ_ONLY:
             return OKAY
         return self.refuse()
-
-    def check_menu_settled(self, addr):
-        """The pending commit clears when its crossing enters the decision unit, which only the
-        informative latency budget places (T0 + 72). We refuse a menu access from the commit's
-        cut-off to one cycle after that entry, because the design may clear the flag anywhere in it."""
-        if self.now is None:
-            return
-        cuts = {c.decide - DECIDE_AFTER_T0 + MENU_CUT_AFTER_T0 for c in self.in_flight if not c.discarded}
-        settling = self.menu_taker is not None or self.menu_taken_at == self.now - 1
-        if settling or (self.commit_pending and self.now in cuts):
-            raise ModelError(f"access {addr:#06x} in {self.now}, as a menu commit takes effect")
 
     def model_write(self, data):
         if self.armed or self.draining:
@@ -726,7 +712,6 @@ class Block:
             if not self.soft_reset or self.armed:
                 return self.refuse()
             self.active_bank ^= 1
-            self.last_swap_known = False
             return OKAY
         if arm:
             xid = regmap.field(data, "SWAP_CTRL_XID")
@@ -805,7 +790,6 @@ class Block:
             bit, field = TRIG_AT[addr]
             return self.staged[bit][field], OKAY
         if addr == MENU_STATUS:
-            self.check_menu_settled(addr)
             return (int(self.commit_pending) * regmap.MENU_STATUS_PENDING
                     | regmap.place(self.menu_first, "MENU_STATUS_XID")), OKAY
         if addr in playback.REGISTERS:
@@ -907,7 +891,7 @@ class Block:
         if op.op == "R" and op.addr in (ID, CONFIG, VERSION, CTRL, LMIN, RX_OFFSET, LATENCY, LOCK_CFG,
                                         LANE_ENABLE, DEFAULT_DECISION, IRQ_ENABLE):
             return
-        if op.op == "W" and op.addr in (ID, CONFIG, VERSION):
+        if op.op == "W" and op.addr in READ_ONLY:
             return
         if op.op == "W" and op.addr in (MODEL_ADDR, MODEL_WDATA_HI, MODEL_INJECT_LO, MODEL_INJECT_HI):
             return
@@ -933,5 +917,3 @@ class Block:
             op.read, op.resp = self.read(op.addr)
             if self.monitor.owns(op.addr):
                 op.mask &= self.monitor.last_mask
-            if op.addr == SWAP_STATUS and not self.last_swap_known:
-                op.mask &= ~regmap.SWAP_STATUS_XID_MASK
