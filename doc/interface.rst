@@ -809,6 +809,27 @@ position and is uncorrectable otherwise. A non-zero syndrome with even parity
 is uncorrectable. A zero syndrome with odd parity is a corrected error in
 check bit 6.
 
+A corrected word is used with its error removed. A word with an
+uncorrectable error is used as it is stored, both flipped bits included, and
+the crossing that reads it is flagged ``MODEL`` (see `Error flags`_). This
+holds for every model item, whether a tree node, a leaf, a class, a window, a
+feature definition, a threshold, a base score or a transform item, so the
+error can change a crossing's features, sums and ``XFORM`` flag as well. A
+node whose leaf flag is cleared by the error is used as an inner node with
+the feature index and threshold that its word then holds. The traversal goes
+on to the pair below it (see `Trees`_), which is read and used like any other
+word, and whose own errors count as usual. A node whose leaf flag is set by
+the error is used as a leaf with the value that its word then holds. A pair
+that software has never loaded holds unknown data, so the scores and the
+``XFORM`` flag of a crossing, and whether it counts in ``SBE_COUNT``, are
+defined only when the pair below every leaf that can lose its flag has been
+loaded.
+
+For example, a level-2 leaf of tree slot ``j`` with node index ``n`` whose
+flag is cleared sends the traversal on to level-3 pair ``P[4j + n]``. When
+software has loaded that pair with two leaves, the tree value is one of
+them.
+
 Loading
 ~~~~~~~
 
