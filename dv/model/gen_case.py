@@ -47,6 +47,8 @@ FAULTS = {"none": 0, "crc": 1, "missing": 2, "late": 3, "early": 4, "xid": 5, "l
 FAULTS["garbage"] = system.FAULT_GARBAGE
 MARKERS = {"normal": 0, "missing": 1, "mistimed": 2, "wrong": 3}
 RESPONSES = {"OKAY": 0, "SLVERR": 2}
+# Fields of a node or leaf that an injection entry can aim a double-bit error at
+NODE_FIELDS = ("leaf_clear", "leaf_set", "feature", "threshold", "value")
 
 
 def number(value):
@@ -194,29 +196,43 @@ class Case:
             self._traces[name] = batch.used_items(decoded, self.stream_words(), 0xFFFF)
         return self._traces[name]
 
+    def traced_nodes(self, name):
+        """(pair address, element) taken by each stream event with the given model."""
+        if not hasattr(self, "_node_traces"):
+            self._node_traces = {}
+        if name not in self._node_traces:
+            decoded = batch.Decoded.from_items(self.models[name])
+            self._node_traces[name] = batch.used_nodes(decoded, self.stream_words(), 0xFFFF)
+        return self._node_traces[name]
+
     def pick_injections(self, entry):
         name = entry["model"]
         if "items" in entry:
             self.inject_items(entry)
             return
+        field = entry.get("field", "leaf" if entry["kind"] == "dbe" else "any")
+        if field in NODE_FIELDS:
+            self.pick_node(entry, field)
+            return
+        if field not in ("leaf", "any"):
+            raise ValueError(f"unknown field {field}")
         used = self.traced(name)
         quiet = set().union(*used[self.slots - self.tail:])
+        first, busy = self.busy_slots(entry)
         counts = {}
-        for addresses in used[:self.slots - self.tail]:
+        for addresses in used[first:first + busy]:
             for address in addresses:
                 counts[address] = counts.get(address, 0) + 1
-        busy = self.slots - self.tail
         candidates = []
         for address, count in counts.items():
             if address in quiet or address < image.ENGINE_BASE or address in self.injections[name]:
                 continue
             offset = (address - image.ENGINE_BASE) % image.ENGINE_STRIDE
             data = self.models[name][address]
-            # A corrupt word must end its traversal, or what follows it is undefined
             leaf = offset >= image.LEAF or (offset >= image.LEVEL[1] and data >> 22 & data >> 45 & 1)
-            if entry["kind"] == "dbe" and not leaf:
+            if field == "leaf" and not leaf:
                 continue
-            if entry["kind"] == "sbe" and offset < image.LEVEL[1]:
+            if offset < image.LEVEL[1]:
                 continue
             if 0.02 * busy <= count <= 0.5 * busy:
                 candidates.append(address)
@@ -225,7 +241,79 @@ class Case:
             raise system.ModelError(f"not enough words to inject into for {entry}")
         chosen = self.rng.choice(len(candidates), size=entry.get("count", 1), replace=False)
         for index in chosen:
-            self.flip(name, candidates[int(index)], entry["kind"])
+            address = candidates[int(index)]
+            if "field" in entry:
+                self.flip_bits(name, address, entry["kind"], self.draw_bits(address, entry["kind"]),
+                               entry.get("below"))
+            else:
+                self.flip(name, address, entry["kind"])
+
+    def busy_slots(self, entry):
+        """First slot and number of slots whose crossings an injection entry counts, by
+        default every slot before the quiet tail."""
+        first, last = entry.get("slots", [0, self.slots - self.tail - 1])
+        if not 0 <= first <= last < self.slots - self.tail:
+            raise ValueError(f"injection slots {first} to {last} outside the busy slots")
+        return first, last - first + 1
+
+    def pick_node(self, entry, field):
+        """A double-bit error in one field of a node or leaf that 2% to 50% of the busy crossings take."""
+        name = entry["model"]
+        items = self.models[name]
+        quiet = set().union(*self.traced(name)[self.slots - self.tail:])
+        first, busy = self.busy_slots(entry)
+        low, high = entry.get("share", [0.02, 0.5])
+        counts = {}
+        for nodes in self.traced_nodes(name)[first:first + busy]:
+            for node in nodes:
+                counts[node] = counts.get(node, 0) + 1
+        candidates = []
+        for (address, element), count in sorted(counts.items()):
+            if address in quiet or address in self.injections[name]:
+                continue
+            if not low * busy <= count <= high * busy:
+                continue
+            offset = (address - image.ENGINE_BASE) % image.ENGINE_STRIDE
+            if offset >= image.LEAF:
+                if field == "value":
+                    candidates.append((address, element, 16 * element))
+                continue
+            shift = 23 * element
+            leaf = items[address] >> (shift + 22) & 1
+            wanted = {"leaf_clear": leaf, "value": leaf, "leaf_set": not leaf, "feature": not leaf,
+                      "threshold": not leaf}[field]
+            below = self.below(address, element)
+            if wanted and not (entry.get("below") and below in self.injections[name]):
+                candidates.append((address, element, shift))
+        if entry.get("alone"):
+            candidates = [c for c in candidates if self.read_alone(name, c[0], first, busy)]
+        if len(candidates) < entry.get("count", 1):
+            raise system.ModelError(f"not enough nodes to inject into for {entry}")
+        chosen = self.rng.choice(len(candidates), size=entry.get("count", 1), replace=False)
+        for index in sorted(int(i) for i in chosen):
+            address, element, shift = candidates[index]
+            if field in ("leaf_clear", "leaf_set"):
+                bits = [22, int(self.rng.integers(0, 22))]
+            elif field == "feature":
+                bits = [int(b) for b in 16 + self.rng.choice(6, size=2, replace=False)]
+            else:
+                bits = [int(b) for b in self.rng.choice(16, size=2, replace=False)]
+            self.flip_bits(name, address, entry["kind"], [shift + b for b in bits], entry.get("below"))
+
+    def read_alone(self, name, address, first, busy):
+        """Whether the word and every double-bit word already in the model keep a reader of
+        their own among the slots, as the clean model traverses them. Words that every
+        crossing reads, such as the global items, are left out."""
+        used = self.traced(name)[first:first + busy]
+        words = [a for a, (data, check) in self.injections[name].items()
+                 if data.bit_count() + check.bit_count() == 2] + [address]
+        readers = {a: {k for k, items in enumerate(used) if a in items} for a in words}
+        words = [a for a in words if len(readers[a]) < busy]
+        for a in words:
+            others = set().union(*(readers[b] for b in words if b != a))
+            if not readers[a] - others:
+                return False
+        return True
 
     def inject_items(self, entry):
         """Named items that every crossing uses, so they may carry errors into the quiet tail."""
@@ -233,32 +321,93 @@ class Case:
             address = number(item) if str(item).startswith("0x") else image.item_address(item)
             if address not in self.models[entry["model"]]:
                 raise system.ModelError(f"item {item} is not in model {entry['model']}")
-            self.flip(entry["model"], address, entry["kind"])
+            if "bits" in entry or "below" in entry or "field" in entry:
+                bits = entry.get("bits") or self.draw_bits(address, entry["kind"])
+                self.flip_bits(entry["model"], address, entry["kind"], bits, entry.get("below"))
+            else:
+                self.flip(entry["model"], address, entry["kind"])
 
     def flip(self, name, address, kind):
         width = image.item_width(address)
         bits = self.rng.choice(width + 7, size=2 if kind == "dbe" else 1, replace=False)
-        # A double-bit error must not clear a leaf flag (bit 22 or 45 of a pair), so we draw again.
-        # Otherwise the traversal goes on into pairs the bank never loaded, which come up with
-        # unknown contents, and the crossing's SBE_COUNT and XFORM flag would depend on them.
+        # Entries without a field keep their double-bit errors off the leaf flags (bit 22 or 45
+        # of a pair), which is how their cases were first drawn
         while kind == "dbe" and width == 46 and {22, 45} & set(int(b) for b in bits):
             bits = self.rng.choice(width + 7, size=2, replace=False)
         flip_data = sum(1 << int(b) for b in bits if b < width)
         flip_check = sum(1 << int(b - width) for b in bits if b >= width)
         self.injections[name][address] = (flip_data, flip_check)
 
+    def draw_bits(self, address, kind):
+        """Codeword bits anywhere in the item, data or check, leaf flags included."""
+        width = image.item_width(address)
+        return [int(b) for b in self.rng.choice(width + 7, size=2 if kind == "dbe" else 1, replace=False)]
+
+    def flip_bits(self, name, address, kind, bits, below=None):
+        """Flip codeword bits (check bit j is bit width + j) and load what a cleared leaf flag reaches."""
+        width = image.item_width(address)
+        if len(set(bits)) != (2 if kind == "dbe" else 1) or not all(0 <= b < width + 7 for b in bits):
+            raise ValueError(f"bits {bits} for a {kind} in item {address:#06x}")
+        flip_data = sum(1 << b for b in bits if b < width)
+        flip_check = sum(1 << (b - width) for b in bits if b >= width)
+        self.injections[name][address] = (flip_data, flip_check)
+        if kind != "dbe":
+            return
+        data = self.models[name][address]
+        for element, flag in self.leaf_flags(address):
+            if not flip_data >> flag & 1:
+                continue
+            under = self.below(address, element)
+            if data >> flag & 1 and under not in self.models[name]:
+                self.models[name][under] = self.two_leaves(under)
+            if below and under in self.models[name] and under not in self.injections[name]:
+                self.flip_bits(name, under, below, self.draw_bits(under, below))
+
+    @staticmethod
+    def leaf_flags(address):
+        """(element, data bit) of every leaf flag in an item."""
+        offset = (address - image.ENGINE_BASE) % image.ENGINE_STRIDE
+        if address < image.ENGINE_BASE or offset >= image.LEAF or offset < image.ROOT:
+            return []
+        if offset < image.ROOT + image.TREES:
+            return [(0, 22)]
+        return [(0, 22), (1, 45)]
+
+    @staticmethod
+    def below(address, element):
+        """The pair under a node: element of a root word or of a pair of levels 1 to 5."""
+        engine = address - (address - image.ENGINE_BASE) % image.ENGINE_STRIDE
+        offset = address - engine
+        if offset < image.ROOT + image.TREES:
+            return engine + image.LEVEL[1] + offset - image.ROOT
+        for level in range(5, 0, -1):
+            if offset >= image.LEVEL[level]:
+                under = image.LEAF if level == 5 else image.LEVEL[level + 1]
+                return engine + under + 2 * (offset - image.LEVEL[level]) + element
+        raise ValueError(f"item {address:#06x} holds no node")
+
+    def two_leaves(self, address):
+        """Known words for a pair that only a corrupt leaf flag reaches."""
+        low, high = (int(v) for v in self.rng.integers(-400, 401, size=2))
+        if image.item_width(address) == 32:
+            return (low & 0xFFFF) | ((high & 0xFFFF) << 16)
+        return image.node_word(True, 0, low) | (image.node_word(True, 0, high) << 23)
+
     # Host operations
 
     def add(self, *args, **kwargs):
         self.ops.append(Op(*args, **kwargs))
 
-    def load_ops(self, name, setup, start=0, count=None, refused_first=False, diff_from=None):
+    def load_ops(self, name, setup, start=0, count=None, refused_first=False, diff_from=None,
+                 diff_errors=False):
         items = self.models[name]
         inject = self.injections.get(name, {})
         addresses = sorted(items)
         if diff_from:
             other = self.models[diff_from]
-            addresses = [a for a in addresses if other.get(a) != items[a]]
+            other_inject = self.injections.get(diff_from, {}) if diff_errors else inject
+            addresses = [a for a in addresses
+                         if other.get(a) != items[a] or other_inject.get(a) != inject.get(a)]
         if count is not None:
             addresses = addresses[start:start + count]
         next_address = None
@@ -380,7 +529,8 @@ class Case:
                 self.add("W", system.MENU_COMMIT, 1, expect=0)
             elif do == "load":
                 self.load_ops(action["model"], False, action.get("start", 0), action.get("count"),
-                              action.get("refused_first", False), action.get("diff_from"))
+                              action.get("refused_first", False), action.get("diff_from"),
+                              action.get("diff_errors", False))
             elif do == "swap_now":
                 self.add("W", system.SWAP_CTRL, 1 << 31, expect=expect)
             elif do == "menu":

@@ -29,6 +29,10 @@ HOST_READS = ("STATUS", "LANE_LOCKED", "SWAP_STATUS", "GEN_ACTIVE", "IRQ_STATUS"
 HOST_PHASES = (2, 3, 4, 5, 9)
 EDITS = ("delay", "drop", "xid", "generation", "flags", "drop_beat", "beat_number", "gap",
          "order", "repeat")
+NODE_FIELDS = ("any", "leaf_clear", "leaf_set", "feature", "threshold", "value")
+ITEM_KINDS = {"FEATDEF_A": 64, "FEATDEF_B": 64, "OBJ_THRESH": 4, "BASE": 4, "LOG_NUM": 7, "LOG_DEN": 7,
+              "EXP_NUM": 7, "EXP_DEN": 7, "XF_CTRL": 0, "LOG_SHAPE": 0, "EXP_SHAPE": 0, "GENERATION": 0,
+              "WINDOWS": 24, "ROOT": 24}
 
 
 def trail(operations):
@@ -47,6 +51,7 @@ class Plan:
         self.rng = rng
         # Draws added to the episodes later come from here, so older seeds keep their cases
         self.extra = np.random.default_rng([seed, 1])
+        self.errors = np.random.default_rng([seed, 2])
         self.spec = {"seed": seed}
         self.models = {}
         self.cursor = self.between(10, 16)
@@ -130,6 +135,17 @@ class Plan:
         spec["base"] = base if base is not None else [self.between(-3000, 3000) for _ in range(4)]
         return spec
 
+    def double_bit_error(self, model, named):
+        """A double-bit error in any field of any item, leaf flags included."""
+        rng = self.errors
+        if rng.random() >= named:
+            return {"model": model, "kind": "dbe", "field": str(rng.choice(NODE_FIELDS))}
+        kind = str(rng.choice(list(ITEM_KINDS)))
+        item = f"{kind}{int(rng.integers(0, ITEM_KINDS[kind]))}" if ITEM_KINDS[kind] else kind
+        if kind == "ROOT":
+            item += f".{int(rng.integers(0, 11))}"
+        return {"model": model, "kind": "dbe", "items": [item], "field": "any"}
+
     def add_model(self, name, spec):
         self.models[name] = spec
         return name
@@ -191,6 +207,12 @@ class StandalonePlan(Plan):
             if "shadow" in spec and self.chance(0.5):
                 spec["inject"].append({"model": spec["shadow"], "kind": self.pick(("sbe", "dbe")),
                                        "count": self.between(1, 2)})
+        # Drawn from their own generator, so seeds without them keep their cases. A global item
+        # flags every crossing of its bank, so the live bank takes one only now and then.
+        if self.errors.random() < 0.3:
+            shadow = "shadow" in spec and self.errors.random() < 0.5
+            target = spec["shadow"] if shadow else live
+            spec.setdefault("inject", []).append(self.double_bit_error(target, 0.4 if shadow else 0.1))
 
         playback = self.chance(0.3)
         if playback:
@@ -525,6 +547,9 @@ class CascadePlan(Plan):
         if kind == "random" and self.chance(0.2):
             spec["inject"] = [{"model": self.pick(("A", "B")), "kind": self.pick(("sbe", "dbe")),
                                "count": self.between(1, 2)}]
+        if kind == "random" and self.errors.random() < 0.3:
+            target = "A" if self.errors.random() < 0.5 else "B"
+            spec.setdefault("inject", []).append(self.double_bit_error(target, 0.2))
 
         episodes = [self.lane_faults, self.soft_reset, self.relock, self.hard_reset, self.host]
         weights = [3, 2, 2, 1, 2]

@@ -138,7 +138,8 @@ def window_index(windows):
 def trees(decoded, values, trace=None):
     """Class totals (N, 4) and the OR of the statuses of the pair words read.
 
-    With a trace list, (rows, addresses) of every pair word read are appended.
+    With a trace list, (rows, addresses, elements) of every pair word read are
+    appended, where the element is the node or leaf value each row takes from it.
     """
     count = values.shape[0]
     rows = np.arange(count)
@@ -169,7 +170,7 @@ def trees(decoded, values, trace=None):
                     address = base + LEVEL_BASE[level + 1] + (slot << level) + index
                 address = np.where(live, address, 0)
                 if trace is not None:
-                    trace.append((rows[live], address[live]))
+                    trace.append((rows[live], address[live], direction[live]))
                 pair = decoded.data[address]
                 status |= np.where(live, decoded.status[address], 0)
                 if level == 5:
@@ -202,6 +203,17 @@ def used_items(decoded, words, lane_enable):
         addresses = np.concatenate([entry[1] for entry in trace])
         for row, address in zip(rows.tolist(), addresses.tolist()):
             used[row].add(address)
+    return used
+
+
+def used_nodes(decoded, words, lane_enable):
+    """Set of (pair address, element) that each crossing takes a node or leaf value from."""
+    trace = []
+    trees(decoded, features(decoded, words, lane_enable), trace)
+    used = [set() for _ in range(words.shape[0])]
+    for rows, addresses, elements in trace:
+        for row, address, element in zip(rows.tolist(), addresses.tolist(), elements.tolist()):
+            used[row].add((address, element))
     return used
 
 

@@ -114,13 +114,11 @@ class CascadeView(datapath.BankView):
         totals, status = batch.trees(decoded, values)
         bases = np.array([xform.sign_extend(decoded.word(image.BASE + c), 16) for c in range(4)])
         sums = (bases + totals).tolist()
-        generation_dbe = bool(decoded.status[image.GENERATION] & 2)
         for row, result in enumerate(results):
             if result is None:
                 continue
             result["sums"] = sums[row]
             result["early_dbe"] = bool((int(status[row]) | shared) & 2)
-            result["generation_dbe"] = generation_dbe
 
 
 # The chip
@@ -153,9 +151,6 @@ class CascadeBlock(system.Block):
         super().start_crossing(k, record)
         crossing = self.in_flight[-1]
         result = crossing.result
-        if result.get("generation_dbe"):
-            raise system.ModelError(f"slot {k}: GENERATION with an uncorrectable error "
-                                    "(its place among the partial-score flags is open)")
         crossing.flags &= ~XFORM_BIT
         early = crossing.flags & PARTIAL_FLAGS
         if result["early_dbe"]:

@@ -179,6 +179,39 @@ def test_batch():
         check(f"batch matches scalar {enable:#06x}", same)
 
 
+def test_dbe_words():
+    rng = np.random.default_rng(11)
+    sample = events.event_mix(rng, 40, {"background": 0.5, "signal": 0.5})
+    items, _ = models.build_model({"kind": "random", "depth": 3, "classes": 2}, 13, sample)
+    split = ("split", 0, 0, ("leaf", 5), ("split", 1, 10, ("leaf", 20), ("leaf", 30)))
+    image.encode_tree(items, 1, 2, image.Tree(split, 1))
+    image.encode_tree(items, 2, 0, image.Tree(split, 1))
+    image.encode_tree(items, 3, 1, image.Tree(("leaf", 40), 0))
+    cleared = image.engine_base(1) + image.LEVEL[1] + 2
+    set_flag = image.engine_base(2) + image.LEVEL[1] + 0
+    root = image.engine_base(3) + image.ROOT + 1
+    for address in (image.engine_base(1) + image.LEVEL[2] + 4, image.engine_base(3) + image.LEVEL[1] + 1):
+        items[address] = image.node_word(True, 0, -7) | (image.node_word(True, 0, 9) << 23)
+    # The leaf flag of element 0 cleared with a feature bit, element 1 made a leaf of value 11,
+    # a root leaf made a split on feature 0 at 41, and single-bit errors in the pairs below
+    inject = {cleared: (1 << 22 | 1 << 16, 0), set_flag: (1 << 45 | 1 << 23, 0), root: (1 << 22 | 1, 0),
+              image.engine_base(2) + image.LEVEL[2] + 1: (1 << 3, 0),
+              image.engine_base(3) + image.LEVEL[1] + 1: (1 << 40, 0)}
+    view = datapath.BankView(image.stored(items, inject))
+    cases = [(1, 2, [-1, 6], 9, 2), (1, 2, [-1, 4], -7, 2), (2, 0, [1, 30], 11, 2), (2, 0, [-1, 0], 5, 2),
+             (3, 1, [50, 0], 9, 3), (3, 1, [41, 0], 9, 3), (3, 1, [40, 0], -7, 3)]
+    for engine, slot, values, expected, status in cases:
+        use = datapath.Use(view)
+        found = datapath.tree_value(use, engine, slot, values + [0] * 62)
+        check(f"dbe tree {engine}.{slot} {values}", found[1] == expected and use.status == status,
+              (found, use.status))
+    words = np.array([lanes for _, lanes in sample], dtype=np.int64)
+    many = batch.evaluate_many(batch.Decoded.from_stored(view.stored), words, 0xFFFF)
+    check("dbe batch matches scalar", all(datapath.evaluate(view, lanes, 0xFFFF) == result
+                                          for (_, lanes), result in zip(sample, many)))
+    check("dbe flags every crossing", all(result["dbe"] for result in many))
+
+
 def test_lanes():
     def record(faults):
         lanes = [(0, faults.get(n, 0), [0] * 11) for n in range(16)]
@@ -500,8 +533,8 @@ def test_header():
 def main():
     test_header()
     for test in (test_crc, test_secded, test_pade, test_horner_headroom, test_accuracy,
-                 test_transform, test_datapath, test_trees, test_batch, test_lanes, test_monitor,
-                 test_cascade):
+                 test_transform, test_datapath, test_trees, test_batch, test_dbe_words, test_lanes,
+                 test_monitor, test_cascade):
         test()
     test_playback()
     passed = sum(results)
