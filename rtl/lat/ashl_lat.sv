@@ -6,7 +6,11 @@
 // exactly L cycles after T0, and the other two beats follow.
 module ashl_lat
   import ashl_pkg::*;
-(
+#(
+    parameter int unsigned SLOT_LEN    = SLOT_CYCLES,
+    parameter int unsigned LATENCY_MAX = L_MAX,
+    parameter int unsigned ID_W        = XID_W
+) (
     input logic clk_i,
     input logic dp_rst_ni,
     ashl_csr_if.lat csr,
@@ -20,18 +24,25 @@ module ashl_lat
     ashl_rel_if.src rel
 );
 
-  // With one T0 every 11 cycles, at most 16 slots wait at L = 176, and at
-  // most 10 decisions wait the 102 cycles from T0 + 74 to their release.
-  localparam int unsigned SlotDepth = 16;
-  localparam int unsigned DecDepth = 16;
+  // A slot waits from T0 to T0 + L - 1, so at most 16 slots wait at L = 176
+  // with one T0 every 11 cycles. A queued decision always has its slot
+  // waiting, so the decision queue needs no more. Both depths are rounded up
+  // to a power of two for the queue pointers.
+  localparam int unsigned SlotsWaiting = (LATENCY_MAX + SLOT_LEN - 2) / SLOT_LEN;
+  localparam int unsigned SlotDepth = 2 ** $clog2(SlotsWaiting);
+  localparam int unsigned DecDepth = SlotDepth;
+  localparam int unsigned CountW = $clog2(LATENCY_MAX + 1);
 
   typedef struct packed {
-    logic [XID_W-1:0] xid;
-    logic [LAT_W-1:0] due;
+    logic [ID_W-1:0]   xid;
+    logic [CountW-1:0] due;
   } slot_t;
 
   typedef struct packed {
-    xing_ctx_t                           ctx;
+    logic [ID_W-1:0]                     xid;
+    logic                                bank;
+    logic [FLAG_W-1:0]                   flags;
+    logic                                sbe;
     logic [GEN_W-1:0]                    gen;
     logic [NUM_TRIG-1:0]                 trig;
     logic                                accept;
@@ -41,7 +52,7 @@ module ashl_lat
   } decision_t;
 
   // Cycle count for release times
-  logic [LAT_W-1:0] now_q;
+  logic [CountW-1:0] now_q;
 
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
@@ -60,8 +71,8 @@ module ashl_lat
 
   // The result is registered once more before the port, so a slot is due one
   // cycle ahead of T0 + L.
-  assign slot_in.xid = seq.xid;
-  assign slot_in.due = now_q + csr.cfg.latency - LAT_W'(1);
+  assign slot_in.xid = seq.xid[ID_W-1:0];
+  assign slot_in.due = now_q + CountW'(csr.cfg.latency) - CountW'(1);
   assign slot_push   = seq.t0;
 
   ashl_lat_fifo #(
@@ -86,7 +97,10 @@ module ashl_lat
   logic      dec_pop;
   logic      dec_empty;
 
-  assign dec_in.ctx = dec.ctx;
+  assign dec_in.xid = dec.ctx.xid[ID_W-1:0];
+  assign dec_in.bank = dec.ctx.bank;
+  assign dec_in.flags = dec.ctx.flags;
+  assign dec_in.sbe = dec.ctx.sbe;
   assign dec_in.gen = dec.gen;
   assign dec_in.trig = dec.trig;
   assign dec_in.accept = dec.accept;
@@ -109,16 +123,16 @@ module ashl_lat
   );
 
   // Match against the next slot due
-  logic [XID_W-1:0] id_behind;
-  logic             matched;
-  logic             stale;
+  logic [ID_W-1:0] id_behind;
+  logic            matched;
+  logic            stale;
 
-  assign id_behind = slot_head.xid - dec_head.ctx.xid;
+  assign id_behind = slot_head.xid - dec_head.xid;
   assign matched   = !slot_empty && !dec_empty && (id_behind == '0);
 
   // A head decision for an older crossing can never match, so it is dropped
   // one per cycle whether or not a slot is due.
-  assign stale     = !slot_empty && !dec_empty && (id_behind != '0) && !id_behind[XID_W-1];
+  assign stale     = !slot_empty && !dec_empty && (id_behind != '0) && !id_behind[ID_W-1];
   assign dec_pop   = (slot_pop && matched) || stale;
 
   // Decision word and monitoring beats
@@ -134,11 +148,11 @@ module ashl_lat
   logic [ DEC_WORD_W-1:0]              word;
   logic [      MON_W-1:0]              beat_head;
 
-  assign flagged = dec_head.ctx.flags != '0;
+  assign flagged = dec_head.flags != '0;
 
   always_comb begin
-    flags  = dec_head.ctx.flags;
-    bank   = dec_head.ctx.bank;
+    flags  = dec_head.flags;
+    bank   = dec_head.bank;
     gen    = dec_head.gen;
     trig   = dec_head.trig;
     accept = dec_head.accept;
@@ -159,8 +173,8 @@ module ashl_lat
     end
   end
 
-  assign word = {slot_head.xid, flags, 2'b00, bank, accept, trig};
-  assign beat_head = {16'h0000, gen, 8'h00, flags, 3'b000, bank, slot_head.xid};
+  assign word = {XID_W'(slot_head.xid), flags, 2'b00, bank, accept, trig};
+  assign beat_head = {16'h0000, gen, 8'h00, flags, 3'b000, bank, XID_W'(slot_head.xid)};
 
   // Outputs
   logic [         1:0][MON_W-1:0] beat_rest_q;
@@ -183,7 +197,7 @@ module ashl_lat
       dec_valid_o       <= slot_pop;
       mon_sop_o         <= slot_pop;
       csr.link_flagged  <= slot_pop && flags[FLAG_LINK];
-      csr.model_sbe     <= slot_pop && matched && dec_head.ctx.sbe;
+      csr.model_sbe     <= slot_pop && matched && dec_head.sbe;
       csr.model_dbe     <= slot_pop && flags[FLAG_MODEL];
       csr.missing       <= slot_pop && !matched;
       csr.xform_flagged <= slot_pop && flags[FLAG_XFORM];
