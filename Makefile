@@ -117,11 +117,16 @@ top-case-%:
 	mkdir -p $(BUILD)/results
 	SIMULATOR=$(BUILD)/tb/Vtb_top dv/tb/run_case.sh $* 2>&1 | tee $(BUILD)/results/case_$*.log; true
 
-.PHONY: formal
+.PHONY: formal formal-lat
 
 # SymbiYosys proofs in dv/formal, two at a time; an undecided proof fails
 formal:
 	dv/formal/run.sh
+
+# The latency controller proof alone, with its result where the mutant runner reads it
+formal-lat:
+	@mkdir -p $(BUILD)/results
+	set -o pipefail; dv/formal/run.sh lat 2>&1 | tee $(BUILD)/results/formal_lat.log
 
 # Random soak (outside CI): SEEDS seeds from SEED0, every fourth one on the cascade testbench
 SEEDS ?= 200

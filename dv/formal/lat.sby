@@ -1,9 +1,20 @@
+[tasks]
+prove
+bmc
+cover
+
 [options]
-mode prove
-depth 1
+prove: mode prove
+prove: depth 2
+bmc: mode bmc
+bmc: depth 24
+cover: mode cover
+cover: depth 16
 
 [engines]
-smtbmc yices
+prove: smtbmc yices
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang --top ashl_lat_formal ashl_pkg.sv ashl_csr_if.sv ashl_seq_if.sv ashl_dec_if.sv ashl_rel_if.sv ashl_lat_fifo.sv ashl_lat.sv ashl_lat_formal.sv

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Run every SymbiYosys proof, two at a time, and fail unless all pass
+# Run the SymbiYosys proofs, two at a time, and fail unless all pass
+# Usage: dv/formal/run.sh [NAME...]   (default: every proof)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 export TMPDIR=${TMPDIR:-/tmp}
@@ -11,8 +12,9 @@ for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do
   command -v "$tool" > /dev/null || { echo "formal: $tool not found"; echo "formal: 0 passed, 1 failed"; exit 1; }
 done
 
-# Proof name, .sby file and task
+# Proof name, .sby file and task, the longest first
 proofs=(
+  "lat_bmc lat bmc"
   "secded_item secded item"
   "secded_pair secded pair"
   "model_standalone model standalone"
@@ -22,7 +24,28 @@ proofs=(
   "align align -"
   "spy spy -"
   "ebuf ebuf -"
+  "lat lat prove"
+  "lat_cover lat cover"
 )
+
+# A name picks the proofs it starts with, so lat runs all three lat tasks
+if [ $# -gt 0 ]; then
+  picked=()
+  for name in "$@"; do
+    before=${#picked[@]}
+    for entry in "${proofs[@]}"; do
+      case ${entry%% *} in
+        "$name" | "$name"_*) picked+=("$entry") ;;
+      esac
+    done
+    if [ ${#picked[@]} -eq "$before" ]; then
+      echo "formal: no proof named $name"
+      echo "formal: 0 passed, 1 failed"
+      exit 1
+    fi
+  done
+  proofs=("${picked[@]}")
+fi
 
 run_one() {
   local name=$1 file=$2 task=$3 start status
