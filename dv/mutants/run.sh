@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
 # Apply each deliberate test bug of mutants.tsv to a copy and run its test.
 # A mutant is killed when its test reports a failure or its cycle watchdog fires;
-# a build error or a wall-clock time-out is no kill. Rows marked in waived.tsv
-# are reported with their reason, and rows in equivalent.tsv were proved equal
-# to the original by dv/mutants/equiv.sh and are not run again.
+# a build error or a wall-clock time-out is no kill. A failed proof kills, and an
+# undecided or errored proof with none failed is an error. Rows marked in
+# waived.tsv are reported with their reason, and rows in equivalent.tsv were
+# proved equal to the original by dv/mutants/equiv.sh and are not run again.
 # Usage: dv/mutants/run.sh [ID...]   (default: every row whose unit is in ci_units.txt)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
@@ -34,6 +35,12 @@ run_one() {
     echo "$id: ERROR wall-clock time-out ($unit, $test)"
   elif grep -qs '(build)' "$copy"/build/results/*.log; then
     echo "$id: ERROR build failed ($unit, $test)"
+  elif grep -qsE '^formal: (.* not found|no proof named .*)$' "$copy"/build/results/formal_*.log; then
+    echo "$id: ERROR proof not run ($unit, $test)"
+  elif grep -qsE '^[a-z_]+ FAIL [0-9]+s$' "$copy"/build/results/formal_*.log; then
+    echo "$id: killed ($unit, $test)"
+  elif grep -qsE '^[a-z_]+ (UNKNOWN|ERROR|TIMEOUT) ' "$copy"/build/results/formal_*.log; then
+    echo "$id: ERROR proof undecided or in error ($unit, $test)"
   elif grep -qsE '[1-9][0-9]* failed|: FAIL|watchdog|Assertion failed|%Error|%Fatal' "$copy"/build/results/*.log; then
     echo "$id: killed ($unit, $test)"
   elif ! ls "$copy"/build/results/*.log > /dev/null 2>&1; then
