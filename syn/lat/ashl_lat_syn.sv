@@ -18,6 +18,7 @@ module ashl_lat_syn
     input  logic      [      GEN_W-1:0]              dec_gen_i,
     input  logic      [   NUM_TRIG-1:0]              dec_trig_i,
     input  logic                                     dec_accept_i,
+    input  logic      [   NUM_TRIG-1:0]              dec_candidate_i,
     input  logic      [NUM_CLASSES-1:0][SCORE_W-1:0] dec_score_i,
     input  logic      [NUM_CLASSES-1:0][  OUT_W-1:0] dec_out_i,
     output logic                                     dec_valid_o,
@@ -54,6 +55,7 @@ module ashl_lat_syn
   assign dec_bus.gen = dec_gen_i;
   assign dec_bus.trig = dec_trig_i;
   assign dec_bus.accept = dec_accept_i;
+  assign dec_bus.candidate = dec_candidate_i;
   assign dec_bus.score = dec_score_i;
   assign dec_bus.out = dec_out_i;
 
