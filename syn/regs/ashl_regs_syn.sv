@@ -44,6 +44,9 @@ module ashl_regs_syn
     input  logic                       missing_i,
     input  logic                       xform_flagged_i,
     input  logic                       cascade_error_i,
+    input  logic                       rate_done_i,
+    input  logic                       spy_frozen_i,
+    input  logic                       pb_done_i,
     output logic                       mreq_req_o,
     output logic                       mreq_we_o,
     output logic      [AXI_ADDR_W-1:0] mreq_addr_o,
@@ -111,6 +114,9 @@ module ashl_regs_syn
   assign csr_bus.missing = missing_i;
   assign csr_bus.xform_flagged = xform_flagged_i;
   assign csr_bus.cascade_error = cascade_error_i;
+  assign csr_bus.rate_done = rate_done_i;
+  assign csr_bus.spy_frozen = spy_frozen_i;
+  assign csr_bus.pb_done = pb_done_i;
 
   assign mreq_req_o = mreq_bus.req;
   assign mreq_we_o = mreq_bus.we;
