@@ -558,10 +558,12 @@ the first crossing whose cycle ``T0 + 72`` is at or after ``A + 3``. So a
 ``MENU_COMMIT`` accepted by ``T0 + 69`` of a crossing applies to that
 crossing, and one accepted in ``T0 + 70`` or later applies to the next
 crossing. The commit takes effect in cycle ``T0 + 72`` of the taking
-crossing, when the crossing enters the decision unit. The decision unit then
-copies the whole staged menu into its active menu, and that crossing is the
-first to use the new menu. From cycle ``T0 + 73`` on the pending flag of
-``MENU_STATUS`` reads 0 and the register holds the ID of that crossing.
+crossing, when the crossing enters the decision unit, and a pending commit
+is taken only by a crossing that enters the decision unit while the datapath
+is out of reset. The decision unit then copies the whole staged menu into its
+active menu, and that crossing is the first to use the new menu. From cycle
+``T0 + 73`` on the pending flag of ``MENU_STATUS`` reads 0 and the register
+holds the ID of that crossing.
 
 A menu register write and a ``MENU_COMMIT`` write are checked against the
 pending flag in cycle ``A + 1``. A menu register write that finds a commit
@@ -575,7 +577,20 @@ later makes a new commit pending, which the next crossing takes. A
 ``MENU_STATUS`` read follows the general rule and samples the register at
 the end of ``A + 1``, so it reads the commit as pending when accepted in
 ``T0 + 71`` and as taken, with the crossing's ID, when accepted in
-``T0 + 72``. After a hardware reset the active menu is all zero, so no bit
+``T0 + 72``.
+
+A soft reset, or the one-cycle soft reset of ``RELOCK``, can meet the
+crossing that would take a commit. If the reset's first cycle is at or before
+``T0 + 72`` of that crossing, the crossing never enters the decision unit and
+the commit stays pending. The first crossing after the reset ends then takes
+it in its own ``T0 + 72``. If the first cycle is ``T0 + 73`` or later, the
+crossing has already taken the commit. The active menu has been copied and
+``MENU_STATUS`` holds the ID of that crossing, even though the reset discards
+its decision, which is due after the reset's first cycle. For example, a
+``SOFT_RESET`` write accepted in ``T0 + 70`` of the taking crossing begins the
+reset in ``T0 + 72`` and leaves the commit pending, while one accepted in
+``T0 + 71`` begins it in ``T0 + 73``, after the commit. A hardware reset
+clears a pending commit, and the active menu is all zero after it, so no bit
 can fire.
 
 Default decision
@@ -1645,6 +1660,12 @@ Requests that meet
        crossing that takes a commit
      - the access sees the pending flag of its cycle ``A + 1``, which reads 0
        from ``T0 + 73`` of that crossing, see `Trigger decision`_
+   * - soft reset, ``RELOCK`` or hardware reset and the crossing that takes a
+       commit
+     - a soft reset or ``RELOCK`` whose first cycle is at or before that
+       crossing's ``T0 + 72`` leaves the commit pending for the first crossing
+       after the reset, a later one comes after the commit, and a hardware
+       reset clears the commit, see `Trigger decision`_
    * - AXI read and write presented together
      - the write is served first
    * - soft reset and an armed swap

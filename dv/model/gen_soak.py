@@ -49,6 +49,7 @@ class Plan:
         # Draws added to the episodes later come from here, so older seeds keep their cases
         self.extra = np.random.default_rng([seed, 1])
         self.menu_extra = np.random.default_rng([seed, 2])
+        self.reset_extra = np.random.default_rng([seed, 3])
         self.spec = {"seed": seed}
         self.models = {}
         self.cursor = self.between(10, 16)
@@ -274,12 +275,42 @@ class StandalonePlan(Plan):
         self.act("read", start, phase=self.host_phase(), reg="MENU_STATUS")
         self.act("menu", menu=self.menu())
         commit = start + 1 + trail(25)
+        # The phase is drawn even when a reset places the commit, so the later draws keep their values
         phase = self.between(0, 10)
+        if self.reset_extra.random() < 0.4:
+            return self.commit_reset(commit)
         self.act("commit", commit, phase=phase)
         if self.menu_extra.random() < 0.5:
             self.taking_access(SLOT_CYCLES * commit + phase)
         self.act("read", commit + 3, phase=self.host_phase(), reg="MENU_STATUS")
         return commit + 4
+
+    def commit_reset(self, slot):
+        """A soft reset, relock or hardware reset whose first cycle is T0 + 70 to T0 + 74 of
+        the crossing that takes a commit accepted in slot or the one after."""
+        rng = self.reset_extra
+        kind = ("soft_reset", "relock", "hrst")[int(rng.choice(3, p=(0.45, 0.35, 0.2)))]
+        t0 = self.spec["rx_offset"] + 10
+        taker = -(-(SLOT_CYCLES * slot - t0 - 59) // SLOT_CYCLES)
+        first = SLOT_CYCLES * taker + t0 + int(rng.integers(70, 75))
+        accepted = first - 2 if kind != "hrst" else first
+
+        # The commit must be taken by that crossing and come at least 9 cycles before the reset
+        earliest = SLOT_CYCLES * taker + t0 + 59
+        latest = min(earliest + 10, accepted - 9)
+        commit_slot, commit_phase = divmod(int(rng.integers(earliest, latest + 1)), SLOT_CYCLES)
+        self.act("commit", commit_slot, phase=commit_phase)
+        reset_slot, reset_phase = divmod(accepted, SLOT_CYCLES)
+        if kind == "soft_reset":
+            end = self.soft_reset(reset_slot, {"phase": reset_phase})
+        elif kind == "relock":
+            end = self.relock(reset_slot, {"phase": reset_phase})
+        else:
+            end = self.hard_reset(reset_slot, {"phase": reset_phase})
+        self.act("read", end, phase=self.host_phase(), reg="MENU_STATUS")
+        self.commit_until = max(self.commit_until, self.decided_after(end))
+        self.act("read", self.commit_until, phase=self.host_phase(), reg="MENU_STATUS")
+        return self.commit_until + 1
 
     def taking_access(self, accepted):
         """A menu access in T0 + 70 to T0 + 73 of the crossing that takes the commit accepted
@@ -334,8 +365,8 @@ class StandalonePlan(Plan):
             end += trail(70)
         return end + 1
 
-    def soft_reset(self, start):
-        self.act("soft_reset", start, **self.reset_timing())
+    def soft_reset(self, start, timing=None):
+        self.act("soft_reset", start, **(self.reset_timing() if timing is None else timing))
         self.act("read", reg="STATUS")
         options = ["latency", "bad_latency", "rx", "lock", "lanes", "commit", "irq", "default", "spy"]
         if "shadow" in self.spec:
@@ -368,8 +399,9 @@ class StandalonePlan(Plan):
             self.move(start + 2)
         release = start + self.between(8, 14)
         self.act("release", release, phase=self.between(0, 10))
-        if commit:
-            self.commit_until = self.decided_after(release)
+        # A reset can keep a commit pending, and so can a commit written while held
+        if commit or start <= self.commit_until:
+            self.commit_until = max(self.commit_until, self.decided_after(release))
         if self.chance(0.4):
             self.act("read", reg=self.pick(("ID", "CTRL", "LMIN")), prompt=True)
         return release + 3
@@ -379,19 +411,22 @@ class StandalonePlan(Plan):
         self.spec.setdefault("phase_moves", []).append({"slot": slot, "shift": shift})
         self.shift = shift
 
-    def relock(self, start):
-        if self.moves_allowed and self.chance(0.4):
+    def relock(self, start, timing=None):
+        if timing is None and self.moves_allowed and self.chance(0.4):
             self.act("relock", start, phase=self.between(5, 8))
             self.move(start + 1)
         else:
-            self.act("relock", start, **self.reset_timing())
+            self.act("relock", start, **(self.reset_timing() if timing is None else timing))
         if self.chance(0.5):
             self.act("read", reg=self.pick(("CTRL", "CONFIG", "LANE_ENABLE")), prompt=True)
         self.act("read", start + 3, phase=2, reg="STATUS")
+        if start <= self.commit_until:
+            self.commit_until = self.decided_after(start + 1)
         return start + 5
 
-    def hard_reset(self, start):
-        self.act("hrst", start, cycles=self.between(16, 32), **self.reset_timing())
+    def hard_reset(self, start, timing=None):
+        self.act("hrst", start, cycles=self.between(16, 32),
+                 **(self.reset_timing() if timing is None else timing))
         self.act("read", reg="STATUS")
         if self.chance(0.5):
             self.act("read", reg=self.pick(("IRQ_STATUS", "SWAP_STATUS", "RATE_STATUS", "SPY_CTRL", "PB_CTRL")))

@@ -551,9 +551,11 @@ class Block:
             crossing.discarded = True
             crossing.reset_at = first
         self.in_flight = [c for c in self.in_flight if not c.discarded]
+        # A crossing discarded before its T0 + 72 never enters the decision unit, so the
+        # commit stays pending for the first crossing after the reset
         if self.menu_taker is not None and self.menu_taker.discarded:
-            raise ModelError(f"reset at {first} discards slot {self.menu_taker.slot} after it has taken "
-                             f"the menu commit and before it enters the decision unit")
+            self.menu_taker.takes_menu = False
+            self.menu_taker = None
 
     def check_old_phase(self, when):
         """A locked sequencer starts a slot every 11 cycles whether or not the stream has a
