@@ -172,7 +172,8 @@ synth-units:
 
 .PHONY: gate
 
-# Unit netlists at gate level: reset from X in Icarus, smoke with netlists in the top (outside CI)
+# Unit netlists at gate level: reset from X in Icarus, the tree unit bench with the engine
+# netlist, smoke with netlists in the top (outside CI)
 NETLISTS ?= $(BUILD)
 gate:
 	NETLISTS=$(NETLISTS) dv/gate/run.sh

@@ -1039,6 +1039,86 @@ being synthesized when we stopped. Its control outputs are the entry
 controls that the engines write their files with. The cascade builds are in
 the default ``UNITS`` list but have not been run either.
 
+Tree unit testbench with the engine netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tree unit testbench of ``make test`` also runs with the engine netlist in
+place of the RTL engine (``dv/gate/unit_tree.sh``). The broadcast, the engine
+array (``ashl_tree``) and the bench stay in RTL, and every expected sum, flag
+and read-back word comes from the bench's own reference model, as in ``make
+test``. The bench is built in Verilator from the flattened netlist, and every
+register starts at a random value with seed 1. The engine checker is left
+out, because it binds to signals of the RTL engine. ``make gate`` prepares
+the netlist again for this step, so a failed preparation can never leave an
+older netlist in the bench. ``TREE_ENGINES=`` with no value leaves the step
+out.
+
+The array is built with two engines instead of 24 (``TREE_ENGINES=2``, which
+sets the bench's ``ENGINES`` parameter), because the Verilator build grows with
+every engine instance. By default Verilator inlines every engine netlist into
+the bench, so ``dv/gate/gate.vlt`` keeps the netlist as one module. Even so,
+six engines took the build past 5 GB (``make gate TREE_ENGINES=6``), and so
+did 24 with and without inlining (``dv/gate/unit_tree.sh`` run by hand), and
+all three builds were stopped there.
+
+Every engine holds the same netlist, so two engines take the netlist through
+every check of the bench. All of them ran, in the order of the bench:
+
+- both banks loaded, and read-back of every item kind of both engines, with
+  zero returned for addresses that no engine holds and in every cycle
+  without a read,
+- 60 crossings on randomly chosen banks,
+- eight phases of shadow-bank loads under traffic on the other bank, with
+  single-bit errors (three phases), double-bit errors on a walked path,
+  errors in words below a root leaf that must not count, a window error, leaf
+  errors on a walk that always reaches the leaves, and no errors,
+- 60 more crossings, then a soft reset under traffic with a load written
+  during it, its read-back, and 40 crossings after it.
+
+With fewer engines than 24 the bench also checks that the sums of the absent
+engines are zero and that a read of an absent engine's address returns zero.
+Not run in this step are the array of 24 engine netlists, the assertions of
+the engine checker, and the cell-instance netlist in Icarus. Registers
+start at random values here, not at X, so X propagation through the engine
+is covered only by the reset check above.
+
+The figures below are from ``make gate UNITS= SMOKE=`` on the shared machine
+with the netlist of ``syn/unit_timing.sh ashl_tree_engine syn/tree/engine.f``
+(53,530 cells, +1274.9 ps). The whole step took 5.9 minutes, of which
+``dv/gate/prep.sh`` took about a minute. The build column is Verilator's own
+wall time with the C++ at ``-O0`` on two jobs, and the largest process was
+Verilator itself. The simulation column is CPU time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - engines
+     - build
+     - largest process
+     - simulation
+     - result
+   * - 2
+     - 5.0 min
+     - 1.7 GB
+     - 3.2 s
+     - pass, 666 checks passed, 0 failed
+   * - 6
+     - stopped
+     - over 5 GB
+     - not run
+     - not built
+   * - 24
+     - stopped
+     - over 5 GB
+     - not run
+     - not built
+
+To see that the step catches a wrong netlist, we turned one gate of a copy of
+the flattened netlist, the OR in front of the register of bit 3 of the class 0
+sum, into an AND, and ran the bench on the copy by hand. It failed 232 of its
+666 checks. Every wrong sum differed from the reference in that bit alone,
+cleared where the reference had it set (``...0cb4`` for ``...0cbc``).
+
 Smoke case with netlists in the top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1075,9 +1155,10 @@ The build with the tree engine netlist, whose 24 instances are each
 flattened into plain logic, grew to 9.2 GB in Verilator before the C++ was
 written and was stopped by the kernel when the shared machine ran out of
 memory. It needs a machine with more memory to spare, or a netlist that
-keeps the cells as instances. The receiver, sorter, transform, monitor,
-feature former and broadcast netlists have not been built into the top, and
-the cascade testbench has not been built with any netlist.
+keeps the cells as instances. Until then the engine netlist runs in the tree
+unit testbench, with two engines (see above). The receiver, sorter,
+transform, monitor, feature former and broadcast netlists have not been built
+into the top, and the cascade testbench has not been built with any netlist.
 
 Not run yet
 -----------

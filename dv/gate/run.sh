@@ -1,14 +1,17 @@
 #!/usr/bin/env bash
-# Gate-level checks of the unit netlists: reset from X in Icarus, smoke in the top testbench
+# Gate-level checks of the unit netlists: reset from X in Icarus, the tree unit bench with the
+# engine netlist, smoke in the top testbench
 # NETLISTS is the build folder of make synth-units, UNITS the units of the reset check,
-# SMOKE the unit groups swapped into the top (empty for none), CASC_SMOKE those swapped into
-# the cascade top, which run CASC_CASE.
+# TREE_ENGINES the engines of the tree bench (empty for no bench), SMOKE the unit groups
+# swapped into the top (empty for none), CASC_SMOKE those swapped into the cascade top,
+# which run CASC_CASE.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 netlists=${NETLISTS:-build}
 smoke=${SMOKE-dec dec+lat+model+regs}
 casc_smoke=${CASC_SMOKE-}
 casc_case=${CASC_CASE:-casc_pair_random}
+tree_engines=${TREE_ENGINES-2}
 macros="dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv"
 
 # Shell, resets and control outputs per unit. A name ending in _casc is the
@@ -86,6 +89,21 @@ for unit in $units; do
     status=1
   fi
 done
+
+# Tree unit bench with the engine netlist, prepared again so that it never runs a stale one
+if [ -n "$tree_engines" ]; then
+  netlist=$netlists/syn_ashl_tree_engine_unit/results/asap7/ashl_tree_engine/unit/1_2_yosys.v
+  rm -f build/gate/tree_engine/flat.v
+  if ! dv/gate/prep.sh ashl_tree_engine "$netlist" build/gate/tree_engine ashl_tree_engine_netlist; then
+    echo "gate tree bench: FAIL (netlist not prepared)"
+    status=1
+  elif dv/gate/unit_tree.sh build/gate/unit_tree "$tree_engines"; then
+    echo "gate tree bench: PASS"
+  else
+    echo "gate tree bench: FAIL"
+    status=1
+  fi
+fi
 
 # Smoke case with each group of netlists in the top, one build at a time
 for group in $smoke; do
