@@ -1046,25 +1046,27 @@ The tree unit testbench of ``make test`` also runs with the engine netlist in
 place of the RTL engine (``dv/gate/unit_tree.sh``). The broadcast, the engine
 array (``ashl_tree``) and the bench stay in RTL, and every expected sum, flag
 and read-back word comes from the bench's own reference model, as in ``make
-test``. The bench is built in Verilator from the flattened netlist, and every
+test``. The bench is built in Verilator from the flattened netlist, written
+without its internal net names (``PURGE=1`` of ``dv/gate/prep.sh``), and every
 register starts at a random value with seed 1. The engine checker is left
 out, because it binds to signals of the RTL engine. ``make gate`` prepares
 the netlist again for this step, so a failed preparation can never leave an
 older netlist in the bench. ``TREE_ENGINES=`` with no value leaves the step
 out.
 
-The array is built with two engines instead of 24 (``TREE_ENGINES=2``, which
+The array is built with six engines instead of 24 (``TREE_ENGINES=6``, which
 sets the bench's ``ENGINES`` parameter), because the Verilator build grows with
-every engine instance. By default Verilator inlines every engine netlist into
-the bench, so ``dv/gate/gate.vlt`` keeps the netlist as one module. Even so,
-six engines took the build past 5 GB (``make gate TREE_ENGINES=6``), and so
-did 24 with and without inlining (``dv/gate/unit_tree.sh`` run by hand), and
-all three builds were stopped there.
+every engine instance. Six engines fill one of the array's read-back groups.
+By default Verilator inlines every engine netlist into the bench, so
+``dv/gate/gate.vlt`` keeps the netlist as one module. Even so, with the net
+names kept, six engines took the build past 5 GB, and so did 24 with and
+without inlining, and those builds were stopped there. Dropping the names
+brought six engines down to 3.3 GB.
 
-Every engine holds the same netlist, so two engines take the netlist through
+Every engine holds the same netlist, so six engines take the netlist through
 every check of the bench. All of them ran, in the order of the bench:
 
-- both banks loaded, and read-back of every item kind of both engines, with
+- both banks loaded, and read-back of every item kind of every engine, with
   zero returned for addresses that no engine holds and in every cycle
   without a read,
 - 60 crossings on randomly chosen banks,
@@ -1084,30 +1086,42 @@ is covered only by the reset check above.
 
 The figures below are from ``make gate UNITS= SMOKE=`` on the shared machine
 with the netlist of ``syn/unit_timing.sh ashl_tree_engine syn/tree/engine.f``
-(53,530 cells, +1274.9 ps). The whole step took 5.9 minutes, of which
-``dv/gate/prep.sh`` took about a minute. The build column is Verilator's own
-wall time with the C++ at ``-O0`` on two jobs, and the largest process was
-Verilator itself. The simulation column is CPU time.
+(53,530 cells, +1274.9 ps). The rows with the names kept are from the first
+form of the step, which kept them, with ``TREE_ENGINES`` set to the engines
+of the row. The 24-engine builds were ``dv/gate/unit_tree.sh`` run by hand.
+The build column is Verilator's own wall time with the C++ at ``-O0`` on two
+jobs, and the largest process was Verilator itself. The simulation column is
+CPU time. The whole step with six engines took 10.1 minutes.
 
 .. list-table::
    :header-rows: 1
 
-   * - engines
+   * - net names
+     - engines
      - build
      - largest process
      - simulation
      - result
-   * - 2
+   * - dropped
+     - 6
+     - 8.0 min
+     - 3.3 GB
+     - 62 s
+     - pass, 858 checks passed, 0 failed
+   * - kept
+     - 2
      - 5.0 min
      - 1.7 GB
      - 3.2 s
      - pass, 666 checks passed, 0 failed
-   * - 6
+   * - kept
+     - 6
      - stopped
      - over 5 GB
      - not run
      - not built
-   * - 24
+   * - kept
+     - 24
      - stopped
      - over 5 GB
      - not run
@@ -1115,9 +1129,10 @@ Verilator itself. The simulation column is CPU time.
 
 To see that the step catches a wrong netlist, we turned one gate of a copy of
 the flattened netlist, the OR in front of the register of bit 3 of the class 0
-sum, into an AND, and ran the bench on the copy by hand. It failed 232 of its
-666 checks. Every wrong sum differed from the reference in that bit alone,
-cleared where the reference had it set (``...0cb4`` for ``...0cbc``).
+sum, into an AND, and ran the bench with two engines on the copy by hand. It
+failed 232 of its 666 checks. Every wrong sum differed from the reference in
+that bit alone, cleared where the reference had it set (``...0cb4`` for
+``...0cbc``).
 
 Smoke case with netlists in the top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1156,7 +1171,7 @@ flattened into plain logic, grew to 9.2 GB in Verilator before the C++ was
 written and was stopped by the kernel when the shared machine ran out of
 memory. It needs a machine with more memory to spare, or a netlist that
 keeps the cells as instances. Until then the engine netlist runs in the tree
-unit testbench, with two engines (see above). The receiver, sorter,
+unit testbench, with six engines (see above). The receiver, sorter,
 transform, monitor, feature former and broadcast netlists have not been built
 into the top, and the cascade testbench has not been built with any netlist.
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Rename a unit netlist for simulation, with cells (Icarus) and flattened (Verilator)
 # Usage: dv/gate/prep.sh UNIT NETLIST OUTDIR [NAME]   (NAME defaults to UNIT_netlist)
+# PURGE=1 drops the internal net names of the flattened netlist.
 set -euo pipefail
 unit=$1
 netlist=$2
@@ -10,6 +11,8 @@ name=${4:-${unit}_netlist}
 mkdir -p "$out"
 lib=$FLOW_HOME/platforms/asap7/lib/NLDM
 export TMPDIR=/tmp
+purge=
+[ "${PURGE:-0}" = 1 ] && purge=-purge
 
 # The netlist keeps the unit under its own name, which the wrapper takes over
 yosys -q -l "$out/prep.log" -p "
@@ -26,6 +29,6 @@ yosys -q -l "$out/prep.log" -p "
   hierarchy -top $unit
   rename $unit $name
   flatten
-  opt_clean
+  opt_clean ${purge}
   write_verilog -noattr $out/flat.v
 "

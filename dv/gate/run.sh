@@ -11,7 +11,7 @@ netlists=${NETLISTS:-build}
 smoke=${SMOKE-dec dec+lat+model+regs}
 casc_smoke=${CASC_SMOKE-}
 casc_case=${CASC_CASE:-casc_pair_random}
-tree_engines=${TREE_ENGINES-2}
+tree_engines=${TREE_ENGINES-6}
 macros="dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv"
 
 # Shell, resets and control outputs per unit. A name ending in _casc is the
@@ -90,11 +90,12 @@ for unit in $units; do
   fi
 done
 
-# Tree unit bench with the engine netlist, prepared again so that it never runs a stale one
+# Tree unit bench with the engine netlist, prepared again so that it never runs a stale one.
+# Without its internal net names the build with six engines takes 3.3 GB instead of over 5 GB.
 if [ -n "$tree_engines" ]; then
   netlist=$netlists/syn_ashl_tree_engine_unit/results/asap7/ashl_tree_engine/unit/1_2_yosys.v
   rm -f build/gate/tree_engine/flat.v
-  if ! dv/gate/prep.sh ashl_tree_engine "$netlist" build/gate/tree_engine ashl_tree_engine_netlist; then
+  if ! PURGE=1 dv/gate/prep.sh ashl_tree_engine "$netlist" build/gate/tree_engine ashl_tree_engine_netlist; then
     echo "gate tree bench: FAIL (netlist not prepared)"
     status=1
   elif dv/gate/unit_tree.sh build/gate/unit_tree "$tree_engines"; then
