@@ -170,7 +170,7 @@ The case's files and `sim.log` are written to `build/cases/smoke`.
 | `make elab` | Yosys elaboration of both tops, which fails on a latch, a loop, or an undriven or multiply driven net |
 | `make test` | model self-test, 11 unit testbenches, 69 top-level cases (51 on the standalone testbench, 18 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
 | `make coverage` | merged line, branch and covergroup coverage of the runs of `make test`, which fails below 90% of the lines or branches of `rtl/`, or on an unhit covergroup bin that is not a listed miss |
-| `make formal` | SymbiYosys proofs of SECDED, the model store, the register block, the cascade alignment buffer, the spy buffer and the elastic buffer |
+| `make formal` | SymbiYosys proofs of SECDED, the model store, the register block, the cascade alignment buffer, the spy buffer, the elastic buffer and the latency controller at a reduced size |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make soak-ci` | six fixed soak seeds on both testbenches, run by `make test` |
 | `make soak` | random cases from `SEEDS` seeds (200) starting at `SEED0` (1), one in four on the cascade testbench (outside CI) |
@@ -194,7 +194,7 @@ The case's files and `sim.log` are written to `build/cases/smoke`.
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case and of both chips of every cascade case | `make test` |
 | RTL line and branch coverage | at least 90% each | 99.4% of lines (2300 of 2314), 97.9% of branches (703 of 718), merged over the 11 unit benches and 69 top-level cases | `make coverage` |
 | functional cover points | every bin hit or listed | 378 of 383 bins hit, the 5 `MISSING` bins listed as misses with their reason | `make coverage` |
-| formal proofs | every proof decided | 9 proofs pass, all full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer) in 21 s; the latency controller proof is undecided and not run | `make formal` |
+| formal proofs | every proof decided | 12 proofs pass: 10 full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer, and the latency controller by k-induction at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs), and the latency controller's 24-step bounded check and cover task at that size, in 68 to 85 s on the shared machine and 78.5 s held to 2 cores | `make formal` |
 | random soak | every seed passes | 70 of the 200 seeds (64 standalone, 6 cascade, among them the six of `make soak-ci`), 12,546 crossings, 20 redraws: all 70 passed. The run was stopped after 62 min on the heavily loaded shared machine (standalone seeds at `JOBS=3`, cascade seeds at `JOBS=2`), with five seeds cut in simulation and the rest not run. Commit 34cb953. An earlier run of all 200 seeds, before the spy buffer, rate counter, menu commit and identification changes, drew 198 and passed all 198 (33,120 crossings) | `make soak` (its `dv/tb/run_soak.sh`, standalone and cascade seeds as two runs) |
 | soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, all passed, in 7.9 min at `JOBS=2` on the shared machine at a load of about 25 while the soak ran, so the target was not met in this measurement. Commit 34cb953 | `make soak-ci` |
 | control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 11 unit netlists, the tree engine and the feature former among them; the broadcast and the cascade builds not run | `make gate` |
@@ -297,34 +297,31 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   are of this kind. They stay in the branch figure.
 - The soak draws only what the generator accepts, so it never places a case
   that the generator refuses. The number of redraws is reported for every seed.
-- The specification clears a pending menu commit when its crossing enters
-  the decision unit, which only the informative latency budget places
-  (`T0 + 72`). The generator therefore refuses a `MENU_STATUS` read, a menu
-  write or a `MENU_COMMIT` performed from `T0 + 70` to `T0 + 73` of the
-  crossing that takes a commit.
-- The specification does not say what data a model word with an
-  uncorrectable error gives to the crossing that reads it. The model uses the
-  stored word as it is, which decides only the `XFORM` flag of a crossing that
-  is already flagged `MODEL`. The generator keeps double-bit flips off leaf
-  flags, because the pairs below a cleared flag hold whatever the bank came
-  up with.
-- Writes to read-only registers are answered OKAY and ignored, as the
-  specification says, but the top-level cases write only `ID`, `CONFIG` and
-  `VERSION` among them (`id_regs`, `casc_id_regs`).
-- `MISSING` cannot be raised from the ports. The specification releases
-  exactly one decision for every slot at `T0 + L`, with `L` never below
-  `L_MIN`, so no case isolates it on `irq_o`, and its cover points are listed
-  as misses in `dv/coverage/cover_misses.txt`.
+- A crossing uses a model word with an uncorrectable error as it is stored
+  (interface specification, SECDED), so the error can show in the cascade
+  partial sums, in spy features and in the `XFORM` flag besides `MODEL`. A
+  leaf flag cleared by the error sends the traversal on to the pair below,
+  which must be loaded for the scores to be defined. The generator loads that
+  pair with two leaves whenever a flip clears a flag (`model_dbe_fields`,
+  `casc_pair_dbe_fields` and about three soak seeds in ten). In the
+  standalone top, tree-field errors show only through flags and counters,
+  because a flagged crossing's scores are zero.
+- `MISSING` cannot be raised from the ports, so no case isolates it on
+  `irq_o`, and its cover points are listed as misses in
+  `dv/coverage/cover_misses.txt`. The latency controller proof shows, at its
+  reduced size, that `MISSING` is never raised while a decision for every
+  `T0` reaches the controller, which the pipeline's fixed schedule gives.
 - A host access in the first cycle after a soft reset ends cannot be made,
   because the clearing write's own response has to be taken first. The cases
   make the first access that the protocol allows (`soft_reset_first_cycle`),
   and the link inputs and marker are driven in the first cycle itself.
-- The latency controller proof in `dv/formal` is not decided in a time that CI
-  can spend, so `make formal` does not run it (see `dv/README.rst`). Its
-  properties, a queued decision with another crossing ID behind the head
-  among them, are checked by bound assertions in simulation only. That a
-  crossing's bank tag stays with it through the pipeline is proved only where
-  the model store attaches it.
+- The latency controller is proved at a reduced size (slots of 3 cycles,
+  `L` up to 12, 4-bit crossing IDs), with the slot length, the largest `L`
+  and the ID width as parameters whose defaults are the product's. At full
+  size its properties are checked by bound assertions in simulation only.
+  The default build was shown equal to the earlier RTL by eqy on the
+  synthesized controller. That a crossing's bank tag stays with it through
+  the pipeline is proved only where the model store attaches it.
 - The receiver's unit testbench checks against a reference written together
   with the unit. The top-level cases, whose model was written from the
   specification alone, check the receiver independently.
