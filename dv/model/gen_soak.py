@@ -55,6 +55,7 @@ class Plan:
         self.errors = np.random.default_rng([seed, 2])
         self.menu_extra = np.random.default_rng([seed, 3])
         self.reset_extra = np.random.default_rng([seed, 4])
+        self.xform_extra = np.random.default_rng([seed, 5])
         self.spec = {"seed": seed}
         self.models = {}
         self.cursor = self.between(10, 16)
@@ -571,6 +572,10 @@ class CascadePlan(Plan):
                 second["depth"] = self.pick((1, 2, 3, 4))
                 second["windows"] = self.pick(WINDOWS)
                 second["min_depth"] = min(second.get("min_depth", 0), second["depth"])
+            # Logistic coefficients that divide out of range unless 1251 <= |score| <= 2600,
+            # so flagged crossings raise XFORM through every partner path
+            if first.get("mode", 0) == 0 and self.xform_extra.random() < 0.3:
+                first.update(log_centre=0, log_range=8191, log_num=[1.0, -3.15], log_den=[-0.763, 5.0])
             self.add_model("A", first)
             self.add_model("B", second)
         else:

@@ -190,13 +190,11 @@ class CascadeBlock(system.Block):
                 crossing.partner = (PARTNER_FLAGGED if partner else PARTNER_OTHER_GENERATION
                                     if word.generation != own["generation"] else PARTNER_ON_TIME)
             scores = [xform.sat(own["sums"][c] + (word.sums[c] if word else 0), 16) for c in range(4)]
+
+        # Flagged or not, the transform takes the sum with a taken word, else the own sums
         config = self.xform_config(crossing.bank)
         outputs, scores_out, xform_flag = xform.transform(scores, config)
-        if flags:
-            for candidate in (own["scores"], scores, [0, 0, 0, 0]):
-                if xform.transform(candidate, config)[2]:
-                    raise system.ModelError(f"slot {crossing.slot}: XFORM of a flagged crossing is open")
-        elif xform_flag:
+        if xform_flag:
             flags |= XFORM_BIT
         crossing.flags = flags
         crossing.result = dict(own, scores=scores_out, outputs=outputs, xform=xform_flag)
