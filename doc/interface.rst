@@ -1844,8 +1844,8 @@ the scores are
    score[c] = min(max(own_sum[c] + partner_sum[c], -32768), 32767)
 
 computed exactly, and the transform follows as in the standalone block. The
-transform also runs for a flagged crossing, on the sum with the partner's
-word when one was taken (whatever its checks found) and on the chip's own
+transform also runs for a flagged crossing, on the saturated sum with the
+partner's word when one was taken (whatever its checks found) and on the chip's own
 sums when none was, and it can add ``XFORM`` to the flags. With
 ``CASCADE_CFG.IGNORE`` set the partner input is not used at all, nothing is
 flagged ``CASCADE``, and the scores are those of the chip alone.
