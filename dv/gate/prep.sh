@@ -29,3 +29,9 @@ yosys -q -l "$out/prep.log" -p "
   opt_clean
   write_verilog -noattr $out/flat.v
 "
+
+# Verilator refuses a line of more than 40,000 preprocessor tokens, and yosys
+# writes each lane port of the broadcast (12,288 bits) as one concatenation.
+# Long lines are broken after every comma to stay under that limit.
+awk 'length($0) > 20000 { gsub(/ , /, " ,\n") } { print }' "$out/flat.v" > "$out/flat.v.tmp"
+mv "$out/flat.v.tmp" "$out/flat.v"

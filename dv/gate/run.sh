@@ -6,7 +6,7 @@
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 netlists=${NETLISTS:-build}
-smoke=${SMOKE-dec dec+lat+model+regs}
+smoke=${SMOKE-dec dec+lat+model+regs bcast}
 casc_smoke=${CASC_SMOKE-score_casc}
 casc_case=${CASC_CASE:-casc_saturation}
 macros="dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv"
@@ -66,12 +66,28 @@ declare -A control=(
 )
 status=0
 
+# Netlist of a unit renamed for simulation, once a run
+declare -A prepared=()
+prepare() {
+  local unit=$1 base=${1%_casc} kind=${variant[$1]:-unit}
+  [ -n "${prepared[$unit]:-}" ] && return 0
+  dv/gate/prep.sh "ashl_$base" \
+    "$netlists/syn_${shell[$unit]}_$kind/results/asap7/${shell[$unit]}/$kind/1_2_yosys.v" \
+    "build/gate/$unit" "ashl_${unit}_netlist" || return 1
+  prepared[$unit]=1
+}
+
+prepare_group() {
+  local unit
+  for unit in ${1//+/ }; do
+    prepare "$unit" || return 1
+  done
+}
+
 # Reset from X, every unit
 for unit in $units; do
   base=${unit%_casc}
-  kind=${variant[$unit]:-unit}
-  netlist=$netlists/syn_${shell[$unit]}_$kind/results/asap7/${shell[$unit]}/$kind/1_2_yosys.v
-  if ! dv/gate/prep.sh "ashl_$base" "$netlist" "build/gate/$unit" "ashl_${unit}_netlist"; then
+  if ! prepare "$unit"; then
     echo "gate $unit reset: FAIL (netlist not prepared)"
     status=1
     continue
@@ -90,6 +106,11 @@ done
 # Smoke case with each group of netlists in the top, one build at a time
 for group in $smoke; do
   out=build/gate/tb_${group//+/_}
+  if ! prepare_group "$group"; then
+    echo "gate $group smoke: FAIL (netlist not prepared)"
+    status=1
+    continue
+  fi
   if dv/gate/tb_build.sh "$out" ${group//+/ } &&
     SIMULATOR=$out/Vtb_top dv/tb/run_case.sh smoke; then
     echo "gate $group smoke: PASS"
@@ -103,6 +124,11 @@ done
 # The same in the cascade testbench, with a short cascade case
 for group in $casc_smoke; do
   out=build/gate/tb_casc_${group//+/_}
+  if ! prepare_group "$group"; then
+    echo "gate $group $casc_case: FAIL (netlist not prepared)"
+    status=1
+    continue
+  fi
   if TB=casc dv/gate/tb_build.sh "$out" ${group//+/ } &&
     CASC_SIMULATOR=$out/Vtb_casc_top dv/tb/run_case.sh "$casc_case"; then
     echo "gate $group $casc_case: PASS"
