@@ -389,7 +389,9 @@ tree engine row is the RTL with the reset class-sum error flags, synthesized
 again while the machine ran at a load of about 30, which explains its
 longer time. The receiver, monitor and standalone score accumulator were
 synthesized again in the same pass and gave the same cells, area and slack
-as their rows below, in 27.1, 16.9 and 5.5 minutes. The transform row is
+as their rows below, in 27.1, 16.9 and 5.5 minutes. The broadcast was
+synthesized again from the current RTL with ``NUM_CORES=2`` and gave the
+same cells, area and slack as its row, in 34.2 minutes. The transform row is
 the run after its Horner multiply was split (see Transform above). The four
 cascade rows are from the current RTL, synthesized one at a time with
 ``NUM_CORES=2``, the last three while a testbench build used two other
@@ -936,7 +938,9 @@ one. The target looks for the netlists under ``build/`` and takes another
 folder with ``NETLISTS=<folder>``. ``UNITS`` picks the units of the reset
 check (a cascade build is named ``<unit>_casc``). A missing netlist fails
 the target, and so does a netlist without the unit module, as the shells of
-an older ``make synth-units`` give.
+an older ``make synth-units`` give. A unit of a ``smoke`` group that the
+reset check of the same run has not prepared is prepared before the build,
+so a group never runs a netlist left over from an earlier run.
 
 Reset from X
 ~~~~~~~~~~~~
@@ -1060,10 +1064,20 @@ The feature former check took 37 minutes on the loaded machine: 22 minutes
 for ``dv/gate/prep.sh`` to write and flatten the 314,592 cells, and about 15
 minutes in Icarus. Of its unit outputs, only ``feat.valid`` has a reset in
 the RTL. ``feat.beat`` and the features are data that the broadcast reads
-only under ``feat.valid``, so they are not control outputs here. The
-broadcast has not been through the check, because its netlist was still
-being synthesized when we stopped. Its control outputs are the entry
-controls that the engines write their files with.
+only under ``feat.valid``, so they are not control outputs here.
+
+The broadcast was synthesized again from the current RTL for this check,
+with ``NUM_CORES=2`` while a layout run shared the machine. It came out as
+in its earlier run (351,952 cells, 43,271 um2, +1124.4 ps), after 34.2
+minutes of yosys with a peak of 3.5 GB (46.3 minutes for the whole
+``syn/unit_timing.sh``, of which the timing and the port model took 12).
+``dv/gate/prep.sh`` wrote and flattened it in 5.8 minutes, at a peak of
+4.4 GB. The reset check itself has not run on it. Icarus was held back
+because the layout run was routing and left less than 8 GB free for the
+rest of the time we had. Its control outputs are the entry controls that
+the engines write their files with. The lanes, ``ffile.sel_b``,
+``ffile.zero`` and ``ffile.ctx`` are data without reset in the RTL, so they
+are not checked.
 
 The cascade builds ran with
 ``make gate UNITS="score_casc model_casc regs_casc mon_casc" SMOKE=``, each
@@ -1084,8 +1098,11 @@ at X. A build took 24 to 26 minutes on the shared machine with the C++ at
 why the groups are few. The score accumulator build (four output groups,
 ``-Os``) took 55 minutes that way and its ``smoke`` run 40 seconds. The C++ is
 now compiled at ``-O0`` to shorten the build.
-``SMOKE="<group> ..."`` picks other groups, with the units of a group joined
-by ``+`` (``SMOKE="dec+lat"``).
+By default ``make gate`` builds three groups: the decision unit, the
+decision unit with the latency controller, model store and register block,
+and the broadcast. ``SMOKE="<group> ..."`` picks other groups, with the
+units of a group joined by ``+`` (``SMOKE="dec+lat"``), and ``SMOKE=``
+builds none.
 
 .. list-table::
    :header-rows: 1
@@ -1100,13 +1117,31 @@ by ``+`` (``SMOKE="dec+lat"``).
      - pass, 50 decisions of 50 at exactly ``T0 + 80``
    * - tree engine
      - not built, Verilator ran out of memory
+   * - feature broadcast
+     - not built, Verilator stopped at 6.5 GB
 
 The build with the tree engine netlist, whose 24 instances are each
 flattened into plain logic, grew to 9.2 GB in Verilator before the C++ was
 written and was stopped by the kernel when the shared machine ran out of
 memory. It needs a machine with more memory to spare, or a netlist that
-keeps the cells as instances. The receiver, sorter, transform, monitor,
-feature former and broadcast netlists have not been built into the top.
+keeps the cells as instances.
+
+The broadcast netlist flattens to 3.6 million lines. Its first build stopped
+in the Verilator parser, because yosys writes each lane port (12,288 bits) as
+one concatenation on a single line, and Verilator refuses a line of more
+than 40,000 preprocessor tokens. ``dv/gate/prep.sh`` now breaks those lines.
+The next build grew to 6.5 GB in Verilator within two minutes, before any
+C++ was written, while a layout run on the same machine was routing and left
+about 2 GB free. We stopped it there to protect the layout run. The
+broadcast has therefore not run ``smoke``, and the time and peak memory of
+its build are not known. The group stays in the default list of
+``make gate``, which fails at that step whenever the build or the case
+fails, including when the build runs out of memory. Icarus was not tried.
+The top-level testbench is built on classes and the checkers on concurrent
+assertions, which Icarus supports only in part.
+
+The receiver, sorter, transform, monitor and feature former netlists have
+not been built into the top.
 
 Cascade case with netlists in the pair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
