@@ -178,7 +178,7 @@ The case's files and `sim.log` are written to `build/cases/smoke`.
 | `make synth-units` | synthesis and slow-corner timing of every unit alone, with a timing model of each (outside CI) |
 | `make synth` | timing of a whole top (`TOP=ashl_bdt_top` or `TOP=ashl_bdt_cascade_top`), stitched from the unit netlists and timing models and a netlist of the glue (outside CI) |
 | `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures (outside CI) |
-| `make gate` | unit netlists of `make synth-units` from reset with X in Icarus, and the `smoke` case with netlists in the top-level testbench (outside CI) |
+| `make gate` | unit netlists of `make synth-units` from reset with X in Icarus, the tree unit testbench with six engine netlists, the `smoke` case with netlists in the top-level testbench, and `casc_saturation` with the cascade score accumulator netlist in both chips (outside CI) |
 
 ## Measured results
 
@@ -197,8 +197,10 @@ The case's files and `sim.log` are written to `build/cases/smoke`.
 | formal proofs | every proof decided | 12 proofs pass: 10 full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer, and the latency controller by k-induction at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs), and the latency controller's 24-step bounded check and cover task at that size, in 68 to 85 s on the shared machine and 78.5 s held to 2 cores | `make formal` |
 | random soak | every seed passes | 70 of the 200 seeds (64 standalone, 6 cascade, among them the six of `make soak-ci`), 12,546 crossings, 20 redraws: all 70 passed. The run was stopped after 62 min on the heavily loaded shared machine (standalone seeds at `JOBS=3`, cascade seeds at `JOBS=2`), with five seeds cut in simulation and the rest not run. Commit 34cb953. An earlier run of all 200 seeds, before the spy buffer, rate counter, menu commit and identification changes, drew 198 and passed all 198 (33,120 crossings) | `make soak` (its `dv/tb/run_soak.sh`, standalone and cascade seeds as two runs) |
 | soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, all passed, in 7.9 min at `JOBS=2` on the shared machine at a load of about 25 while the soak ran, so the target was not met in this measurement. Commit 34cb953 | `make soak-ci` |
-| control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 11 unit netlists, the tree engine and the feature former among them; the broadcast and the cascade builds not run | `make gate` |
-| `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, with the score accumulator netlist, and with the decision unit, latency controller, model store and register block netlists together; the other units and the cascade testbench not run | `make gate` |
+| control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 15 unit netlists, the tree engine, the feature former and the cascade builds of the score accumulator, model store, register block and monitor among them; the broadcast netlist (351,952 cells) prepared but not run | `make gate` |
+| `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, with the score accumulator netlist, and with the decision unit, latency controller, model store and register block netlists together; the broadcast build stopped at 6.5 GB in Verilator while a layout routed; the other units not run | `make gate` |
+| tree unit testbench with the engine netlist | every check passes | pass with six engine netlists in the array, 858 checks passed and 0 failed; builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` |
+| cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats; `casc_pair_random` also passes on the same build | `make gate` |
 | mutants | every one killed, at most two waived | 50 rows (25 control, 25 data): 45 killed, 3 proved equivalent (`make mutant-equiv`), 2 waived | `make mutants` |
 | mutants, top-level column | measured outside CI | 38 rows run: 36 killed by a top-level case, and none kills the waived M13 and M48; 3 rows equivalent; 9 rows not run (M29, M33, M34, M37, M38, and the cascade rows M42 to M45) | `dv/mutants/top.sh` |
 | CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 23.8 min on 8 cores on a clean clone with an empty HOME and a quiet machine: `make lint` and `make elab` 3.6 (6.8 CPU-min), `make test` 11.7 (87 CPU-min), `make coverage` 0.03, `make formal` 0.35, `make mutants` 8.3 (63 CPU-min). Held to 2 cores: 84.8 min (lint and elab 5.8, test 42.3, coverage 0.04, formal 0.4, mutants 36.2; 150 CPU-min). The last 8-core run, with four layout runs beside it, took 71.8 min (test 45.5, mutants 20.7; 170 CPU-min) | `.ci/run` (see known issues) |
@@ -221,8 +223,8 @@ These are not sign-off figures.
 | decision unit | 6,452 | +1130.2 | `make synth-units` |
 | latency controller | 18,641 | +1253.3 | `make synth-units` |
 | model store, standalone / cascade | 2,053 / 2,110 | +1052.5 / +1025.1 | `make synth-units` |
-| register block, standalone / cascade | 11,332 / 9,924 | +1361.8 / +1420.2 | `make synth-units` |
-| monitor, standalone / cascade | 33,252 / 27,854 | +792.7 / +925.3 (the cascade figure predates the rate counter fix, and both predate the spy buffer fix) | `make synth-units` |
+| register block, standalone / cascade | 11,332 / 9,872 | +1361.8 / +1446.9 (the standalone figure predates the identification registers, and both predate the shell fix in the known issues) | `make synth-units` |
+| monitor, standalone / cascade | 33,252 / 27,648 | +792.7 / +991.5 (the standalone figure predates the spy buffer fix) | `make synth-units` |
 | `ashl_bdt_top`, stitched, earlier feature former | 2,399,772 | +588.2 between units | `make synth` |
 | `ashl_bdt_cascade_top`, stitched, earlier feature former | 2,391,601 | +588.2 between units | `make synth TOP=ashl_bdt_cascade_top` |
 
@@ -325,14 +327,25 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
 - The receiver's unit testbench checks against a reference written together
   with the unit. The top-level cases, whose model was written from the
   specification alone, check the receiver independently.
-- The broadcast netlist and the cascade builds of the score accumulator,
-  model store, register block and monitor have not been through the reset
-  check of `make gate`. Only the decision unit, latency controller, model
-  store, register block and score accumulator have run the `smoke` case as
-  netlists, and the cascade testbench has not been built with netlists. A
-  build of the top with the tree engine netlist grew to 9.2 GB in Verilator
-  and was killed when the machine ran out of memory. The tree engine passes the reset check
-  since its class-sum error flags were given a reset.
+- The broadcast netlist has not been through the reset check or the `smoke`
+  case of `make gate`. Its build of the top grew past 6.5 GB in Verilator
+  before writing any C++ and was stopped to leave memory to a layout run, so
+  its time and memory are not known. `make gate` builds it by default and
+  fails there when the build does not complete. Of the other units, only the
+  decision unit, latency controller, model store, register block and score
+  accumulator have run `smoke` as netlists, and only the cascade score
+  accumulator has run in the cascade testbench. A build of the top with the
+  24 tree engine netlists grew to 9.2 GB in Verilator and was killed, so the
+  engine netlist runs in the tree unit testbench instead, with six engines in
+  the array, where every check of the bench passes. The whole array of 24
+  engine netlists has not been simulated.
+- The flat-port shells through which `make synth-units` and `make pnr` take
+  the latency controller and the register block left inputs undriven: the
+  decision candidate bits of the controller, and the monitor's three
+  interrupt events of the register block. Both shells are fixed, and a lint
+  of every shell now finds no undriven signal, but the synthesis and layout
+  figures of these two pieces predate the fix, so the paths behind those
+  inputs are missing from them.
 - Mutants M13 and M48 are waived (reasons in `dv/mutants/waived.tsv`). M48
   sets the broadcast's file copy bit to 1 in reset, where `ffile.valid` is low,
   and every reader of the bit qualifies it with `ffile.valid`. An eqy proof over
