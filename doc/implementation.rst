@@ -886,8 +886,8 @@ Runs that did not reach the end of the flow:
      - cells
      - where it stands
    * - ``ashl_tree_engine``
-     - 53,412
-     - first run stopped in clock tree synthesis (hold repair out of buffers); second run stopped in the antenna repair at the end of global routing, twice, once when the process that started it ended and once so that a CI run had the machine; best figure +549.9 ps WC setup after clock tree synthesis
+     - 53,530
+     - first run stopped in clock tree synthesis (hold repair out of buffers); second run stopped in the antenna repair at the end of global routing, twice, once when the process that started it ended and once so that a CI run had the machine; third run, the only layout on the machine, placed, through clock tree synthesis (+534.6 ps WC setup) and global routing (+507.5 ps, no overflow, no hold violation), then stopped in the second detailed-route pass when the time we had ran out
    * - ``ashl_xform_slice``
      - 
      - first run killed by the kernel in detailed routing (out of memory, 7.3 GB peak) while a CI run and four other layouts shared the machine; it had reached 20% of the first pass with no violations
@@ -914,9 +914,82 @@ before clock tree synthesis. Before clock tree synthesis the clock is ideal
 and the reference pin sits at the clock edge, so both versions of the
 constraints give the same placement. After clock tree synthesis the engine
 had 110 hold endpoints, repaired with 241 buffers, and a worst setup slack
-of +549.9 ps at WC (``4_cts_final.rpt`` of the ``make pnr`` flow). A third
-engine run needs about 18 GB and several quiet hours, which the shared
-machine has not had.
+of +549.9 ps at WC (``4_cts_final.rpt`` of the ``make pnr`` flow). 
+The third engine run was the only layout on the machine, with six threads
+(``NUM_CORES=6``), while unit synthesis, testbench builds and for a while a
+CI run shared the other cores. It used the committed configuration and
+constraints unchanged. The table gives its steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - wall time
+     - result
+   * - synthesis
+     - 3 min
+     - 53,530 cells, 13,010 um2 of instances with the 12 macros
+   * - floorplan and macro placement
+     - 12 min
+     - die 182.3 um square at 40% utilization, macro placement took 10 min
+   * - placement
+     - 36 min
+     -
+   * - clock tree synthesis
+     - 5 min
+     - 565 hold endpoints repaired with 755 buffers, +534.6 ps WC setup
+   * - global routing
+     - 18 min
+     - no overflow, 20% of the routing resources used (M2 and M3 at 35%),
+       597 mm of wire, +507.5 ps WC setup, no hold violation
+   * - detailed routing, first pass
+     - 40 min
+     - 21,508 violations, 20.2 GB peak
+   * - detailed routing, second pass
+     - stopped after 4 min
+     -
+
+The first detailed-route pass is the one that takes the memory, and at
+20.2 GB it leaves no room on a 24 GB machine for anything larger than a
+unit bench. From the first pass of the other pieces we expect the
+remaining passes to take about as long again, so the engine needs about
+three quiet hours from start to finish. The run does not count as one of
+the two attempts, because it was stopped, not failed. Its figures up to
+global routing are the best ones the engine has.
+
+Engine as a hard block
+~~~~~~~~~~~~~~~~~~~~~~
+
+The engine die is 182.3 um square (33,250 um2) at the default 40%
+utilization. The 12 macros, 6,380 um2 in all, went to the left and right
+edges: the leaf halves and the level 2 and 3 pairs at the left, and the
+level 4 and 5 pairs and one leaf half at the right, each macro next to the
+die edge with its pins facing the core. The flow's pin placer put the 1,478
+signal pins on all four sides, after the cells they drive (490 on the left,
+434 on the bottom, 287 on the top and 267 on the right). Most of them are
+the feature file write ports from the broadcast (``file_lane_a_i`` and
+``file_lane_b_i``, 512 bits each, and 64 write, select and zero controls
+each), which are spread over every side. The load bus, window read-back
+and clock are at the top, and the class sums mostly on the right.
+
+That placement is the flow's free choice, and a block that is placed 24
+times needs its pins fixed instead. At the top we would place the engines
+in four rows of six, mirrored in pairs, so that two columns of engines face
+each other across a vertical channel, three channels in all. The broadcast
+is laid out flat in those channels. Its entry register sits at the top of
+the array and sends each beat down the three channels in the upper metals,
+and the filter of every engine (window decode, two rotators, lane and entry
+controls) sits in the channel beside its engine. The feature file pins of
+the engine then go on the one edge that faces the channel, in the order of
+the file's entries, and the load bus, the sums and the clock go on the
+opposite edge, toward the model store and the score accumulator. The
+broadcast netlist holds 43,271 um2 of cells for 24 filters, about 1,800 um2
+per engine, so at the engine's utilization each channel needs about 25 um
+per engine on either side. Two engines with their channel then take about
+415 um, and the array about 1.3 mm by 0.75 mm. Pinning the engine's sides
+needs a pin constraint in the engine run, which the one flow configuration
+does not give a piece today, and the top floorplan itself has not been
+tried.
 
 Gate-level checks
 -----------------
@@ -1279,9 +1352,11 @@ built into the cascade testbench.
 Not run yet
 -----------
 
-Layout sign-off exists for the model store and the decision unit only. The
-engine and the receiver slice had not finished routing, and nine pieces have
-not been run (see Results above).
+Layout sign-off exists for seven pieces (see Results above). The tree
+engine, the transform slice, the feature former slice, the sorter type and
+the monitor were started and stopped, the broadcast slice has not been run,
+and the register block and latency controller need a new run for the shell
+fixes of their flat-port tops.
 
 The stitched tops are timed with a model of each unit's ports, so a path
 is never followed through a unit. Paths inside units come from the unit
