@@ -963,14 +963,14 @@ Engine as a hard block
 The engine die is 182.3 um square (33,250 um2) at the default 40%
 utilization. The 12 macros, 6,380 um2 in all, went to the left and right
 edges: the leaf halves and the level 2 and 3 pairs at the left, and the
-level 4 and 5 pairs and one leaf half at the right, each macro next to the
-die edge with its pins facing the core. The flow's pin placer put the 1,478
+level 4 and 5 pairs and one leaf half at the right, each macro against
+the die edge. The flow's pin placer put the 1,478
 signal pins on all four sides, after the cells they drive (490 on the left,
 434 on the bottom, 287 on the top and 267 on the right). Most of them are
 the feature file write ports from the broadcast (``file_lane_a_i`` and
 ``file_lane_b_i``, 512 bits each, and 64 write, select and zero controls
 each), which are spread over every side. The load bus, window read-back
-and clock are at the top, and the class sums mostly on the right.
+and clock are mostly at the top, and the class sums on the right.
 
 That placement is the flow's free choice, and a block that is placed 24
 times needs its pins fixed instead. At the top we would place the engines
