@@ -255,17 +255,24 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
 - `make pnr` has laid out seven pieces, and all seven meet sign-off: the
   model store, decision unit, receiver slice, register block, both score
   accumulator builds and latency controller. The register block was laid out
-  before the identification registers were added. The first receiver slice
-  run missed BC hold by 1.3 ps, so the flow now repairs hold to 20 ps above
-  zero before routing, and the second run met it. The tree engine did not
-  finish in two runs (the first stopped in clock tree synthesis, the second
-  was stopped twice at the end of global routing, with +549.9 ps of WC setup
-  slack after clock tree synthesis as its best figure). The transform slice
-  was killed by the kernel in detailed routing when the machine ran out of
-  memory. The feature former slice was stopped in detailed routing, and the
-  sorter type and the monitor in their first minutes, when the layout runs
-  were stopped to leave the machine to CI. The broadcast slice has
-  not been laid out. See Implementation, Layout.
+  before the identification registers were added, and it and the latency
+  controller before the shell fixes below. The first receiver slice run
+  missed BC hold by 1.3 ps, so the flow now repairs hold to 20 ps above zero
+  before routing, and the second run met it. The tree engine has not
+  finished in three runs. The first stopped in clock tree synthesis and the
+  second was stopped at the end of global routing. The third, alone as a
+  layout on the machine, passed clock tree synthesis (+534.6 ps WC setup) and
+  global routing (+507.5 ps, no overflow, no hold violation), took 20.2 GB
+  and 40 minutes in the first detailed-route pass (21,508 violations to
+  repair), and was stopped in the second pass when the time we had ran out.
+  None of the three failed in the flow. The engine's pins are on all four
+  sides, as the flow placed them, and the floorplan of the 24 copies with
+  the broadcast is planned but not tried. The transform slice was killed by
+  the kernel in detailed routing when the machine ran out of memory. The
+  feature former slice was stopped in detailed routing, and the sorter type
+  and the monitor in their first minutes, when the layout runs were stopped
+  to leave the machine to CI. The broadcast slice has not been laid out.
+  See Implementation, Layout.
 - `make synth` times the stitched tops with a timing model per unit, so paths
   inside units come from the unit runs, and constants tied at the top are not
   carried into the units. The stitched figures above used the feature former
