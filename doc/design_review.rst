@@ -112,6 +112,22 @@ test or run that covers the case. Test cases are the JSON files in
      - The menu is written to staging registers and a commit copies it whole
        at one crossing boundary.
      - ``vetoes_menu``; latency and decision unit test
+   * - The cycle in which a pending menu commit clears was set only by the
+       informative latency budget, so the outcome of a ``MENU_STATUS`` read,
+       a menu write or a second commit near the taking crossing could not be
+       predicted from the specification.
+     - low
+     - The commit is pending from ``A + 3`` of its write and is taken in
+       ``T0 + 72`` of the first crossing at or after that, and an access
+       sees the flag of its cycle ``A + 1``.
+     - ``menu_commit_clear``, ``menu_commit_edges``
+   * - A soft reset or ``RELOCK`` meeting the crossing that takes a commit
+       left open whether the commit was taken, kept or lost.
+     - medium
+     - A commit is taken only by a crossing that enters the decision unit out
+       of reset. A reset from ``T0 + 72`` or earlier keeps it pending for the
+       first crossing after the release.
+     - ``menu_commit_reset``
    * - Changing the receive offset under traffic, or relocking to another
        marker phase, made crossings overlap in the lockstep read.
      - high
@@ -125,6 +141,15 @@ test or run that covers the case. Test cases are the JSON files in
        uses it.
      - ``global_item_errors``, ``model_errors``; feature, tree and
        transform unit tests; ``secded_item`` and ``secded_pair`` proofs
+   * - What a word with an uncorrectable error gives the crossing was not
+       specified. A double-bit error that clears a leaf flag sends the
+       traversal into a pair that may never have been loaded, so the sums
+       and ``XFORM`` of that flagged crossing were undefined.
+     - low
+     - The word is used as stored and the crossing is flagged ``MODEL``.
+       Scores are defined when the pair below every leaf is loaded, which
+       the testbench does wherever a flip clears a flag.
+     - ``model_dbe_fields``, ``casc_pair_dbe_fields``
 
 Cascade variant and monitor
 ---------------------------
