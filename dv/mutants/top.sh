@@ -10,6 +10,13 @@ cases=$root/build/cases
 jobs=${JOBS:-2}
 mkdir -p "$work"
 
+# Every build compiles through one compiler cache. The base folder makes the
+# cache keys of a copy's objects equal to those of the unmutated build.
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
+export CCACHE_NOHASHDIR=1
+objcache=$(command -v ccache)
+
 # The Makefile's simulation flags, with the build split off so that it can be
 # made incremental, and one object file per generated file. The C++ is
 # compiled at -O1 instead of -Os to shorten the compile.
@@ -36,7 +43,7 @@ build() {
       [ -f "$base/${file##*/}" ] && cmp -s "$file" "$base/${file##*/}" && touch -r "$base/${file##*/}" "$file"
     done
   fi
-  make -C "$out" -f "V$(top_of "$tb").mk" -j "$jobs" OPT_FAST=-O1 > "$out/make.log" 2>&1
+  make -C "$out" -f "V$(top_of "$tb").mk" -j "$jobs" OPT_FAST=-O1 OBJCACHE="$objcache" > "$out/make.log" 2>&1
 }
 
 top_of() {
@@ -48,7 +55,7 @@ order() {
   local first
   case $2 in
     mon) first='^(spy|rate|pb)_' ;;
-    regs | model) first='^(swap|model_errors|arm_mid_load|irq_sources)' ;;
+    regs | model) first='^(swap|model_errors|model_narrow_readback|arm_mid_load|irq_sources)' ;;
     rx) first='^(lane_faults|markers|skew_max)' ;;
     *) first='^smoke$' ;;
   esac
