@@ -168,7 +168,7 @@ The case's files and `sim.log` are written to `build/cases/smoke`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers |
 | `make elab` | Yosys elaboration of both tops, which fails on a latch, a loop, or an undriven or multiply driven net |
-| `make test` | model self-test, 11 unit testbenches, 76 top-level cases (55 on the standalone testbench, 21 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
+| `make test` | model self-test, 11 unit testbenches, 77 top-level cases (56 on the standalone testbench, 21 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
 | `make coverage` | merged line, branch and covergroup coverage of the runs of `make test`, which fails below 90% of the lines or branches of `rtl/`, or on an unhit covergroup bin that is not a listed miss |
 | `make formal` | SymbiYosys proofs of SECDED, the model store, the register block, the cascade alignment buffer, the spy buffer, the elastic buffer and the latency controller at a reduced size |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
@@ -202,7 +202,7 @@ The case's files and `sim.log` are written to `build/cases/smoke`.
 | tree unit testbench with the engine netlist | every check passes | pass with six engine netlists in the array, 858 checks passed and 0 failed; builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` |
 | cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats; `casc_pair_random` also passes on the same build | `make gate` |
 | mutants | every one killed, at most two waived | 50 rows (25 control, 25 data): 45 killed, 3 proved equivalent (`make mutant-equiv`), 2 waived | `make mutants` |
-| mutants, top-level column | measured outside CI | 38 rows run: 36 killed by a top-level case, and none kills the waived M13 and M48; 3 rows equivalent; 9 rows not run (M29, M33, M34, M37, M38, and the cascade rows M42 to M45) | `dv/mutants/top.sh` |
+| mutants, top-level column | measured outside CI | all 47 rows of the drawn table run (M36 again after the spy buffer fix): 44 killed by a top-level case, none catches the waived M13 and M48 or M29; 3 rows equivalent; the proof rows M56 and M57 not run at the top level | `dv/mutants/top.sh` |
 | CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 23.8 min on 8 cores on a clean clone with an empty HOME and a quiet machine: `make lint` and `make elab` 3.6 (6.8 CPU-min), `make test` 11.7 (87 CPU-min), `make coverage` 0.03, `make formal` 0.35, `make mutants` 8.3 (63 CPU-min). Held to 2 cores: 84.8 min (lint and elab 5.8, test 42.3, coverage 0.04, formal 0.4, mutants 36.2; 150 CPU-min). The last 8-core run, with four layout runs beside it, took 71.8 min (test 45.5, mutants 20.7; 170 CPU-min) | `.ci/run` (see known issues) |
 
 Worst setup slack of every unit alone after synthesis, at the slow corner
@@ -359,19 +359,15 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   the broadcast and one engine was stopped by the 30-minute limit of
   `dv/mutants/equiv.sh` while still partitioning.
 - The `top` column of `dv/mutants/mutants.tsv` is measured outside CI by
-  `dv/mutants/top.sh` and is not complete. Every row run on the standalone
-  testbench is killed by a top-level case, except the waived M13 and M48,
-  which no case catches. Their reasons in `dv/mutants/waived.tsv` say why no
-  port shows them. Rows M29, M33, M34 and M37 were not run, for lack of time.
-  M38 was stopped after six playback cases had passed, before it reached the
-  spy cases, and stays open. The four cascade rows M42 to M45 have not been
-  run, because the unmutated cascade build, one object for each of its 295
-  generated files, had compiled about 30 files in 22 minutes on the shared
-  machine and was stopped to leave the cores to the standalone rows. The
-  spy buffer row M36 was run before the spy buffer fix, and its killing case
-  has not been run on it again.
-- M29 is one of the rows not run at the top level, and we expect no
-  top-level case to catch it. It sets bits 45:32 of the load word of every
-  32-bit model item to one. Every unit that stores a 32-bit item keeps only
-  bits 31:0, with check bits computed from those bits, so the fault never
-  reaches a port. This was read from the RTL and has not been proved.
+  `dv/mutants/top.sh`, and every row of the drawn table has a figure. No
+  top-level case catches the waived M13 and M48 (their reasons in
+  `dv/mutants/waived.tsv` say why no port shows them), nor M29, which its
+  unit testbench kills. M29 sets bits 45:32 of the load word of every 32-bit
+  model item, whose check bits and codeword cover only bits 31:0. With the
+  fault, `model_narrow_readback` reads zeros in `MODEL_RDATA_HI` 13:0 for 41
+  such items of every kind and of every unit that holds one, and all 53
+  standalone cases of that run pass. A unit that stored those bits and
+  dropped them on return could not be told apart at a port. The cascade
+  testbench was not run on M29. M33, M42 and M44 are caught by bound
+  checkers rather than by a port comparison. The two latency controller rows
+  M56 and M57 are planted for the proof and have no top-level figure.
