@@ -203,7 +203,7 @@ The case's files and `sim.log` are written to `build/cases/smoke`.
 | cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats; `casc_pair_random` also passes on the same build | `make gate` |
 | mutants | every one killed, at most two waived | 50 rows (25 control, 25 data): 45 killed, 3 proved equivalent (`make mutant-equiv`), 2 waived | `make mutants` |
 | mutants, top-level column | measured outside CI | all 50 drawn rows measured (M36 again after the spy buffer fix): 44 killed by a top-level case, none catches the waived M13 and M48 or M29; 3 rows equivalent; the proof rows M56 and M57 not run at the top level | `dv/mutants/top.sh` |
-| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 23.8 min on 8 cores on a clean clone with an empty HOME and a quiet machine: `make lint` and `make elab` 3.6 (6.8 CPU-min), `make test` 11.7 (87 CPU-min), `make coverage` 0.03, `make formal` 0.35, `make mutants` 8.3 (63 CPU-min). Held to 2 cores: 84.8 min (lint and elab 5.8, test 42.3, coverage 0.04, formal 0.4, mutants 36.2; 150 CPU-min). The last 8-core run, with four layout runs beside it, took 71.8 min (test 45.5, mutants 20.7; 170 CPU-min) | `.ci/run` (see known issues) |
+| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | held to 6 cores on a clean clone with an empty HOME, beside a 2-core pass: 33.9 min (`make lint` and `make elab` 3.9, `make test` 14.7, `make coverage` 0.03, `make formal` 0.9, `make mutants` 14.2; 159 CPU-min). Held to 2 cores: 56 min through lint, elab, test, coverage and formal, mutants not finished, about 96 min expected. The earlier quiet 8-core figure, before the cases of the last two changes, was 23.8 min | `.ci/run` (see known issues) |
 
 Worst setup slack of every unit alone after synthesis, at the slow corner
 (WC) and 2273 ps, without wires and with every port given a fifth of the
@@ -286,20 +286,23 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   script), have not been read. Its first attempt found that the script passed
   the glue's black-box settings on to the unit runs and emptied every unit
   that was not up to date. That is fixed.
-- `.ci/run` held to 2 cores (`taskset -c 0,1`, so `JOBS` is 2) took 84.8
-  minutes on a clean clone with an empty HOME, inside the 120-minute limit of
-  a 2-core machine but not far inside it. It ran on the commit before the
-  identification registers, the spy buffer and rate counter fixes and their
-  cases, which add four cases and one proof change, while the other six cores
-  of the machine carried layout runs and other builds. `make test` is most of
-  it (42.3 minutes), then `make mutants` (36.2 minutes).
-- The last `.ci/run` before landing (8 cores, clean clone, empty HOME) ran
-  beside four layout runs and took 71.8 minutes. Its `make mutants` stopped
-  on three register block rows (M08, M11, M18) whose lines had moved with the
-  identification registers and whose text is not unique in the file. Their
-  line numbers were corrected, and those rows, `make mutants` and
-  `make coverage` were then run again in the same tree, with `soak_89` (which
-  passed in that run) no longer listed as a known issue.
+- The CI time on 8 cores was not measured on the current commit. Two
+  `.ci/run` passes ran side by side on clean clones with an empty HOME, one
+  held to cores 0 and 1 (`JOBS` 2) on commit 3a5e2f2 and one held to the
+  other six cores on commit 5adcaca, which adds `casc_flagged_xform`,
+  `model_narrow_readback` and documents. The six-core pass passed in 33.9
+  minutes: `make lint` and `make elab` 3.9 (7.1 CPU-min), `make test` 14.7
+  (79.8 CPU-min), `make coverage` 0.03, `make formal` 0.9, `make mutants`
+  14.2 (70.0 CPU-min, 47 killed, 5 waived or equivalent). The two-core pass
+  took 5.2 minutes for lint and elab, 49.6 for `make test` (86.6 CPU-min),
+  0.04 for coverage and 0.8 for formal, all passing, and was in
+  `make mutants` when the time we had ran out. From the 70 CPU-min of the
+  mutants on six cores and the 36.2 minutes that 63 CPU-min took on two
+  cores before, we expect about 40 minutes for that stage, so about 96
+  minutes in all, inside the 120-minute limit of a 2-core machine but not
+  far inside it. That figure is an estimate, not a measurement. An earlier
+  two-core pass beside the tree engine layout was stopped when the detailed
+  router reached 20 GB.
 - Verilator 5.052 never counts the `if` arm of an `if` whose body is a
   `return`, even when the arm runs, as a small example shows. The unhit
   branches in `is_valid_item` of `ashl_model` and `count_next` of `ashl_regs`
