@@ -196,12 +196,12 @@ The case's files and `sim.log` are written to `build/cases/smoke`.
 | functional cover points | every bin hit or listed | 378 of 383 bins hit, the 5 `MISSING` bins listed as misses with their reason | `make coverage` |
 | formal proofs | every proof decided | 12 proofs pass: 10 full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer, and the latency controller by k-induction at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs), and the latency controller's 24-step bounded check and cover task at that size, in 68 to 85 s on the shared machine and 78.5 s held to 2 cores | `make formal` |
 | random soak | every seed passes | 70 of the 200 seeds (64 standalone, 6 cascade, among them the six of `make soak-ci`), 12,546 crossings, 20 redraws: all 70 passed. The run was stopped after 62 min on the heavily loaded shared machine (standalone seeds at `JOBS=3`, cascade seeds at `JOBS=2`), with five seeds cut in simulation and the rest not run. Commit 34cb953. An earlier run of all 200 seeds, before the spy buffer, rate counter, menu commit and identification changes, drew 198 and passed all 198 (33,120 crossings) | `make soak` (its `dv/tb/run_soak.sh`, standalone and cascade seeds as two runs) |
-| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, all passed, in 7.9 min at `JOBS=2` on the shared machine at a load of about 25 while the soak ran, so the target was not met in this measurement. Commit 34cb953 | `make soak-ci` |
+| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, all passed, run all six at once (`JOBS=6`) in the six-core CI pass on commit 5adcaca, the longest seed taking 21 s from generation to result; on two cores the seeds took 6 to 16 s each, two at a time | `make soak-ci` (in `make test`) |
 | control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 15 unit netlists, the tree engine, the feature former and the cascade builds of the score accumulator, model store, register block and monitor among them; the broadcast netlist (351,952 cells) prepared but not run | `make gate` |
 | `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, with the score accumulator netlist, and with the decision unit, latency controller, model store and register block netlists together; the broadcast build stopped at 6.5 GB in Verilator while a layout routed; the other units not run | `make gate` |
 | tree unit testbench with the engine netlist | every check passes | pass with six engine netlists in the array, 858 checks passed and 0 failed; builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` |
 | cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats; `casc_pair_random` also passes on the same build | `make gate` |
-| mutants | every one killed, at most two waived | 50 rows (25 control, 25 data): 45 killed, 3 proved equivalent (`make mutant-equiv`), 2 waived | `make mutants` |
+| mutants | every one killed, at most two waived | 52 rows (27 control, 25 data), among them the two rows planted for the latency controller proof: 47 killed, 3 proved equivalent (`make mutant-equiv`), 2 waived | `make mutants` |
 | mutants, top-level column | measured outside CI | all 50 drawn rows measured (M36 again after the spy buffer fix): 44 killed by a top-level case, none catches the waived M13 and M48 or M29; 3 rows equivalent; the proof rows M56 and M57 not run at the top level | `dv/mutants/top.sh` |
 | CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | held to 6 cores on a clean clone with an empty HOME, beside a 2-core pass: 33.9 min (`make lint` and `make elab` 3.9, `make test` 14.7, `make coverage` 0.03, `make formal` 0.9, `make mutants` 14.2; 159 CPU-min). Held to 2 cores: 56 min through lint, elab, test, coverage and formal, mutants not finished, about 96 min expected. The earlier quiet 8-core figure, before the cases of the last two changes, was 23.8 min | `.ci/run` (see known issues) |
 
