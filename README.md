@@ -307,6 +307,12 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   `return`, even when the arm runs, as a small example shows. The unhit
   branches in `is_valid_item` of `ashl_model` and `count_next` of `ashl_regs`
   are of this kind. They stay in the branch figure.
+- `make soak` has not run all 200 seeds on the current RTL and generator.
+  The last run, on commit 34cb953, was stopped after 70 seeds on a loaded
+  machine, all passing. Since then the soak also draws menu accesses and
+  resets around a commit, double-bit errors on any field, and cascade
+  transforms that raise `XFORM` on flagged crossings, and those draws ran
+  only in the seeds named in `dv/README.rst`.
 - The soak draws only what the generator accepts, so it never places a case
   that the generator refuses. The number of redraws is reported for every seed.
 - A crossing uses a model word with an uncorrectable error as it is stored
