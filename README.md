@@ -194,7 +194,7 @@ The case's files and `sim.log` are written to `build/cases/smoke`.
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case and of both chips of every cascade case | `make test` |
 | RTL line and branch coverage | at least 90% each | 99.4% of lines (2300 of 2314), 97.9% of branches (703 of 718), merged over the 11 unit benches and 77 top-level cases | `make coverage` |
 | functional cover points | every bin hit or listed | 378 of 383 bins hit, the 5 `MISSING` bins listed as misses with their reason | `make coverage` |
-| formal proofs | every proof decided | 12 proofs pass: 10 full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer, and the latency controller by k-induction at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs), and the latency controller's 24-step bounded check and cover task at that size, in 68 to 85 s on the shared machine and 78.5 s held to 2 cores | `make formal` |
+| formal proofs | every proof decided | 12 proofs pass: 10 full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer, and the latency controller by k-induction at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs), and the latency controller's 24-step bounded check and cover task at that size, in 56 s in the six-core CI pass and 50 s in the two-core pass | `make formal` |
 | random soak | every seed passes | 70 of the 200 seeds (64 standalone, 6 cascade, among them the six of `make soak-ci`), 12,546 crossings, 20 redraws: all 70 passed. The run was stopped after 62 min on the heavily loaded shared machine (standalone seeds at `JOBS=3`, cascade seeds at `JOBS=2`), with five seeds cut in simulation and the rest not run. Commit 34cb953. An earlier run of all 200 seeds, before the spy buffer, rate counter, menu commit and identification changes, drew 198 and passed all 198 (33,120 crossings) | `make soak` (its `dv/tb/run_soak.sh`, standalone and cascade seeds as two runs) |
 | soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, all passed, run all six at once (`JOBS=6`) in the six-core CI pass on commit 5adcaca, the longest seed taking 21 s from generation to result; on two cores the seeds took 6 to 16 s each, two at a time | `make soak-ci` (in `make test`) |
 | control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 15 unit netlists, the tree engine, the feature former and the cascade builds of the score accumulator, model store, register block and monitor among them; the broadcast netlist (351,952 cells) prepared but not run | `make gate` |
