@@ -203,7 +203,7 @@ The case's files and `sim.log` are written to `build/cases/smoke`.
 | cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats; `casc_pair_random` also passes on the same build | `make gate` |
 | mutants | every one killed, at most two waived | 52 rows (27 control, 25 data), among them the two rows planted for the latency controller proof: 47 killed, 3 proved equivalent (`make mutant-equiv`), 2 waived | `make mutants` |
 | mutants, top-level column | measured outside CI | all 50 drawn rows measured (M36 again after the spy buffer fix): 44 killed by a top-level case, none catches the waived M13 and M48 or M29; 3 rows equivalent; the proof rows M56 and M57 not run at the top level | `dv/mutants/top.sh` |
-| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | held to 6 cores on a clean clone with an empty HOME, beside a 2-core pass: 33.9 min (`make lint` and `make elab` 3.9, `make test` 14.7, `make coverage` 0.03, `make formal` 0.9, `make mutants` 14.2; 159 CPU-min). Held to 2 cores: 56 min through lint, elab, test, coverage and formal, mutants not finished, about 96 min expected. The earlier quiet 8-core figure, before the cases of the last two changes, was 23.8 min | `.ci/run` (see known issues) |
+| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | held to 6 cores on a clean clone with an empty HOME, beside a 2-core pass: 33.9 min (`make lint` and `make elab` 3.9, `make test` 14.7, `make coverage` 0.03, `make formal` 0.9, `make mutants` 14.2; 159 CPU-min). Held to 2 cores: 56 min through lint, elab, test, coverage and formal, mutants not finished, about 96 min expected. The earlier 8-core figure on a quiet machine, before eight of the cases and the latency controller proof were added, was 23.8 min | `.ci/run` (see known issues) |
 
 Worst setup slack of every unit alone after synthesis, at the slow corner
 (WC) and 2273 ps, without wires and with every port given a fifth of the
