@@ -10,9 +10,9 @@ decides when each crossing enters and when its decision leaves. Data errors
 never move the schedule. They set error flags that travel with the crossing,
 and a flagged crossing gets the programmed default decision.
 
-This document specifies everything that can be seen at the ports and through
-the registers. A testbench and a reference model can be written from it
-alone. Every number that verification needs is given here once.
+This specification covers everything that can be seen at the ports and
+through the registers, so a testbench and a reference model can be written
+from it alone.
 
 Clock, reset and ports
 ----------------------
@@ -229,13 +229,12 @@ Crossing marker and sequencer
 
 The crossing clock arrives as ``marker_i``, a one-cycle strobe every 11
 cycles, with the crossing's 12-bit ID on ``marker_xid_i``, which is ignored
-while ``marker_i`` is low. After either reset
-ends, the crossing sequencer is unlocked and waits for the first marker. The
-cycle in which that marker is seen is phase 0 of the slot of crossing
-``marker_xid_i``, and the sequencer is locked from then on. Each later slot
-starts 11 cycles after the previous one and belongs to the next crossing ID
-(modulo 4096). A marker seen in the first cycle after a reset ends locks the
-sequencer.
+while ``marker_i`` is low. After either reset ends, the crossing sequencer is
+unlocked and waits for the first marker. The cycle in which that marker is
+seen is phase 0 of the slot of crossing ``marker_xid_i``, and the sequencer
+is locked from then on. Each later slot starts 11 cycles after the previous
+one and belongs to the next crossing ID (modulo 4096). A marker seen in the
+first cycle after a reset ends locks the sequencer.
 
 Once locked, the sequencer runs free and only checks later markers. In each
 slot the marker must appear in phase 0 with the slot's crossing ID. The
@@ -247,9 +246,9 @@ with ``MARKER`` and increment ``MARKER_ERRORS``:
 * a marker in phase 0 with another crossing ID (wrong ID).
 
 A slot with more than one of these counts once, in cycle ``M + 12`` of the
-slot, together with the ``MARKER_ERROR`` interrupt event. Every slot still starts
-exactly one crossing and releases exactly one decision. Only a reset or the
-``RELOCK`` command moves the sequencer's phase. ``RELOCK`` performs a soft
+slot, together with the ``MARKER_ERROR`` interrupt event. Every slot still
+starts exactly one crossing and releases exactly one decision. Only a reset or
+the ``RELOCK`` command moves the sequencer's phase. ``RELOCK`` performs a soft
 datapath reset (see `Resets`_), so no crossing is in flight when the phase
 changes.
 
@@ -317,12 +316,12 @@ and does not move the later words. A frame start while a frame is in progress
 ends the frame in progress, which then has a length error, and begins a new
 frame. The objects of an in-window frame are used whatever its checks find,
 words not received read as empty, and a later frame start in the same window
-replaces the words it delivers. Frames that start before the receive window
-of the crossing that locked the sequencer are ignored. A late frame is charged to
+replaces the words it delivers. Frames that start before the receive window of
+the crossing that locked the sequencer are ignored. A late frame is charged to
 the crossing whose window it missed and an early frame to the crossing whose
-window it precedes. Neither is used as data. One slot and lane counts at
-most once per kind. Counting and flags are computed only while the sequencer
-is locked.
+window it precedes. Neither is used as data. One slot and lane counts at most
+once per kind. Counting and flags are computed only while the sequencer is
+locked.
 
 Lane lock and enable
 ~~~~~~~~~~~~~~~~~~~~
@@ -491,9 +490,9 @@ model) and a sign ``g`` (+1 or -1):
                   return p
 
 ``C`` is a set of seven signed 20-bit coefficients (``C[k]`` multiplies
-``s**k``). Coefficients of degree above the order ``XF_CTRL.order`` (3 to 6;
-values below 3 act as 3 and above 6 as 6) are taken as zero. The ratio of two
-evaluations is
+``s**k``). Coefficients of degree above the order ``XF_CTRL.order`` (3 to 6,
+where values below 3 act as 3 and values above 6 as 6) are taken as zero. The
+ratio of two evaluations is
 
 .. code-block:: text
 
@@ -701,15 +700,15 @@ Error flags
      - 
 
 A single-bit SECDED error is corrected and never flags a crossing. It
-increments ``SBE_COUNT``. Both SECDED counters count crossings: a crossing
+increments ``SBE_COUNT``. Both SECDED counters count crossings. A crossing
 that used at least one word with a corrected error counts once in
-``SBE_COUNT``, and one that used at least one word with an uncorrectable
-error counts once in ``DBE_COUNT``. Every banked model item is protected,
-and a word counts only when the crossing used it. Every crossing uses the ``WINDOWS``
-and ``ROOT`` words and the global items of its bank, except that of the
-transform items it uses only ``XF_CTRL``, the shape item of its mode and the
-numerator and denominator coefficients of its mode up to its order. A pair or
-leaf word is used only when the traversal reads it. A crossing is counted in
+``SBE_COUNT``, and one that used at least one word with an uncorrectable error
+counts once in ``DBE_COUNT``. Every banked model item is protected, and a word
+counts only when the crossing used it. Every crossing uses the ``WINDOWS`` and
+``ROOT`` words and the global items of its bank, except that of the transform
+items it uses only ``XF_CTRL``, the shape item of its mode and the numerator
+and denominator coefficients of its mode up to its order. A pair or leaf word
+is used only when the traversal reads it. A crossing is counted in
 ``SBE_COUNT`` or ``DBE_COUNT``, and sets ``MODEL_SBE``, ``MODEL_DBE`` or
 ``XFORM``, in cycle ``T0 + L`` when its decision word is presented, flagged or
 not. A crossing discarded by a reset is not counted.
@@ -720,12 +719,12 @@ Model store
 Banks
 ~~~~~
 
-Every model item exists in two banks, 0 and 1. One bank is active and scores
-crossings; the other is the shadow bank and takes loads. After a hardware
-reset bank 0 is active. The contents of both banks are not reset, so
-software loads a bank before it is used. The bank tag of a
-crossing is fixed when its slot starts, and every unit uses the items of
-that bank for that crossing, so no crossing ever mixes banks.
+Every model item exists in two banks, 0 and 1. The active bank scores
+crossings, and the shadow bank takes loads. After a hardware reset bank 0 is
+active. The contents of both banks are not reset, so software loads a bank
+before it is used. The bank tag of a crossing is fixed when its slot starts,
+and every unit uses the items of that bank for that crossing, so no crossing
+ever mixes banks.
 
 Model items and their addresses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -760,8 +759,8 @@ as zero and read back as written.
    * - ``0x0088``
      - ``XF_CTRL``
      - 32
-     - 2:0 order, 4 mode (0 logistic, 1 softmax), 10:8 class count (1 to 4;
-       0 acts as 1, above 4 as 4)
+     - 2:0 order, 4 mode (0 logistic, 1 softmax), 10:8 class count (1 to 4,
+       where 0 acts as 1 and values above 4 as 4)
    * - ``0x0089``
      - ``LOG_SHAPE``
      - 32
@@ -901,9 +900,8 @@ swap. The arm is refused (SLVERR) when:
 After the swap the old bank is locked while crossings tagged with it remain
 in the pipeline. The drain ends 13 slots (143 cycles) after the swap slot
 starts, and 15 slots (165 cycles) in the cascade top, whose pipeline is
-longer by up to 19 cycles. Then
-``SWAP_STATUS.DRAINING`` clears and the ``SWAP_DONE`` interrupt source is
-set.
+longer by up to 19 cycles. Then ``SWAP_STATUS.DRAINING`` clears and the
+``SWAP_DONE`` interrupt source is set.
 
 A write to ``MODEL_DATA`` while a swap is armed or draining is refused
 (SLVERR), writes nothing, does not increment the address, disarms an armed
@@ -979,9 +977,11 @@ features of a crossing flagged ``MISSING`` are not specified.
    * - state
      - meaning
    * - idle
-     - nothing recorded, records invalid; the state after a hardware reset
+     - nothing is recorded and every record is invalid (the state after a
+       hardware reset)
    * - armed
-     - every released crossing is recorded; waiting for a trigger
+     - every released crossing is recorded while the buffer waits for a
+       trigger
    * - triggered
      - recording the crossings after the trigger crossing
    * - frozen
@@ -1020,8 +1020,9 @@ record and a word, and each read of ``SPY_DATA`` returns that word and
 increments the word, from word 37 to word 0 of the next record (record 15
 wraps to 0). A read of ``SPY_DATA`` is refused unless the buffer is frozen,
 and a refused read does not increment the address. A write of ``SPY_ADDR``
-with a word above 37 is refused, and ``ARM`` leaves ``SPY_ADDR`` unchanged. Every word of an invalid record reads as
-zero, and ``SPY_STATUS`` bits 11:0 read as zero while no record is valid.
+with a word above 37 is refused, and ``ARM`` leaves ``SPY_ADDR`` unchanged.
+Every word of an invalid record reads as zero, and ``SPY_STATUS`` bits 11:0
+read as zero while no record is valid.
 
 .. list-table::
    :header-rows: 1
@@ -1068,15 +1069,15 @@ loaded over AXI while playback is off.
 
 Playback is armed with a start crossing ID ``X`` and plays crossings ``X``,
 ``X + 1`` and so on. The ``k``-th played crossing (``k`` from 0) uses image
-frame ``k mod F`` (``PB_CFG.FRAMES``, 1 to 8; 0 acts as 1, above 8 as 8).
-On every lane its words are presented in cycles ``M + R - K`` to
-``M + R - K + 10``, where ``M`` is the marker cycle of its slot and ``K`` is
-``PB_CFG.SKEW`` (0 to 8; above 8 acts as 8), with valid high and the frame
-start on word 0. Unless ``PB_CFG.KEEP`` is set, the injector writes the
-slot's crossing ID into bits 59:48 of word 0 and a freshly computed CRC into
-bits 63:48 of word 10, so the stored values of those fields do not matter.
-With ``KEEP`` set every word is sent as stored, which lets a test inject
-errors. Playback ends after ``PB_CFG.COUNT`` crossings, or runs until
+frame ``k mod F`` (``PB_CFG.FRAMES``, 1 to 8, where 0 acts as 1 and values
+above 8 as 8). On every lane its words are presented in cycles ``M + R - K``
+to ``M + R - K + 10``, where ``M`` is the marker cycle of its slot and ``K``
+is ``PB_CFG.SKEW`` (0 to 8, where values above 8 act as 8), with valid high
+and the frame start on word 0. Unless ``PB_CFG.KEEP`` is set, the injector
+writes the slot's crossing ID into bits 59:48 of word 0 and a freshly computed
+CRC into bits 63:48 of word 10, so the stored values of those fields do not
+matter. With ``KEEP`` set every word is sent as stored, which lets a test
+inject errors. Playback ends after ``PB_CFG.COUNT`` crossings, or runs until
 stopped when ``COUNT`` is 0. The ``PB_DONE`` interrupt source is set in the
 last cycle of the last played crossing.
 
@@ -1099,21 +1100,21 @@ swap`_). Playback is armed from the cycle the ``START`` write takes effect
 until the first cycle of the first played crossing, running from then until
 the last cycle of the last played crossing, and off from the next cycle on.
 ``START`` is refused while playback is armed or running and while the
-sequencer is unlocked. An armed playback can be cancelled only by a reset. ``STOP`` is refused unless playback is running, and
-also after an earlier ``STOP`` of the same run was accepted. A ``STOP`` whose
-crossing comes after the end set by ``COUNT`` is accepted and changes
-nothing. A write with both set is refused, and one with neither has no
-effect. A write to ``PB_CFG``, ``PB_ADDR``,
-``PB_DATA_LO`` or ``PB_DATA_HI`` is refused while playback is armed or
-running. Either reset disarms and ends playback without setting
+sequencer is unlocked. An armed playback can be cancelled only by a reset.
+``STOP`` is refused unless playback is running, and also after an earlier
+``STOP`` of the same run was accepted. A ``STOP`` whose crossing comes after
+the end set by ``COUNT`` is accepted and changes nothing. A write with both
+set is refused, and one with neither has no effect. A write to ``PB_CFG``,
+``PB_ADDR``, ``PB_DATA_LO`` or ``PB_DATA_HI`` is refused while playback is
+armed or running. Either reset disarms and ends playback without setting
 ``PB_DONE``.
 
 A write to ``PB_DATA_HI`` stores the 64-bit word ``{PB_DATA_HI, PB_DATA_LO}``
 in the image of lane ``PB_ADDR.LANE`` at word ``PB_ADDR.WORD`` (frame ``f``,
 word ``w`` is at ``11f + w``, 0 to 87), then increments ``PB_ADDR.WORD``,
 wrapping from 87 to 0. A ``PB_DATA_HI`` write while ``PB_ADDR.WORD`` is
-above 87 is refused, and ``PB_ADDR`` itself takes any value. The
-image is write-only, and it is not cleared by either reset.
+above 87 is refused, and ``PB_ADDR`` itself takes any value. The image is
+write-only, and it is not cleared by either reset.
 
 Registers
 ---------
@@ -1152,7 +1153,7 @@ returns zero.
    * - ``0x000C``
      - ``STATUS``
      - RO
-     - 
+     - ``0x2``
      - 0 sequencer locked, 1 in soft reset, 2 swap armed, 3 draining, 4
        active bank
    * - ``0x0010``
@@ -1249,7 +1250,8 @@ returns zero.
      - ``SWAP_CTRL``
      - RW
      - 0
-     - 11:0 ``XID``, 30 ``ARM``, 31 ``NOW``; reads back the armed ID
+     - 11:0 ``XID``, 30 ``ARM``, 31 ``NOW``, and a read returns the armed
+       ``XID`` in 11:0
    * - ``0x005C``
      - ``SWAP_STATUS``
      - RO
@@ -1258,36 +1260,37 @@ returns zero.
    * - ``0x0060``
      - ``GEN_ACTIVE``
      - RO
-     - 
-     - 15:0 generation item of the active bank (as stored, corrected)
+     - not reset
+     - 15:0 ``GENERATION`` item of the active bank, with a single-bit error
+       corrected
    * - ``0x0070``
      - ``SBE_COUNT``
-     - RC
+     - WC
      - 0
      - 15:0 crossings with a corrected model error
    * - ``0x0074``
      - ``DBE_COUNT``
-     - RC
+     - WC
      - 0
      - 15:0 crossings with an uncorrectable model error
    * - ``0x0078``
      - ``MISSING_COUNT``
-     - RC
+     - WC
      - 0
      - 15:0 crossings released without a decision
    * - ``0x007C``
      - ``MARKER_ERRORS``
-     - RC
+     - WC
      - 0
      - 15:0 slots with a marker error
    * - ``0x0080``
      - ``CASCADE_ERRORS``
-     - RC
+     - WC
      - 0
      - 15:0 cascade input errors (cascade top)
    * - ``0x0100 + 16n + 4k``
      - ``LANE_ERR[n][k]``
-     - RC
+     - WC
      - 0
      - lane ``n``, kind ``k``: 0 ``CRC``, 1 ``LENGTH``, 2 ``TIMING``, 3
        ``XID``
@@ -1355,7 +1358,8 @@ returns zero.
      - ``SPY_CTRL``
      - RW
      - 0
-     - write: 0 ``ARM``, 1 ``FORCE``, 2 ``STOP``; read: 1:0 state (0 idle, 1 armed, 2 triggered, 3 frozen)
+     - written 0 ``ARM``, 1 ``FORCE``, 2 ``STOP``, and read 1:0 state (0 idle,
+       1 armed, 2 triggered, 3 frozen)
    * - ``0x0404``
      - ``SPY_TRIG``
      - RW
@@ -1385,7 +1389,8 @@ returns zero.
      - ``PB_CTRL``
      - RW
      - 0
-     - write: 11:0 ``XID``, 30 ``START``, 31 ``STOP``; read: 0 armed, 1 running
+     - written 11:0 ``XID``, 30 ``START``, 31 ``STOP``, and read 0 armed,
+       1 running
    * - ``0x0504``
      - ``PB_CFG``
      - RW
@@ -1408,9 +1413,10 @@ returns zero.
      - image word bits 63:32, see `Playback injector`_
 
 The monitor registers (``0x0300`` to ``0x05FF``) are described under
-`Monitor`_. An unlisted address in that range is refused like any other.
+`Monitor`_. An unlisted address in that range is refused like any other. An
+empty reset entry marks a register that holds no value of its own.
 
-Counters marked RC are 16-bit saturating counters. A read returns the value
+Counters marked WC are 16-bit saturating counters. A read returns the value,
 and a write of any value clears the counter. A read that meets an increment
 in the same cycle returns the value before the increment, and the increment
 is kept. A clearing write that meets an increment leaves the counter at 1.
@@ -1565,8 +1571,9 @@ concerned, and ``A`` is the cycle in which a write was accepted.
    * - ``SEQ_LOCKED``
      - ``M + 1`` of the locking marker
    * - ``SWAP_DONE``
-     - ``M + 144`` of the swap slot (cascade top ``M + 166``), or ``A + 3`` when a write of
-       ``CTRL`` that sets ``SOFT_RESET`` or ``RELOCK`` ends the drain
+     - ``M + 144`` of the swap slot (cascade top ``M + 166``), or ``A + 3``
+       when a write of ``CTRL`` that sets ``SOFT_RESET`` or ``RELOCK`` ends
+       the drain
    * - ``REFUSED``
      - the cycle before the refused access's response is presented
        (``s_axi_bvalid`` or ``s_axi_rvalid`` rises)
@@ -1589,7 +1596,7 @@ read-only register is ignored and answered OKAY, and a read of
 data may arrive in either order or together. A new transaction is accepted
 only after the previous response has been accepted. When a read and a write
 are both pending in the same cycle, the write is served first. Responses are
-OKAY or SLVERR; DECERR is never used. The ``READY`` signals may stay low for
+OKAY or SLVERR, never DECERR. The ``READY`` signals may stay low for
 any number of cycles, and the slave holds its response until the master
 takes it.
 
@@ -1604,47 +1611,46 @@ Hardware reset
 response is driven, ``dec_valid_o``, ``mon_valid_o``, ``mon_sop_o``,
 ``casc_out_valid_o`` and ``irq_o`` are low, and the link, marker and cascade
 inputs are ignored. Every output is driven from a register, so the first
-cycle in which ``rst_ni`` is low is the exception: the outputs still show
-what was due in that cycle, and a decision word, monitoring beat or
+cycle in which ``rst_ni`` is low is an exception. In that cycle the outputs
+still show what was due, and a decision word, monitoring beat or
 partial-score beat due then leaves. Everything due later is discarded, so a
 monitoring record or a partial-score word can be cut after its first beats,
-and the partner drops a cut word. Registers take their reset values, so ``CTRL.SOFT_RESET``
-is 1 after a hardware reset and the datapath stays in soft reset until
-software clears it. The ``READY`` signals stay low in the first cycle after ``rst_ni`` rises, so
-a transaction presented in that cycle is accepted in the next and completes
-normally.
+and the partner drops a cut word. Registers take their reset values, so
+``CTRL.SOFT_RESET`` is 1 after a hardware reset and the datapath stays in
+soft reset until software clears it. The ``READY`` signals stay low in the
+first cycle after ``rst_ni`` rises, so a transaction presented in that cycle
+is accepted in the next and completes normally.
 
 Soft datapath reset
 ~~~~~~~~~~~~~~~~~~~
 
-``CTRL.SOFT_RESET`` at 1 holds the datapath in reset: the sequencer, the
-link receiver and its lane lock states, and every pipeline stage from the
-sorter to the output, including the prescale accumulators and the decision
-queue. While it is 1 no crossing starts, the link, marker and cascade inputs
-are ignored, and no decision, monitoring beat or partial score is emitted.
-The register block, all registers and counters, the interrupt state, the
-model banks, the bank state, the load path and the staged and active menus
-are kept. A load write in flight when the soft reset begins still completes.
-For a setting write accepted in cycle ``A`` the soft reset begins in cycle
-``A + 2``. As for the hardware reset, the outputs in that first cycle still
-show what was due then: a decision word, monitoring beat or partial-score
-beat due in ``A + 2`` leaves, with the counts and interrupt sources of its
-crossing. Crossings whose outputs are due in ``A + 3`` or later are discarded
-and produce no decision, monitoring beat or partial score, so a monitoring
-record or a partial-score word can be cut after its first beats.
+``CTRL.SOFT_RESET`` at 1 holds the datapath in reset. The datapath is the
+sequencer, the link receiver and its lane lock states, and every pipeline
+stage from the sorter to the output, including the prescale accumulators and
+the decision queue. While it is 1 no crossing starts, the link, marker and
+cascade inputs are ignored, and no decision, monitoring beat or partial score
+is emitted. The register block, all registers and counters, the interrupt
+state, the model banks, the bank state, the load path and the staged and
+active menus are kept. A load write in flight when the soft reset begins still
+completes. For a setting write accepted in cycle ``A`` the soft reset begins
+in cycle ``A + 2``. As for the hardware reset, the outputs in that first cycle
+still show what was due then, so a decision word, monitoring beat or
+partial-score beat due in ``A + 2`` leaves, with the counts and interrupt
+sources of its crossing. Crossings whose outputs are due in ``A + 3`` or later
+are discarded and produce no decision, monitoring beat or partial score, so a
+monitoring record or a partial-score word can be cut after its first beats.
 The monitor's live rate counts restart, an armed or triggered spy buffer
 returns to idle while a frozen one stays frozen, playback ends, and the
 cascade input buffer is emptied.
 
 After ``SOFT_RESET`` is cleared the sequencer waits for a marker. For a
 clearing write accepted in cycle ``A``, a marker in cycle ``A + 2`` or later
-locks it, and frames
-are checked from that crossing's receive window on. Since every lane starts
-unlocked, the first crossings after a soft reset are flagged ``LOCK`` until
-the lanes have locked. ``RELOCK`` holds the datapath in soft reset for one
-cycle and then releases it, and has no effect while ``SOFT_RESET`` is 1. For
-a ``RELOCK`` accepted in cycle ``A`` that cycle is ``A + 2``, and a marker in
-cycle ``A + 3`` or later locks the sequencer.
+locks it, and frames are checked from that crossing's receive window on. Since
+every lane starts unlocked, the first crossings after a soft reset are flagged
+``LOCK`` until the lanes have locked. ``RELOCK`` holds the datapath in soft
+reset for one cycle and then releases it, and has no effect while
+``SOFT_RESET`` is 1. For a ``RELOCK`` accepted in cycle ``A`` that cycle is
+``A + 2``, and a marker in cycle ``A + 3`` or later locks the sequencer.
 
 Interrupt events and counts due in the first cycle of a soft reset still
 happen, like the outputs due then. Those due later for crossings or slots
@@ -1652,8 +1658,8 @@ that the reset discards never happen, so the marker check of a slot whose
 ``M + 12`` comes after that first cycle is dropped, and so are the lane
 counts of a crossing whose ``T0 + 3`` comes after it.
 
-Requests that meet
-------------------
+Concurrent requests
+-------------------
 
 .. list-table::
    :header-rows: 1
@@ -1792,11 +1798,13 @@ drops as incomplete.
      - sums of classes 2 and 3
 
 Unused bits are zero. All four class sums are sent whatever the class count,
-because the summing chip applies its own ``XF_CTRL``. The flags of beat 0 are those the crossing has gathered when its sums are
-formed: ``LINK``, ``LOCK``, ``MARKER``, and ``MODEL`` for uncorrectable
-errors in the words used by the sorter, the feature former, the engines and
-the base scores. An error in ``GENERATION`` is not among them, because it
-shows as a generation mismatch at the partner. ``CASCADE``, ``MISSING`` and ``XFORM`` are always zero there.
+because the summing chip applies its own ``XF_CTRL``. The flags of beat 0
+are those the crossing has gathered when its sums are formed, which are
+``LINK``, ``LOCK``, ``MARKER``, and ``MODEL`` for uncorrectable errors in the
+words used by the sorter, the feature former, the engines and the base
+scores. An error in ``GENERATION`` is not among them, because it shows as a
+generation mismatch at the partner. ``CASCADE``, ``MISSING`` and ``XFORM``
+are always zero there.
 
 Partial-score input
 ~~~~~~~~~~~~~~~~~~~
@@ -1808,13 +1816,14 @@ that does not continue a word in progress is dropped along with the word in
 progress. A word is complete in the cycle its beat 2 is presented.
 
 The wait point ``W`` (``CASCADE_CFG.WAIT``, 0 to 15) sets the deadline of
-each crossing: the partner's word for the crossing whose latency reference
+each crossing. The partner's word for the crossing whose latency reference
 is ``T0`` must be complete by cycle ``T0 + 39 + W``. A partner whose own
 partial-score output reaches this chip through ``d`` register stages needs
 ``W >= d``, and a partner whose ``T0`` is ``D`` cycles later than this
-chip's (a marker seen later with the same ``R``) needs ``W >= d + D``. A word that becomes complete in cycle ``c`` is kept when its
-crossing ID is one of the four crossings whose deadlines are the first at or
-after ``c``, and dropped otherwise. A kept word replaces any earlier word for
+chip's (a marker seen later with the same ``R``) needs ``W >= d + D``. A word
+that becomes complete in cycle ``c`` is kept when its crossing ID is one of
+the four crossings whose deadlines are the first at or after ``c``, and
+dropped otherwise. A kept word replaces any earlier word for
 the same crossing. Only crossings that start while the sequencer is locked
 have deadlines, and input is ignored while either reset is active, so a word
 that arrives before the lock or during a reset is dropped. A word is used
@@ -1831,13 +1840,12 @@ At its deadline a crossing takes its kept word, if any. Unless
   crossing's own bank,
 * the word carries any of ``LINK``, ``LOCK``, ``MARKER`` and ``MODEL``.
 
-The word's other flag bits are ignored. Its ``LINK``, ``LOCK``, ``MARKER``
-and ``MODEL`` flags are ORed into the crossing's own and act like them
-in cycle ``T0 + L``: a partner's ``LINK`` sets ``LINK_ERROR``, and a
+The word's other flag bits are ignored. Its ``LINK``, ``LOCK``, ``MARKER`` and
+``MODEL`` flags are ORed into the crossing's own and act like them in cycle
+``T0 + L``. For example, a partner's ``LINK`` sets ``LINK_ERROR``, and a
 partner's ``MODEL`` counts in ``DBE_COUNT`` and sets ``MODEL_DBE``. They move
 no lane counter, ``MARKER_ERRORS`` or ``LANE_LOCKED``, and do not set
-``MARKER_ERROR`` or ``LOCK_LOST``. When no flag results,
-the scores are
+``MARKER_ERROR`` or ``LOCK_LOST``. When no flag results, the scores are
 
 .. code-block:: text
 
@@ -1845,8 +1853,8 @@ the scores are
 
 computed exactly, and the transform follows as in the standalone block. The
 transform also runs for a flagged crossing, on the saturated sum with the
-partner's word when one was taken (whatever its checks found) and on the chip's own
-sums when none was, and it can add ``XFORM`` to the flags. With
+partner's word when one was taken (whatever its checks found) and on the
+chip's own sums when none was, and it can add ``XFORM`` to the flags. With
 ``CASCADE_CFG.IGNORE`` set the partner input is not used at all, nothing is
 flagged ``CASCADE``, and the scores are those of the chip alone.
 
