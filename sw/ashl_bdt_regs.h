@@ -195,7 +195,7 @@
 #define ASHL_BDT_SWAP_STATUS_XID_SHIFT        16u
 #define ASHL_BDT_SWAP_STATUS_XID_MASK         0x0FFF0000u
 
-/* GEN_ACTIVE and the RC counters */
+/* GEN_ACTIVE and the error counters, which a write of any value clears */
 #define ASHL_BDT_GEN_ACTIVE_MASK        0x0000FFFFu
 #define ASHL_BDT_COUNTER_MASK           0x0000FFFFu
 
