@@ -273,8 +273,8 @@ predicted.
 Both columns are from the flat-port shell timing that ``make
 synth-units`` used before it timed the unit module alone. The look-ahead adds
 4,507 cells, among them 2,048 flip-flops of definition registers (64 per
-unit). Timed as a unit module with the current target, the feature former
-with the look-ahead has +479.2 ps (table below).
+unit). The table of measured figures below gives the feature former with
+the look-ahead, timed as a unit module with the current target.
 
 The worst paths now sit in the arithmetic stages of the units. The table
 gives the worst slack per stage in the same run.
@@ -383,21 +383,27 @@ Every figure below is after synthesis at the slow corner with a 2273 ps
 clock and no wires. The unit figures are measured by ``make synth-units`` on
 the unit module alone, with every port given a fifth of the period on the far
 side, and the synthesis time is the wall time of the two yosys steps on the
-shared machine with two runs side by side. The feature former row is the
-RTL with the look-ahead definition decode, run alone after the others. The
-tree engine row is the RTL with the reset class-sum error flags, synthesized
-again while the machine ran at a load of about 30, which explains its
-longer time. The receiver, monitor and standalone score accumulator were
-synthesized again in the same pass and gave the same cells, area and slack
-as their rows below, in 27.1, 16.9 and 5.5 minutes. The broadcast was
-synthesized again from the current RTL with ``NUM_CORES=2`` and gave the
-same cells, area and slack as its row, in 34.2 minutes. The transform row is
-the run after its Horner multiply was split (see Transform above). The four
-cascade rows are from the current RTL, synthesized one at a time with
-``NUM_CORES=2``, the last three while a testbench build used two other
-cores. The score accumulator and model store came out as in their earlier
-runs. The register block now has the identification registers, and the
-monitor has the spy buffer and rate counter fixes.
+shared machine with two runs side by side.
+
+The feature former row is the RTL with the look-ahead definition decode, run
+alone after the others. The tree engine row is the RTL with the reset
+class-sum error flags, synthesized again while the machine ran at a load of
+about 30, which explains its longer time. The receiver, monitor and standalone
+score accumulator were synthesized again in the same pass and gave the same
+cells, area and slack as their rows below, in 27.1, 16.9 and 5.5 minutes. The
+broadcast was synthesized again from the current RTL with ``NUM_CORES=2`` and
+gave the same cells, area and slack as its row, in 34.2 minutes. The transform
+row is the run after its Horner multiply was split (see Transform above). The
+four cascade rows are from the current RTL, synthesized one at a time with
+``NUM_CORES=2``, the last three while a testbench build used two other cores.
+The score accumulator and model store came out as in their earlier runs. The
+cascade register block has the identification registers, and the cascade
+monitor has the spy buffer and rate counter fixes. The standalone register
+block row predates the identification registers, and the standalone monitor
+row predates the spy buffer fix (see Short paths). Both register block rows
+and the latency controller row also predate the fix of their flat-port shells
+(see Not run yet), so the paths behind the inputs that the shells left
+undriven are missing from them.
 
 .. list-table::
    :header-rows: 1
@@ -479,9 +485,9 @@ monitor has the spy buffer and rate counter fixes.
      - 1.1
    * - monitor, standalone
      - 33,252
-     - 
+     - not read
      - +792.7
-     - 
+     - not read
    * - monitor, cascade
      - 27,648
      - 12,645
@@ -496,11 +502,11 @@ Short paths
 
 A unit with less than a fifth of the period (455 ps) of slack should be
 pipelined before layout, because wires will take most of that margin. The
-table lists the paths that were below it. The two feature former rows are
-from the run before the look-ahead definition decode, which removed the first
-path, and the second run of the feature former (+479.2 ps) is above the
-margin. The transform row is from the run before the Horner multiply was
-split, and the transform now has +626.0 ps (see Transform above).
+table lists the paths that were below it. The two feature former rows are from
+the run before the look-ahead definition decode, which removed the first path,
+and the second run of the feature former is above the margin. The transform
+row is from the run before the Horner multiply was split (see Transform above
+for its figure now).
 
 .. list-table::
    :header-rows: 1
@@ -632,11 +638,10 @@ and +935.0 ps (cascade), from ``rst_ni`` through the datapath reset gate to
 the unit reset inputs. That gate drives every unit and will be buffered
 in layout.
 
-Both stitched runs used the transform netlist from before the Horner
-multiply was split, whose multiply (+426.3 ps) was then the worst path inside
-any unit and so the worst of either top. With the split, the lowest unit
-figure is the feature former's +479.2 ps. ``make synth`` has not been run
-again since.
+Both stitched runs used the transform netlist from before the Horner multiply
+was split, whose multiply was then the worst path inside any unit and so the
+worst of either top. With the split, the lowest unit figure is the feature
+former's. ``make synth`` has not been run again since.
 
 
 Layout
@@ -671,14 +676,14 @@ output has the same pair. The flow loads both corners (``CORNERS = WC BC``)
 so that the repairs after placement, clock tree synthesis and routing see
 setup and hold at both.
 
-The input delays count from the clock arrival at one of the piece's own
-flops (``-reference_pin``), because a unit's inputs come from flops on the same
-clock tree. We started with the inputs at the ideal clock edge. The
-decision unit then failed hold at 676 endpoints by up to 114 ps, close to
-the insertion delay of its clock tree, and the hold repair stopped at its
-buffer limit after 1,451 buffers. Counting from a flop's clock also removes the insertion
-delay from the setup budget of every input path, so the change makes setup
-harder, not easier. There are no other timing exceptions.
+The input delays count from the clock arrival at one of the piece's own flops
+(``-reference_pin``), because a unit's inputs come from flops on the same
+clock tree. We started with the inputs at the ideal clock edge. The decision
+unit then failed hold at 676 endpoints by up to 114 ps, close to the insertion
+delay of its clock tree, and the hold repair stopped at its buffer limit after
+1,451 buffers. Counting from a flop's clock also removes the insertion delay
+from the setup budget of every input path, so the change makes setup harder,
+not easier. There are no other timing exceptions.
 
 Sign-off figures
 ~~~~~~~~~~~~~~~~
@@ -861,12 +866,12 @@ constraints. Its BC hold slack of +3.3 ps is small but not negative, and at WC
 the hold slack is +11.6 ps.
 
 The receiver slice, register block, both score accumulator builds and the
-latency controller ran side by side, three or four at a time, on a machine that also
-carried a CI run held to two cores and several testbench builds (load average
-15 to 35 on 8 cores), which is why each took two to four hours, most of it in
-detailed routing. The first receiver slice run routed cleanly but ended at
--1.3 ps of BC hold (-1.9 ps at WC), because the hold repair before routing
-aimed at zero and the routed parasitics took a little more. The
+latency controller ran side by side, three or four at a time, on a machine
+that also carried a CI run held to two cores and several testbench builds
+(load average 15 to 35 on 8 cores), which is why each took two to four hours,
+most of it in detailed routing. The first receiver slice run routed cleanly
+but ended at -1.3 ps of BC hold (-1.9 ps at WC), because the hold repair
+before routing aimed at zero and the routed parasitics took a little more. The
 configuration now repairs hold to 20 ps above zero (``HOLD_SLACK_MARGIN``),
 and the second run ended at +17.3 ps. The register block and latency
 controller runs had passed clock tree synthesis before that change and met
@@ -876,6 +881,8 @@ after routing, the least of the pieces, against +1253.3 ps after synthesis.
 Every run above except the register block's is of RTL that has not changed
 since. The register block was laid out before the identification registers
 (``VERSION`` and the new ``CONFIG`` fields, constant read data) were added.
+The register block and latency controller were also laid out through their
+flat-port shells before the shell fix (see Not run yet).
 
 Runs that did not reach the end of the flow:
 
@@ -887,22 +894,33 @@ Runs that did not reach the end of the flow:
      - where it stands
    * - ``ashl_tree_engine``
      - 53,530
-     - first run stopped in clock tree synthesis (hold repair out of buffers); second run stopped in the antenna repair at the end of global routing, twice, once when the process that started it ended and once so that a CI run had the machine; third run, the only layout on the machine, placed, through clock tree synthesis (+534.6 ps WC setup) and global routing (+507.5 ps, no overflow, no hold violation), then stopped in the second detailed-route pass when the time we had ran out
+     - The first run stopped in clock tree synthesis when the hold repair ran
+       out of buffers. The second stopped in the antenna repair at the end of
+       global routing, twice, once when the process that started it ended
+       and once so that a CI run had the machine. The third, the only layout
+       on the machine, passed clock tree synthesis and global routing and was
+       stopped in the second detailed-route pass when the time we had ran
+       out (steps below).
    * - ``ashl_xform_slice``
      - 
-     - first run killed by the kernel in detailed routing (out of memory, 7.3 GB peak) while a CI run and four other layouts shared the machine; it had reached 20% of the first pass with no violations
+     - The first run was killed by the kernel in detailed routing (out of
+       memory, 7.3 GB peak) while a CI run and four other layouts shared the
+       machine. It had reached 20% of the first pass with no violations.
    * - ``ashl_feat_slice``
      - 
-     - first run stopped in detailed routing (first optimization pass, 2,810 violations at 70%) when the layout runs were stopped
+     - The first run was stopped in detailed routing (first optimization
+       pass, 2,810 violations at 70%) when the layout runs were stopped.
    * - ``ashl_mon_syn``
      - 33,252
-     - started and stopped in its first minutes to leave memory for the CI run
+     - The run was stopped in its first minutes to leave memory for the CI
+       run.
    * - ``ashl_sort_type``
      - 
-     - started and stopped in its first minutes when the layout runs were stopped
+     - The run was stopped in its first minutes when the layout runs were
+       stopped.
    * - ``ashl_bcast_slice``
      - 
-     - not run
+     - Not run.
 
 The first engine run (committed configuration, started at 19:00) stopped in
 clock tree synthesis. With the inputs at the ideal clock edge, 3,179
@@ -1117,21 +1135,21 @@ known at once).
      - pass
 
 Data outputs are not checked. Two of them stay X after reset in the netlists,
-and the RTL has no reset on them either. ``rel.candidate`` of the latency controller is a data
-register without reset that is only read while ``rel.valid`` is asserted.
-``load.gen_active`` of the score accumulator is read from the model items,
-which the specification leaves unreset. The trigger bits of the decision unit
-(``dec.trig``, ``dec.accept``, ``dec.candidate``) were known in every cycle of
-a first run that counted them as control outputs.
+and the RTL has no reset on them either. ``rel.candidate`` of the latency
+controller is a data register without reset that is only read while
+``rel.valid`` is asserted. ``load.gen_active`` of the score accumulator is
+read from the model items, which the specification leaves unreset. The trigger
+bits of the decision unit (``dec.trig``, ``dec.accept``, ``dec.candidate``)
+were known in every cycle of a first run that counted them as control outputs.
 
 The rows of the tree engine, the feature former and the four cascade builds
-are from netlists of the current RTL. The others are from the earlier
-netlists of ``make synth-units``, and the register block and monitor rows
-predate the identification registers and the spy buffer fix. The tree engine first
-failed here, because ``sum_sbe_o`` and ``sum_dbe_o`` were flip-flops without
-reset that stayed X until the engine summed its first crossing. Both flags
-are now reset in the RTL, and the new netlist (53,530 cells) passes, with all
-three outputs X before the first edge.
+are from netlists of the current RTL. The others are from the earlier netlists
+of ``make synth-units``, and the register block and monitor rows predate the
+identification registers and the spy buffer fix. The tree engine first failed
+here, because ``sum_sbe_o`` and ``sum_dbe_o`` were flip-flops without reset
+that stayed X until the engine summed its first crossing. Both flags are now
+reset in the RTL, and the new netlist (53,530 cells) passes, with all three
+outputs X before the first edge.
 
 The feature former check took 37 minutes on the loaded machine: 22 minutes
 for ``dv/gate/prep.sh`` to write and flatten the 314,592 cells, and about 15
@@ -1256,21 +1274,20 @@ that bit alone, cleared where the reference had it set (``...0cb4`` for
 Smoke case with netlists in the top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The stitched top is too large to simulate, so we build the top-level
-testbench with a group of unit netlists in place of their RTL and run the
-``smoke`` case on it (``dv/gate/tb_build.sh``). The checkers that bind into a
-replaced unit are left out, since the signals they probe no longer exist. The
-testbench starts every register at a random value, as ``make test`` does, not
-at X. A build took 24 to 26 minutes on the shared machine with the C++ at
-``-Os``, and close to an hour when the machine ran at a load of about 30, which is
-why the groups are few. The score accumulator build (four output groups,
-``-Os``) took 55 minutes that way and its ``smoke`` run 40 seconds. The C++ is
-now compiled at ``-O0`` to shorten the build.
-By default ``make gate`` builds three groups: the decision unit, the
-decision unit with the latency controller, model store and register block,
-and the broadcast. ``SMOKE="<group> ..."`` picks other groups, with the
-units of a group joined by ``+`` (``SMOKE="dec+lat"``), and ``SMOKE=``
-builds none.
+The stitched top is too large to simulate, so we build the top-level testbench
+with a group of unit netlists in place of their RTL and run the ``smoke`` case
+on it (``dv/gate/tb_build.sh``). The checkers that bind into a replaced unit
+are left out, since the signals they probe no longer exist. The testbench
+starts every register at a random value, as ``make test`` does, not at X. A
+build took 24 to 26 minutes on the shared machine with the C++ at ``-Os``, and
+close to an hour when the machine ran at a load of about 30, which is why the
+groups are few. The score accumulator build (four output groups, ``-Os``) took
+55 minutes that way and its ``smoke`` run 40 seconds. The C++ is now compiled
+at ``-O0`` to shorten the build. By default ``make gate`` builds three groups:
+the decision unit, the decision unit with the latency controller, model store
+and register block, and the broadcast. ``SMOKE="<group> ..."`` picks other
+groups, with the units of a group joined by ``+`` (``SMOKE="dec+lat"``), and
+``SMOKE=`` builds none.
 
 .. list-table::
    :header-rows: 1
@@ -1354,23 +1371,29 @@ Not run yet
 
 Layout sign-off exists for seven pieces (see Results above). The tree
 engine, the transform slice, the feature former slice, the sorter type and
-the monitor were started and stopped, the broadcast slice has not been run,
-and the register block and latency controller need a new run for the shell
-fixes of their flat-port tops.
+the monitor were started and stopped, and the broadcast slice has not been
+run.
+
+The flat-port shells through which ``make synth-units`` and ``make pnr`` take
+the latency controller and the register block left inputs undriven. These
+were the decision candidate bits of the controller and the monitor's three
+interrupt events of the register block. Both shells are fixed, and a lint of
+every shell now finds no undriven signal, but the synthesis and layout
+figures of these two pieces predate the fix and need a new run.
 
 The stitched tops are timed with a model of each unit's ports, so a path
 is never followed through a unit. Paths inside units come from the unit
 runs alone, and a unit is never timed with the constants that the top ties
 to it.
 
-The stitched timing has not been run with the current RTL. The tops were
-last stitched with the feature former netlist from before its look-ahead
-definition decode, in which the worst path between units ran from the
-sorter into the feature former's definition select (+588.2 ps). That path no
-longer exists. A new pass of ``make synth`` was started from an empty
-``build/`` and did not finish in the time we had, on a machine that ran at a
-load of 25 to 35 with under 8 GB of memory free for most of the pass, so
-that ``make synth`` started a second unit run only now and then.
+The stitched timing has not been run with the current RTL. The tops were last
+stitched with the feature former netlist from before its look-ahead definition
+decode, in which the worst path between units ran from the sorter into the
+feature former's definition select. That path no longer exists. A new pass of
+``make synth`` was started from an empty ``build/`` and did not finish in the
+time we had, on a machine that ran at a load of 25 to 35 with under 8 GB of
+memory free for most of the pass, so that ``make synth`` started a second unit
+run only now and then.
 
 The first attempt emptied every unit. ``syn/synth_top.sh`` exported the
 black-box settings of the glue (``SYN_UNIT_MODE=blackbox`` and the engine in
