@@ -4,10 +4,13 @@ Design review
 The plan was reviewed before any RTL was written, by reviewers who had only
 the requirements and the plan and who worked concrete cases through it. A
 second set of cases came from a later reading of the plan. Every case below
-held for the plan, and the design carries the fix. The last column names the
-test or run that covers the case. Test cases are the JSON files in
-``dv/tests/cases`` run by ``make test``, and unit tests are the testbenches in
-``dv/unit``.
+held for the plan, and the design carries the fix.
+
+The last column names the tests that exercise the fix. Top-level cases are
+named as in ``dv/tests/cases``, unit testbenches by their make target
+(``unit-tree``), and formal proofs by their task name. ``make test`` runs the
+cases and unit testbenches, ``make formal`` the proofs, and ``make
+synth-units`` the unit timing runs.
 
 .. list-table::
    :header-rows: 1
@@ -16,7 +19,7 @@ test or run that covers the case. Test cases are the JSON files in
    * - failing case
      - severity
      - fix
-     - covered by
+     - tests
    * - ``L`` was counted from ``T0`` in one place and from the elastic buffer
        read point in another. At ``L = L_MIN`` the release slot opened before
        the decision reached the queue, so every crossing got the default
@@ -24,30 +27,31 @@ test or run that covers the case. Test cases are the JSON files in
      - high
      - One reference. ``T0``, the read point and the release are all fixed
        from the same sequencer slot, and the decision leaves at ``T0 + L``.
-     - every top-level case checks each decision at ``T0 + L``;
-       ``skew_max`` (L = 76), ``trained`` (88), ``random_trees`` (176)
+     - every top-level case, which checks each decision at ``T0 + L``, among
+       them ``skew_max`` (L = 76), ``trained`` (88) and ``random_trees``
+       (176)
    * - The local feature file had 32 entries. A tree testing features 0, 21,
        42 and 63 fits no pair of windows, so random trees and ordinary models
        could not be loaded.
      - high
      - 64-entry local file, 6-bit node feature index, window lengths adding
        up to 64.
-     - ``random_trees``, ``wide_windows_all_engines``; tree unit test
+     - ``random_trees``, ``wide_windows_all_engines``, ``unit-tree``
    * - The Horner chains span 12 cycles against an 11-cycle crossing. With one
        coefficient set for the whole unit, the crossings on both sides of a
        swap sat in the chains together and one of them mixed banks.
      - high
      - Every stage selects banked items by the bank tag of the crossing in
        that stage.
-     - ``swap`` (logistic order 4 to softmax order 6), ``softmax``;
-       transform unit test (two banks back to back)
+     - ``swap`` (logistic order 4 to softmax order 6), ``softmax``,
+       ``unit-xform`` (two banks back to back)
    * - The cascade partial score left only with the decision at ``L``, so the
        pair's latency reached 121 cycles.
      - high
      - The partial score leaves from the score accumulator at ``T0 + 37``,
        independent of ``L``.
-     - cascade unit test (beats at ``T0 + 37`` to ``T0 + 39`` for every wait
-       point); ``casc_partner_timing``, ``casc_latency_w0``,
+     - ``unit-casc`` (beats at ``T0 + 37`` to ``T0 + 39`` for every wait
+       point), ``casc_partner_timing``, ``casc_latency_w0`` and
        ``casc_latency_w2`` (every own beat checked in its cycle)
    * - With 8 cycles of skew the earliest lane's frame ended 8 cycles before
        ``T0``, so at ``L_MIN = 83`` its decision came 91 cycles after its last
@@ -63,13 +67,13 @@ test or run that covers the case. Test cases are the JSON files in
      - high
      - Free-running sequencer locked to the marker. A bad marker flags its
        slot's crossing and every slot still yields one decision.
-     - ``markers``; receiver unit test
+     - ``markers``, ``unit-rx``
    * - The cascade input was checked only for presence and crossing ID. A
        partner on another model, or with a flagged crossing, gave a wrong sum
        without a flag.
      - high
      - The partial score carries the partner's flags and model generation.
-     - cascade unit test (flagged partner words and other generations);
+     - ``unit-casc`` (flagged partner words and other generations),
        ``casc_partner_words``, ``casc_swap`` (swap on one chip only),
        ``casc_pair_random``
    * - A swap armed in the middle of a 500-word load fired with the bank half
@@ -78,40 +82,42 @@ test or run that covers the case. Test cases are the JSON files in
      - A refused shadow write disarms the swap and sets a sticky error. A
        model write is acknowledged only after it lands. The soft reset leaves
        the load path alone.
-     - ``arm_mid_load``, ``soft_reset_swap``; ``model`` proofs (a refused
-       write disarms, no load into the drained bank)
+     - ``arm_mid_load``, ``soft_reset_swap``, ``model_standalone`` and
+       ``model_cascade`` proofs (a refused write disarms, no load into the
+       drained bank)
    * - Writing the cascade wait point under traffic moved the path, so a
        crossing reached the adder twice or not at all.
      - medium
      - Path-length registers are written only in soft reset and checked
        against ``L_MIN``.
-     - ``soft_reset``, ``casc_path_regs``; register unit test; cascade unit
-       test (``LATENCY`` and ``CASCADE_CFG`` against ``78 + W``)
+     - ``soft_reset``, ``casc_path_regs``, ``unit-regs``, ``unit-casc``
+       (``LATENCY`` and ``CASCADE_CFG`` against ``78 + W``)
    * - Two compare-exchange levels on a full object exceed the 2.273 ns
        period, and one level per stage makes the sorter too slow for the
        budget.
      - medium
      - Rank sorter: all pairwise compares in one stage, placement by win
        count in the next.
-     - sorter unit test; ``make synth-units`` (sorter timed alone)
+     - ``unit-sort``, ``make synth-units`` (sorter timed alone)
    * - A divider with a carry-propagate remainder retires one bit per cycle,
        so the two divides of the softmax path take 50 cycles instead of 34.
      - medium
      - Divider retires two bits per cycle with a redundant remainder, Horner
        operands of at least 18 bits, class lanes in parallel.
-     - transform unit test; ``make synth-units`` (transform timed alone)
+     - ``unit-xform``, ``make synth-units`` (transform timed alone)
    * - A crossing with a CRC error that raised a score advanced a prescaler
        before the latency controller replaced its decision, so later good
        decisions changed and could not be predicted.
      - high
      - A crossing with any error flag leaves every prescaler unchanged.
-     - ``prescale_errors``; latency and decision unit test
+     - ``prescale_errors``, ``unit-lat`` (latency controller and decision
+       unit)
    * - Software changing the menu with separate register writes let crossings
        in between see a new mask with an old threshold.
      - high
      - The menu is written to staging registers and a commit copies it whole
        at one crossing boundary.
-     - ``vetoes_menu``; latency and decision unit test
+     - ``vetoes_menu``, ``unit-lat``
    * - The cycle in which a pending menu commit clears was set only by the
        informative latency budget, so the outcome of a ``MENU_STATUS`` read,
        a menu write or a second commit near the taking crossing could not be
@@ -139,8 +145,9 @@ test or run that covers the case. Test cases are the JSON files in
      - high
      - Every banked item is stored with SECDED and checked in the unit that
        uses it.
-     - ``global_item_errors``, ``model_errors``; feature, tree and
-       transform unit tests; ``secded_item`` and ``secded_pair`` proofs
+     - ``global_item_errors``, ``model_errors``, ``unit-feat``,
+       ``unit-tree``, ``unit-xform``, ``secded_item`` and ``secded_pair``
+       proofs
    * - What a word with an uncorrectable error gives the crossing was not
        specified. A double-bit error that clears a leaf flag sends the
        traversal into a pair that may never have been loaded, so the sums
@@ -154,7 +161,7 @@ test or run that covers the case. Test cases are the JSON files in
 Cascade variant and monitor
 ---------------------------
 
-The specification of the cascade variant and the monitor was reviewed the
+The specification of the cascade variant and the monitor was reviewed in the
 same way before their RTL was written, by a reviewer who had only the
 requirements and the specification. Each case below held for the text as it
 stood, and the specification now carries the fix.
@@ -166,15 +173,15 @@ stood, and the specification now carries the fix.
    * - failing case
      - severity
      - fix
-     - covered by
+     - tests
    * - A double-bit error in the partner's ``XF_CTRL`` cut its class count,
        so it sent zero sums for some classes without a flag, and the summing
        chip presented half an ensemble.
      - high
      - All four class sums are sent whatever the class count, and the summing
        chip applies its own ``XF_CTRL``.
-     - cascade unit test (all four sums on the port); no case injects an
-       error into the partner's ``XF_CTRL``
+     - ``unit-casc`` (all four sums on the port), ``casc_pair_xf_dbe`` (a
+       double-bit error in the partner's ``XF_CTRL``)
    * - At ``R = 63`` and ``W = 15`` the last crossing on the old bank was
        still in the transform when the 143-cycle drain ended, so a load could
        rewrite its coefficients.
@@ -184,11 +191,11 @@ stood, and the specification now carries the fix.
    * - A spy freeze in the cycle in which a soft reset, ``ARM`` or ``STOP``
        took effect had two outcomes.
      - medium
-     - The freeze happens first; a soft reset keeps the buffer frozen, and
-       ``ARM`` or ``STOP`` discards it.
+     - The freeze happens first. A soft reset then keeps the buffer frozen,
+       and ``ARM`` or ``STOP`` discards the capture.
      - ``spy_freeze_edges`` (a ``STOP`` and a soft reset in the freeze
-       cycle); ``spy`` proof (a frozen record stays until a ``SPY_CTRL``
-       write)
+       cycle), ``spy_arm_freeze`` (an ``ARM`` in the freeze cycle), ``spy``
+       proof (a frozen record stays until a ``SPY_CTRL`` command)
    * - An ``ARM`` written while the soft reset was held could be kept or
        lost.
      - medium
