@@ -1060,17 +1060,25 @@ known at once).
      - pass
    * - latency controller (``ashl_lat``)
      - ``dp_rst_ni``
-     - ``dec_valid_o``, ``mon_valid_o``, ``mon_sop_o``, ``rel.valid``, ``csr.link_flagged``, ``csr.model_sbe``, ``csr.model_dbe``, ``csr.missing``, ``csr.xform_flagged``, ``csr.cascade_error``
+     - ``dec_valid_o``, ``mon_valid_o``, ``mon_sop_o``, ``rel.valid``,
+       ``csr.link_flagged``, ``csr.model_sbe``, ``csr.model_dbe``,
+       ``csr.missing``, ``csr.xform_flagged``, ``csr.cascade_error``
      - 10 of 10
      - pass
    * - register block (``ashl_regs``)
      - ``rst_ni``
-     - ``axi.awready``, ``axi.wready``, ``axi.bvalid``, ``axi.arready``, ``axi.rvalid``, ``csr.cfg``, ``csr.menu_commit``, ``csr.soft_reset``, ``mreq.req``, ``mreq.we``, ``rreq.req``, ``rreq.we``, ``dp_rst_no``, ``irq_o``
+     - ``axi.awready``, ``axi.wready``, ``axi.bvalid``, ``axi.arready``,
+       ``axi.rvalid``, ``csr.cfg``, ``csr.menu_commit``, ``csr.soft_reset``,
+       ``mreq.req``, ``mreq.we``, ``rreq.req``, ``rreq.we``, ``dp_rst_no``,
+       ``irq_o``
      - 14 of 14
      - pass
    * - model store (``ashl_model``)
      - ``rst_ni``, ``csr.soft_reset``
-     - ``mreq.ack``, ``mreq.err``, ``mreq.swap_armed``, ``mreq.swap_draining``, ``mreq.swap_done``, ``mreq.shadow_write_refused``, ``mreq.swap_cancelled``, ``bank.tag``, ``bank.active``, ``load.wr_valid``, ``load.rd_valid``
+     - ``mreq.ack``, ``mreq.err``, ``mreq.swap_armed``, ``mreq.swap_draining``,
+       ``mreq.swap_done``, ``mreq.shadow_write_refused``,
+       ``mreq.swap_cancelled``, ``bank.tag``, ``bank.active``,
+       ``load.wr_valid``, ``load.rd_valid``
      - 11 of 11
      - pass
    * - score accumulator (``ashl_score``)
@@ -1080,7 +1088,8 @@ known at once).
      - pass
    * - monitor (``ashl_mon``)
      - ``rst_ni``, ``dp_rst_ni``
-     - ``req.ack``, ``req.err``, ``csr.rate_done``, ``csr.spy_frozen``, ``csr.pb_done``, ``link_valid_o``, ``link_sof_o``
+     - ``req.ack``, ``req.err``, ``csr.rate_done``, ``csr.spy_frozen``,
+       ``csr.pb_done``, ``link_valid_o``, ``link_sof_o``
      - 2 of 7
      - pass
    * - tree engine (``ashl_tree_engine``)
@@ -1090,7 +1099,11 @@ known at once).
      - pass
    * - link receiver (``ashl_rx``)
      - ``dp_rst_ni``
-     - ``csr.lane_crc``, ``csr.lane_length``, ``csr.lane_timing``, ``csr.lane_xid``, ``csr.marker_error``, ``csr.lock_lost``, ``csr.seq_locked_evt``, ``csr.seq_locked``, ``csr.lane_locked``, ``bank.seq_locked``, ``bank.slot_start``, ``seq.t0``, ``seq.locked``, ``seq.slot_start``, ``obj.valid``, ``obj.sof``, ``obj.eof``
+     - ``csr.lane_crc``, ``csr.lane_length``, ``csr.lane_timing``,
+       ``csr.lane_xid``, ``csr.marker_error``, ``csr.lock_lost``,
+       ``csr.seq_locked_evt``, ``csr.seq_locked``, ``csr.lane_locked``,
+       ``bank.seq_locked``, ``bank.slot_start``, ``seq.t0``, ``seq.locked``,
+       ``seq.slot_start``, ``obj.valid``, ``obj.sof``, ``obj.eof``
      - 17 of 17
      - pass
    * - transform (``ashl_xform``)
