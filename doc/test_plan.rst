@@ -10,17 +10,17 @@ model, and ``irq_o`` in every cycle, so a cover point only says that a
 situation was reached and checked. It does not add a check of its own.
 
 Both testbenches share one coverage class (``dv/tb/tb_cover.svh``) with a
-covergroup per feature below. Points seen at the ports are sampled by the
-port monitors: the trigger sink samples each decision or result word that
-arrives in its own cycle, the AXI host samples every SLVERR it receives and
-every reset it performs, and a watcher keeps the link, marker and host
-activity of every cycle for the reset points. Points that the ports do not
-show (the model shape, the trigger candidates, the spy trigger cause, the
-end of a rate interval and the cascade partner condition) come from
-``cover.txt``, which the generator writes next to ``expect.txt`` (see
-Reference model and top-level test cases, Exchange files), and are sampled
-only when the decision of that crossing has arrived. The cascade testbench checks the ``irq_o`` of both chips in
-every cycle as well, but its interrupt points are sampled from each chip's
+covergroup per feature below. Points seen at the ports are sampled by the port
+monitors: the trigger sink samples each decision or result word that arrives
+in its own cycle, the AXI host samples every SLVERR it receives and every
+reset it performs, and a watcher keeps the link, marker and host activity of
+every cycle for the reset points. Points that the ports do not show (the model
+shape, the trigger candidates, the spy trigger cause, the end of a rate
+interval and the cascade partner condition) come from ``cover.txt``, which the
+generator writes next to ``expect.txt`` (see Reference model and top-level
+test cases, Exchange files), and are sampled only when the decision of that
+crossing has arrived. The cascade testbench checks the ``irq_o`` of both chips
+in every cycle as well, but its interrupt points are sampled from each chip's
 ``irq.txt`` when the case is loaded, not from the check.
 
 Collecting coverage
