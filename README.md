@@ -102,7 +102,7 @@ no trigger bits, leaves at `T0 + L` like the decision word.
 |---|---|---|
 | Ashland-BDT interface specification | [doc/interface.rst](doc/interface.rst) | ports, frames, timing, registers, resets, the cascade variant |
 | Implementation | [doc/implementation.rst](doc/implementation.rst) | synthesis, the layout plan and its pieces, constraints, gate-level checks |
-| Design review | [doc/design_review.rst](doc/design_review.rst) | the cases worked through the plan and the specification, their fixes and the tests that cover them |
+| Design review | [doc/design_review.rst](doc/design_review.rst) | the cases worked through the plan and the specification, their fixes and the tests that exercise them |
 | Ashland-BDT functional coverage plan | [doc/test_plan.rst](doc/test_plan.rst) | the covergroups of the top-level testbenches and the cases that hit them |
 | Reference model and top-level test cases | [dv/README.rst](dv/README.rst) | the reference model, the case files, the formal proofs, coverage, the soak and the mutants |
 
@@ -236,7 +236,7 @@ transform go as one slice of their repeated part (one lane with the
 sequencer, one object type, two feature units with their items, the filter of
 one engine, one class lane with its divider). Every piece uses the same
 `syn/config.mk` and `syn/constraints.sdc`, and only the core utilization may
-change per piece. `doc/implementation.rst` lists what each slice leaves out.
+change per piece. Implementation, Layout, Pieces lists what each slice leaves out.
 A piece meets sign-off with every net routed, no router violation, and no
 negative setup slack at WC or hold slack at BC at 2273 ps.
 
@@ -312,7 +312,8 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   machine, all passing. Since then the soak also draws menu accesses and
   resets around a commit, double-bit errors on any field, and cascade
   transforms that raise `XFORM` on flagged crossings, and those draws ran
-  only in the seeds named in `dv/README.rst`.
+  only in the seeds named in Reference model and top-level test cases,
+  Random soak.
 - The soak draws only what the generator accepts, so it never places a case
   that the generator refuses. The number of redraws is reported for every seed.
 - A crossing uses a model word with an uncorrectable error as it is stored
