@@ -51,8 +51,10 @@ no trigger bits, leaves at `T0 + L` like the decision word.
   synchronous (`rst_ni`, active low).
 - The RTL instantiates two RAM macros of the ASAP7 platform,
   `fakeram7_128x64` and `fakeram_256x64`, through `ashl_ram_sp`. Their
-  simulation models are in `dv/macros`, and `syn/config.mk` adds their LEF
-  and Liberty files to the flow.
+  simulation models are in `dv/macros`, which lint and simulation add after
+  a top's file list, and `syn/config.mk` adds their LEF and Liberty files to
+  the flow. The cascade list includes the standalone one, so a tool must be
+  given the top's name.
 - The model banks are not reset. After a hardware reset `CTRL.SOFT_RESET`
   is 1 and the datapath waits. Software writes `RX_OFFSET` and `LATENCY`
   (and `CASCADE_CFG` in the cascade top), loads a model into the shadow
@@ -123,13 +125,18 @@ no trigger bits, leaves at `T0 + L` like the decision word.
 | `doc/` | specification, implementation, design review, coverage plan |
 | `syn/` | flow configuration, constraints, and the synthesis, timing and layout scripts |
 | `sw/` | C register header |
+| `dv/lint/` | Verilator waivers of `make lint`, each with its reason |
+| `.ci/` | the CI entry point, which installs what the checks use and runs `make ci` |
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
-with Yices, Python 3 with NumPy and SciPy, and ccache. The targets outside
-CI also need the OpenROAD flow scripts with the ASAP7 platform
-(`FLOW_HOME`), eqy (`make mutant-equiv`) and Icarus Verilog (`make gate`).
+The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`,
+SymbiYosys with Yices 2.7, Python 3.11 with NumPy and SciPy, GNU make, g++
+and ccache. The targets outside CI also need the OpenROAD flow scripts with
+the ASAP7 platform (`FLOW_HOME`), eqy (`make mutant-equiv`) and Icarus
+Verilog 13 (`make gate`). `.ci/run` installs NumPy and SciPy with pip, and
+ccache with apt-get when it is missing, so it needs the package registries
+and, for apt-get, root.
 
 The test command is
 
@@ -162,15 +169,26 @@ make tb-build
 dv/tb/run_case.sh smoke
 ```
 
-The case's files and `sim.log` are written to `build/cases/smoke`.
+The case's files and `sim.log` are written to `build/cases/smoke`. Cases
+whose names begin with `casc_` run on the cascade testbench, which
+`make tb-casc-build` builds. `run_case.sh` exits with the case's result. The
+unit and case targets (`make unit-NAME`, `make top-tests`, `make top-case-NAME`,
+`make model-selftest`) leave a `passed, failed` line in `build/results/` and
+do not stop on a failure, and `make test` fails when any of those lines
+counts one.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers |
 | `make elab` | Yosys elaboration of both tops, which fails on a latch, a loop, or an undriven or multiply driven net |
 | `make test` | model self-test, 11 unit testbenches, 77 top-level cases (56 on the standalone testbench, 21 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
+| `make unit-NAME`, `make unit-tests` | one unit testbench (NAME is one of `secded rx sort feat tree xform lat regs casc mon play`), or all eleven |
+| `make model-selftest` | the reference model's own checks, the Padé coefficients against SciPy among them |
+| `make tb-build`, `make tb-casc-build` | the standalone and cascade testbenches |
+| `make top-tests`, `make top-case-NAME` | every top-level case, or one standalone case |
 | `make coverage` | merged line, branch and covergroup coverage of the runs of `make test`, which fails below 90% of the lines or branches of `rtl/`, or on an unhit covergroup bin that is not a listed miss |
 | `make formal` | SymbiYosys proofs of SECDED, the model store, the register block, the cascade alignment buffer, the spy buffer, the elastic buffer and the latency controller at a reduced size |
+| `make formal-lat` | the latency controller's three proof tasks alone |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make soak-ci` | six fixed soak seeds on both testbenches, run by `make test` |
 | `make soak` | random cases from `SEEDS` seeds (200) starting at `SEED0` (1), one in four on the cascade testbench (outside CI) |
