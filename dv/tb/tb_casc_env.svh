@@ -20,7 +20,7 @@ class tb_casc_chip;
   endfunction
 endclass
 
-class tb_casc_env;
+class tb_casc_env extends tb_env_base;
   string dir;
   bit pair;
   int stages_ab;
@@ -78,7 +78,7 @@ class tb_casc_env;
     return 1;
   endfunction
 
-  function bit load();
+  virtual function bit load();
     tb_casc_chip chip;
     if (!load_mode()) return 0;
     chip = new("a", vif_a, cvif_a, {dir, "/a"});
@@ -132,13 +132,13 @@ class tb_casc_env;
     return error_count == 0;
   endfunction
 
-  function longint cycle_bound();
+  virtual function longint cycle_bound();
     longint bound = 0;
     foreach (chips[i]) if (chips[i].cs.cycle_bound() > bound) bound = chips[i].cs.cycle_bound();
     return bound;
   endfunction
 
-  task run();
+  virtual task run();
     fork
       link.run();
       marker.run();
@@ -164,7 +164,7 @@ class tb_casc_env;
     else chips[0].host.run();
   endtask
 
-  function void finish();
+  virtual function void finish();
     foreach (chips[i]) begin
       $display("chip %s:", chips[i].name);
       chips[i].sink.final_checks();

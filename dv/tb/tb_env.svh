@@ -1,6 +1,29 @@
-// Builds the testbench parts for one case and runs them
+// Testbench environments of both tops
 
-class tb_env;
+virtual class tb_env_base;
+  pure virtual function bit load();
+  pure virtual task run();
+  pure virtual function void finish();
+  pure virtual function longint cycle_bound();
+
+  // Run the loaded case to its end, or stop it at its cycle bound
+  task run_case(virtual tb_bdt_if vif);
+    longint limit = cycle_bound();
+    fork
+      forever begin
+        @(negedge vif.clk_i);
+        if (now_cycle > limit) begin
+          report_error($sformatf("watchdog: case did not end within %0d cycles", limit));
+          finish();
+        end
+      end
+    join_none
+    run();
+    finish();
+  endtask
+endclass
+
+class tb_env extends tb_env_base;
   virtual tb_bdt_if vif;
   tb_case cs;
   tb_cover coverage;
@@ -18,7 +41,7 @@ class tb_env;
     reset_events = new();
   endfunction
 
-  function bit load();
+  virtual function bit load();
     if (!cs.load()) return 0;
     link = new(vif, cs, coverage);
     link.build();
@@ -40,7 +63,7 @@ class tb_env;
     return 1;
   endfunction
 
-  task run();
+  virtual task run();
     fork
       link.run();
       marker.run();
@@ -51,7 +74,11 @@ class tb_env;
     host.run();
   endtask
 
-  function void finish();
+  virtual function longint cycle_bound();
+    return cs.cycle_bound();
+  endfunction
+
+  virtual function void finish();
     sink.final_checks();
     irq.final_checks();
     coverage.summary();

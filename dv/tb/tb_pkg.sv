@@ -166,6 +166,29 @@ package tb_pkg;
     return 1;
   endfunction
 
+  // Case folder from +case, with the random seed taken from +seed
+  function automatic string open_case();
+    string dir;
+    int unsigned seed = 1;
+
+    if (!$value$plusargs("case=%s", dir)) begin
+      report_error("no +case=<dir> given");
+      finish_case();
+    end
+    case_name = dir;
+    for (int i = dir.len() - 1; i >= 0; i--) begin
+      if (dir.getc(i) == "/" && i < dir.len() - 1) begin
+        case_name = dir.substr(i + 1, dir.len() - 1);
+        break;
+      end
+    end
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+
+    if (!crc16_self_check()) finish_case();
+    return dir;
+  endfunction
+
   `include "tb_case.svh"
   `include "tb_cover.svh"
   `include "tb_link_source.svh"

@@ -46,43 +46,13 @@ module tb_top;
       .irq_o(bus.irq_o)
   );
 
-  tb_env  env;
-  longint watchdog_limit = -1;
+  tb_env env;
 
   initial begin
-    string dir;
-    int unsigned seed;
     bus.rst_ni = 1'b0;
-    seed = 1;
-
-    if (!$value$plusargs("case=%s", dir)) begin
-      report_error("no +case=<dir> given");
-      finish_case();
-    end
-    case_name = dir;
-    for (int i = dir.len() - 1; i >= 0; i--)
-    if (dir.getc(i) == "/" && i < dir.len() - 1) begin
-      case_name = dir.substr(i + 1, dir.len() - 1);
-      break;
-    end
-    void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
-
-    if (!crc16_self_check()) finish_case();
-    env = new(bus, dir);
+    env = new(bus, open_case());
     if (!env.load()) finish_case();
-    watchdog_limit = env.cs.cycle_bound();
-
-    env.run();
-    env.finish();
-  end
-
-  // Watchdog
-  always @(negedge clk) begin
-    if (watchdog_limit >= 0 && now_cycle > watchdog_limit) begin
-      report_error($sformatf("watchdog: case did not end within %0d cycles", watchdog_limit));
-      env.finish();
-    end
+    env.run_case(bus);
   end
 
 endmodule
