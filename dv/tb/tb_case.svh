@@ -131,69 +131,46 @@ class tb_case;
     return t0_cycle(slot) + latency;
   endfunction
 
-  local function void parse_error(string file, int line_number, string message);
-    report_error($sformatf("%s/%s:%0d: %s", dir, file, line_number, message));
-  endfunction
-
-  local function bit open_file(string file, output int fd);
-    fd = $fopen({dir, "/", file}, "r");
-    if (fd == 0) begin
-      report_error($sformatf("cannot open %s/%s", dir, file));
-      return 0;
-    end
-    return 1;
-  endfunction
-
   function bit load();
     return load_regs() && load_xings() && load_axi() && load_expect() && load_irq() && load_cover();
   endfunction
 
   // regs.txt, which every chip of a pair must agree on
   local function bit load_regs();
-    int fd;
-    string line;
+    tb_text_file file = new({dir, "/regs.txt"});
     string words[$];
-    int line_number = 0;
-    if (!open_file("regs.txt", fd)) return 0;
+    if (!file.open()) return 0;
 
-    while ($fgets(
-        line, fd
-    ) > 0) begin
+    while (file.next(
+        words
+    )) begin
       logic [63:0] hex;
-      line_number++;
-      split_words(line, words);
-      if (words.size() == 0) continue;
       if (words.size() != 2 || !parse_hex(words[1], hex)) begin
-        parse_error("regs.txt", line_number, "expected '<name> <address>'");
+        file.error("expected '<name> <address>'");
         continue;
       end
       if (register_at.exists(words[0]) && register_at[words[0]] != hex[AXI_ADDR_W-1:0])
-        parse_error("regs.txt", line_number, $sformatf("%s moved", words[0]));
+        file.error($sformatf("%s moved", words[0]));
       register_at[words[0]] = hex[AXI_ADDR_W-1:0];
     end
-    $fclose(fd);
-    if (line_number == 0) parse_error("regs.txt", 0, "empty");
+    file.close();
+    if (file.line_number == 0) file.error("empty");
     return error_count == 0;
   endfunction
 
   // xings.txt
   local function bit load_xings();
-    int fd;
-    string line;
+    tb_text_file file = new({dir, "/xings.txt"});
     string words[$];
-    int line_number = 0;
     bit header_seen = 0;
     tb_slot current;
     int lanes_left = 0;
     int shift = 0;
-    if (!open_file("xings.txt", fd)) return 0;
+    if (!file.open()) return 0;
 
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      line_number++;
-      split_words(line, words);
-      if (words.size() == 0) continue;
+    while (file.next(
+        words
+    )) begin
 
       if (!header_seen) begin
         if (words[0] != "H" || words.size() != 4 || !parse_dec(
@@ -203,37 +180,35 @@ class tb_case;
             ) || !parse_dec(
                 words[3], num_slots
             )) begin
-          parse_error("xings.txt", line_number, "expected 'H <rx_offset> <latency> <num_slots>'");
-          $fclose(fd);
+          file.error("expected 'H <rx_offset> <latency> <num_slots>'");
+          file.close();
           return 0;
         end
         if (rx_offset < RX_OFFSET_MIN || rx_offset > RX_OFFSET_MAX)
-          parse_error("xings.txt", line_number, $sformatf("rx_offset %0d out of range", rx_offset));
+          file.error($sformatf("rx_offset %0d out of range", rx_offset));
         if (latency < L_MIN || latency > L_MAX)
-          parse_error("xings.txt", line_number, $sformatf("latency %0d out of range", latency));
+          file.error($sformatf("latency %0d out of range", latency));
         header_seen = 1;
 
       end else if (words[0] == "S") begin
         logic [63:0] hex;
-        if (lanes_left != 0)
-          parse_error("xings.txt", line_number, "slot record with lane lines missing");
+        if (lanes_left != 0) file.error("slot record with lane lines missing");
         if (words.size() != 6) begin
-          parse_error("xings.txt", line_number,
-                      "expected 'S <slot> <true_xid> <kind> <marker_xid> <veto>'");
+          file.error("expected 'S <slot> <true_xid> <kind> <marker_xid> <veto>'");
           break;
         end
         current = new();
         if (!parse_dec(words[1], current.slot) || current.slot != slots.size())
-          parse_error("xings.txt", line_number, $sformatf("slot %s out of order", words[1]));
-        if (!parse_hex(words[2], hex)) parse_error("xings.txt", line_number, "bad true_xid");
+          file.error($sformatf("slot %s out of order", words[1]));
+        if (!parse_hex(words[2], hex)) file.error("bad true_xid");
         current.true_xid = hex[XID_W-1:0];
         if (!parse_dec(
                 words[3], current.marker_kind
             ) || current.marker_kind < 0 || current.marker_kind >= int'(NUM_MARKER_KINDS))
-          parse_error("xings.txt", line_number, "bad marker_kind");
-        if (!parse_hex(words[4], hex)) parse_error("xings.txt", line_number, "bad marker_xid");
+          file.error("bad marker_kind");
+        if (!parse_hex(words[4], hex)) file.error("bad marker_xid");
         current.marker_xid = hex[XID_W-1:0];
-        if (!parse_hex(words[5], hex)) parse_error("xings.txt", line_number, "bad veto");
+        if (!parse_hex(words[5], hex)) file.error("bad veto");
         current.veto  = hex[NUM_VETO-1:0];
         current.shift = shift;
         slots.push_back(current);
@@ -243,154 +218,140 @@ class tb_case;
         if (lanes_left != 0 || words.size() != 2 || !parse_dec(
                 words[1], shift
             ) || shift < 0 || shift >= int'(SLOT_CYCLES))
-          parse_error("xings.txt", line_number, "expected 'P <marker shift>' between slots");
+          file.error("expected 'P <marker shift>' between slots");
 
       end else if (words[0] == "L") begin
         int lane;
         logic [63:0] hex;
         if (lanes_left == 0 || words.size() != 4 + FRAME_WORDS) begin
-          parse_error("xings.txt", line_number, "unexpected or malformed lane line");
+          file.error("unexpected or malformed lane line");
           break;
         end
         if (!parse_dec(
                 words[1], lane
             ) || lane < 0 || lane >= int'(NUM_LANES) || current.lane_seen[lane]) begin
-          parse_error("xings.txt", line_number, $sformatf("bad or repeated lane %s", words[1]));
+          file.error($sformatf("bad or repeated lane %s", words[1]));
           break;
         end
         current.lane_seen[lane] = 1;
         if (!parse_dec(
                 words[2], current.skew[lane]
             ) || current.skew[lane] < 0 || current.skew[lane] > int'(SLIP_MAX))
-          parse_error("xings.txt", line_number, "bad skew");
+          file.error("bad skew");
         if (!parse_dec(
                 words[3], current.fault[lane]
             ) || current.fault[lane] < 0 || current.fault[lane] >= int'(NUM_FAULTS))
-          parse_error("xings.txt", line_number, "bad fault");
+          file.error("bad fault");
         for (int w = 0; w < FRAME_WORDS; w++) begin
           if (!parse_hex(words[4+w], hex) || hex[63:OBJ_W] != 0)
-            parse_error("xings.txt", line_number, $sformatf("bad word w%0d", w));
+            file.error($sformatf("bad word w%0d", w));
           current.field[lane][w] = hex[OBJ_W-1:0];
         end
         lanes_left--;
 
       end else begin
-        parse_error("xings.txt", line_number, $sformatf("unknown record '%s'", words[0]));
+        file.error($sformatf("unknown record '%s'", words[0]));
         break;
       end
     end
-    $fclose(fd);
+    file.close();
 
-    if (!header_seen) parse_error("xings.txt", line_number, "no header line");
-    if (lanes_left != 0) parse_error("xings.txt", line_number, "last slot has lane lines missing");
+    if (!header_seen) file.error("no header line");
+    if (lanes_left != 0) file.error("last slot has lane lines missing");
     if (slots.size() != num_slots)
-      parse_error("xings.txt", line_number, $sformatf(
-                  "header says %0d slots, file has %0d", num_slots, slots.size()));
+      file.error($sformatf("header says %0d slots, file has %0d", num_slots, slots.size()));
     return error_count == 0;
   endfunction
 
   // axi.txt
   local function bit load_axi();
-    int fd;
-    string line;
+    tb_text_file file = new({dir, "/axi.txt"});
     string words[$];
-    int line_number = 0;
-    if (!open_file("axi.txt", fd)) return 0;
+    if (!file.open()) return 0;
 
-    while ($fgets(
-        line, fd
-    ) > 0) begin
+    while (file.next(
+        words
+    )) begin
       tb_axi_op op;
       logic [63:0] hex;
       int arguments;
-      line_number++;
-      split_words(line, words);
-      if (words.size() == 0) continue;
       if (words.size() < 3) begin
-        parse_error("axi.txt", line_number, "expected '<slot> <phase> <op> <args>'");
+        file.error("expected '<slot> <phase> <op> <args>'");
         continue;
       end
 
       op = new();
-      op.line_number = line_number;
+      op.line_number = file.line_number;
       op.text = words[0];
       for (int i = 1; i < words.size(); i++) op.text = {op.text, " ", words[i]};
       if (words[0] == "*") op.slot = SLOT_UNTIMED;
       else if (words[0] == "+") op.slot = SLOT_PROMPT;
-      else if (!parse_dec(words[0], op.slot) || op.slot < SLOT_SETUP)
-        parse_error("axi.txt", line_number, "bad slot");
+      else if (!parse_dec(words[0], op.slot) || op.slot < SLOT_SETUP) file.error("bad slot");
       if (op.slot >= 0) begin
         if (!parse_dec(words[1], op.phase) || op.phase < 0 || op.phase >= 2 * int'(SLOT_CYCLES))
-          parse_error("axi.txt", line_number, "bad phase");
+          file.error("bad phase");
       end
 
       arguments = words.size() - 3;
       case (words[2])
         "W": begin
           op.kind = OP_WRITE;
-          if (arguments != 3) parse_error("axi.txt", line_number, "W takes <addr> <data> <resp>");
+          if (arguments != 3) file.error("W takes <addr> <data> <resp>");
           else begin
-            if (!parse_hex(words[3], hex)) parse_error("axi.txt", line_number, "bad address");
+            if (!parse_hex(words[3], hex)) file.error("bad address");
             op.addr = hex[AXI_ADDR_W-1:0];
-            if (!parse_hex(words[4], hex)) parse_error("axi.txt", line_number, "bad data");
+            if (!parse_hex(words[4], hex)) file.error("bad data");
             op.data = hex[AXI_DATA_W-1:0];
-            if (!parse_hex(words[5], hex)) parse_error("axi.txt", line_number, "bad resp");
+            if (!parse_hex(words[5], hex)) file.error("bad resp");
             op.resp = hex[1:0];
           end
         end
         "R": begin
           op.kind = OP_READ;
-          if (arguments != 4)
-            parse_error("axi.txt", line_number, "R takes <addr> <data> <mask> <resp>");
+          if (arguments != 4) file.error("R takes <addr> <data> <mask> <resp>");
           else begin
-            if (!parse_hex(words[3], hex)) parse_error("axi.txt", line_number, "bad address");
+            if (!parse_hex(words[3], hex)) file.error("bad address");
             op.addr = hex[AXI_ADDR_W-1:0];
-            if (!parse_hex(words[4], hex)) parse_error("axi.txt", line_number, "bad data");
+            if (!parse_hex(words[4], hex)) file.error("bad data");
             op.data = hex[AXI_DATA_W-1:0];
-            if (!parse_hex(words[5], hex)) parse_error("axi.txt", line_number, "bad mask");
+            if (!parse_hex(words[5], hex)) file.error("bad mask");
             op.mask = hex[AXI_DATA_W-1:0];
-            if (!parse_hex(words[6], hex)) parse_error("axi.txt", line_number, "bad resp");
+            if (!parse_hex(words[6], hex)) file.error("bad resp");
             op.resp = hex[1:0];
           end
         end
         "HRST": begin
           op.kind = OP_HRST;
           if (arguments != 1 || !parse_dec(words[3], op.cycles) || op.cycles < 1)
-            parse_error("axi.txt", line_number, "HRST takes <cycles>");
+            file.error("HRST takes <cycles>");
         end
         "SETUP_END": op.kind = OP_SETUP_END;
         "END": op.kind = OP_END;
-        default: parse_error("axi.txt", line_number, $sformatf("unknown op '%s'", words[2]));
+        default: file.error($sformatf("unknown op '%s'", words[2]));
       endcase
       ops.push_back(op);
-      op_at_line[line_number] = op;
+      op_at_line[file.line_number] = op;
     end
-    $fclose(fd);
+    file.close();
 
     if (ops.size() == 0 || ops[ops.size()-1].kind != OP_END)
-      parse_error("axi.txt", line_number, "last operation is not END");
+      file.error("last operation is not END");
     return error_count == 0;
   endfunction
 
   // expect.txt
   local function bit load_expect();
-    int fd;
-    string line;
+    tb_text_file file = new({dir, "/expect.txt"});
     string words[$];
-    int line_number = 0;
-    if (!open_file("expect.txt", fd)) return 0;
+    if (!file.open()) return 0;
 
-    while ($fgets(
-        line, fd
-    ) > 0) begin
+    while (file.next(
+        words
+    )) begin
       tb_expect entry;
       logic [63:0] hex;
-      line_number++;
-      split_words(line, words);
-      if (words.size() == 0) continue;
       if (words.size() != 2 + MON_BEATS && words.size() != 3 + MON_BEATS) begin
-        parse_error("expect.txt", line_number,
-                    "expected '<slot> <dec_word> <mon0> <mon1> <mon2> [<beats sent>]'");
+        file.error("expected '<slot> <dec_word> <mon0> <mon1> <mon2> [<beats sent>]'");
         continue;
       end
       entry = new();
@@ -399,95 +360,78 @@ class tb_case;
       if (words.size() == 3 + MON_BEATS && (!parse_dec(
               words[2+MON_BEATS], entry.beats
           ) || entry.beats < 1 || entry.beats >= MON_BEATS))
-        parse_error("expect.txt", line_number, "bad count of monitoring beats");
-      if (!parse_dec(words[0], entry.slot) || entry.slot < 0)
-        parse_error("expect.txt", line_number, "bad slot");
+        file.error("bad count of monitoring beats");
+      if (!parse_dec(words[0], entry.slot) || entry.slot < 0) file.error("bad slot");
       if (expects.size() > 0 && entry.slot <= expects[expects.size()-1].slot)
-        parse_error("expect.txt", line_number, "slots not in increasing order");
-      if (!parse_hex(words[1], hex) || hex[63:DEC_WORD_W] != 0)
-        parse_error("expect.txt", line_number, "bad decision word");
+        file.error("slots not in increasing order");
+      if (!parse_hex(words[1], hex) || hex[63:DEC_WORD_W] != 0) file.error("bad decision word");
       entry.word = hex[DEC_WORD_W-1:0];
       for (int beat = 0; beat < MON_BEATS; beat++) begin
-        if (!parse_hex(words[2+beat], hex))
-          parse_error("expect.txt", line_number, "bad monitoring beat");
+        if (!parse_hex(words[2+beat], hex)) file.error("bad monitoring beat");
         entry.mon[beat] = hex;
       end
       expects.push_back(entry);
     end
-    $fclose(fd);
+    file.close();
     return error_count == 0;
   endfunction
 
   // irq.txt
   local function bit load_irq();
-    int fd;
-    string line;
+    tb_text_file file = new({dir, "/irq.txt"});
     string words[$];
-    int line_number = 0;
-    if (!open_file("irq.txt", fd)) return 0;
+    if (!file.open()) return 0;
 
-    while ($fgets(
-        line, fd
-    ) > 0) begin
+    while (file.next(
+        words
+    )) begin
       tb_irq_change change;
       logic [63:0] hex;
       int number;
-      line_number++;
-      split_words(line, words);
-      if (words.size() == 0) continue;
       change = new();
-      change.line_number = line_number;
+      change.line_number = file.line_number;
       if (words[0] == "I" && words.size() == 4) begin
         change.anchor  = ANCHOR_M0;
         change.op_line = 0;
-        if (!parse_dec(words[1], number)) parse_error("irq.txt", line_number, "bad cycle");
+        if (!parse_dec(words[1], number)) file.error("bad cycle");
         change.cycle = number;
       end else if ((words[0] == "O" || words[0] == "R") && words.size() == 5) begin
         change.anchor = (words[0] == "O") ? ANCHOR_ACCEPT : ANCHOR_RESPONSE;
         if (!parse_dec(words[1], change.op_line) || !op_at_line.exists(change.op_line))
-          parse_error("irq.txt", line_number, "no such operation");
-        if (!parse_dec(words[2], number) || number < 0)
-          parse_error("irq.txt", line_number, "bad offset");
+          file.error("no such operation");
+        if (!parse_dec(words[2], number) || number < 0) file.error("bad offset");
         change.cycle = number;
         words.delete(1);
       end else begin
-        parse_error(
-            "irq.txt", line_number,
+        file.error(
             "expected 'I <cycle> <status> <enable>' or 'O|R <line> <offset> <status> <enable>'");
         continue;
       end
-      if (!parse_hex(words[2], hex) || hex[63:AXI_DATA_W] != 0)
-        parse_error("irq.txt", line_number, "bad status");
+      if (!parse_hex(words[2], hex) || hex[63:AXI_DATA_W] != 0) file.error("bad status");
       change.status = hex[AXI_DATA_W-1:0];
-      if (!parse_hex(words[3], hex) || hex[63:AXI_DATA_W] != 0)
-        parse_error("irq.txt", line_number, "bad enable");
+      if (!parse_hex(words[3], hex) || hex[63:AXI_DATA_W] != 0) file.error("bad enable");
       change.enable = hex[AXI_DATA_W-1:0];
       irq_changes.push_back(change);
     end
-    $fclose(fd);
+    file.close();
     return error_count == 0;
   endfunction
 
   // cover.txt
   local function bit load_cover();
-    int fd;
-    string line;
+    tb_text_file file = new({dir, "/cover.txt"});
     string words[$];
-    int line_number = 0;
-    if (!open_file("cover.txt", fd)) return 0;
+    if (!file.open()) return 0;
 
-    while ($fgets(
-        line, fd
-    ) > 0) begin
+    while (file.next(
+        words
+    )) begin
       tb_cover_record record;
       logic [63:0] hex[6];
       int slot;
       bit ok;
-      line_number++;
-      split_words(line, words);
-      if (words.size() == 0) continue;
       if (words[0] != "D" || words.size() != 13) begin
-        parse_error("cover.txt", line_number, "expected 'D <slot>' and 11 fields");
+        file.error("expected 'D <slot>' and 11 fields");
         continue;
       end
       record = new();
@@ -496,7 +440,7 @@ class tb_case;
           parse_dec(words[11], record.rate_end) && parse_dec(words[12], record.partner);
       for (int i = 0; i < 6; i++) ok &= parse_hex(words[5+i], hex[i]);
       if (!ok || cover_at.exists(slot)) begin
-        parse_error("cover.txt", line_number, "bad or repeated record");
+        file.error("bad or repeated record");
         continue;
       end
       record.leaf_levels = int'(hex[0]);
@@ -507,10 +451,9 @@ class tb_case;
       record.spy_causes = int'(hex[5]);
       cover_at[slot] = record;
     end
-    $fclose(fd);
+    file.close();
     if (cover_at.num() != expects.size())
-      parse_error("cover.txt", line_number, $sformatf(
-                  "%0d records for %0d decisions", cover_at.num(), expects.size()));
+      file.error($sformatf("%0d records for %0d decisions", cover_at.num(), expects.size()));
     return error_count == 0;
   endfunction
 

@@ -136,6 +136,46 @@ package tb_pkg;
     return 1;
   endfunction
 
+  // A case file read as words, one line at a time, with blank lines skipped
+  class tb_text_file;
+    string path;
+    int line_number;
+    local int fd;
+
+    function new(string path);
+      this.path = path;
+    endfunction
+
+    function bit open();
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        report_error($sformatf("cannot open %s", path));
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    function bit next(ref string words[$]);
+      string line;
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        line_number++;
+        split_words(line, words);
+        if (words.size() > 0) return 1;
+      end
+      return 0;
+    endfunction
+
+    function void close();
+      $fclose(fd);
+    endfunction
+
+    function void error(string message);
+      report_error($sformatf("%s:%0d: %s", path, line_number, message));
+    endfunction
+  endclass
+
   // CRC-16-CCITT, polynomial 0x1021, init 0xFFFF, MSB first, no reflection
   function automatic logic [CRC_W-1:0] crc16_bit(logic [CRC_W-1:0] crc, logic data_bit);
     logic feedback = crc[CRC_W-1] ^ data_bit;
