@@ -5,6 +5,7 @@ set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 status=0
 cd "$root" || exit 1
+. dv/tb/simulate.sh
 
 for argument in "$@"; do
   name=$(basename "$argument" .json)
@@ -13,11 +14,7 @@ for argument in "$@"; do
   out=build/cases/$name
   mkdir -p "$out"
 
-  # Cases named casc_ run on the cascade testbench
-  simulator=${SIMULATOR:-build/tb/Vtb_top}
-  case $name in
-    casc_*) simulator=${CASC_SIMULATOR:-build/tb_casc/Vtb_casc_top} ;;
-  esac
+  simulator=$(case_simulator "$name")
   if [ ! -x "$simulator" ]; then
     echo "case $name: FAIL ($simulator is not built)"
     status=1
@@ -30,16 +27,7 @@ for argument in "$@"; do
     continue
   fi
 
-  # The case seed drives the testbench and the random initial state, and Verilator
-  # takes a zero seed as a request for a random one
-  seed=$(python3 -c 'import json, sys; print(int(json.load(open(sys.argv[1])).get("seed", 1)) & 0x7fffffff)' "$json")
-  [ "$seed" -ne 0 ] || seed=1
-  # An instrumented testbench writes its coverage next to the case's files
-  rm -f "$out/coverage.dat"
-  "$simulator" +case="$out" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    +verilator+coverage+file+"$out/coverage.dat" >"$out/sim.log" 2>&1
-  result=$(grep -m1 "^case $name: " "$out/sim.log")
-  [ -n "$result" ] || result="case $name: FAIL (no result line, see $out/sim.log)"
+  result=$(simulate_case "$name" "$json")
   echo "$result"
   case $result in
     *": PASS") ;;

@@ -4,6 +4,7 @@ set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 1
+. dv/tb/simulate.sh
 out=build/soak
 mkdir -p "$out/cases" "$out/logs"
 
@@ -17,28 +18,14 @@ one_seed() {
     return
   fi
   top=standalone
-  simulator=${SIMULATOR:-build/tb/Vtb_top}
   case $name in
-    casc_*)
-      top=cascade
-      simulator=${CASC_SIMULATOR:-build/tb_casc/Vtb_casc_top}
-      ;;
+    casc_*) top=cascade ;;
   esac
   redraws=$(sed -n 's/.* slots, \([0-9]*\) redraws$/\1/p' "$log")
   crossings=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1]))["slots"])' "$json")
 
-  # The generator has written the case already, so we run the simulator as run_case.sh does
-  case_seed=$(python3 -c 'import json, sys; print(int(json.load(open(sys.argv[1]))["seed"]) & 0x7fffffff)' "$json")
-  [ "$case_seed" -ne 0 ] || case_seed=1
-  if [ -x "$simulator" ]; then
-    "$simulator" +case="build/cases/$name" +seed="$case_seed" +verilator+seed+"$case_seed" \
-      +verilator+rand+reset+2 +verilator+coverage+file+"build/cases/$name/coverage.dat" \
-      >"build/cases/$name/sim.log" 2>&1
-    result=$(grep -m1 "^case $name: " "build/cases/$name/sim.log")
-    [ -n "$result" ] || result="case $name: FAIL (no result line, see build/cases/$name/sim.log)"
-  else
-    result="case $name: FAIL ($simulator is not built)"
-  fi
+  # The generator has written the case already, so it goes straight to the simulator
+  result=$(simulate_case "$name" "$json")
   echo "$result" >>"$log"
   case $result in
     *": PASS") status=PASS ;;
@@ -49,7 +36,7 @@ one_seed() {
   fi
   echo "seed $seed: $top, $crossings crossings, ${redraws:-0} redraws, $((SECONDS - start)) s, $status"
 }
-export -f one_seed
+export -f one_seed case_simulator simulate_case
 export out
 
 [ $# -gt 0 ] || { echo "usage: run_soak.sh <seed>..."; exit 2; }
