@@ -1,4 +1,4 @@
-// AXI4-Lite host: runs axi.txt in order, with random backpressure on the response channels
+// AXI4-Lite host running axi.txt in order, with random backpressure on the response channels
 
 class tb_axi_host;
   virtual tb_bdt_if vif;

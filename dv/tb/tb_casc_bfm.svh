@@ -1,4 +1,4 @@
-// Cascade partner: drives casc_in with the beats of casc_in.txt and random data between them
+// Cascade partner model, driving casc_in with the beats of casc_in.txt and random data between them
 
 class tb_casc_bfm;
   virtual tb_casc_if cvif;

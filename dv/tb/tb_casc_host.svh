@@ -1,4 +1,4 @@
-// AXI host of one chip of a pair; both chips take the same M_0 once both have set up
+// AXI host of one chip in a pair
 
 class tb_casc_sync;
   int expected;
@@ -15,6 +15,7 @@ class tb_casc_host extends tb_axi_host;
     this.sync = sync;
   endfunction
 
+  // Both chips take the same M_0 once both have set up
   virtual task setup_end();
     sync.arrived++;
     if (sync.arrived == sync.expected) begin

@@ -1,4 +1,4 @@
-// Top-level testbench of the cascade top: two chips back to back, or one chip and a partner model
+// Cascade testbench with two chips back to back, or chip a against a partner model
 module tb_casc_top;
   import ashl_pkg::*;
   import tb_pkg::*;

@@ -1,4 +1,4 @@
-// Test case as written by the reference model: stream, host operations, expected decisions
+// Test case as written by the reference model, with its stream, host operations and decisions
 
 class tb_slot;
   int slot;

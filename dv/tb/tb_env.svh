@@ -1,4 +1,4 @@
-// Testbench environments of both tops
+// Environment of the standalone testbench, on a base that both testbenches share
 
 virtual class tb_env_base;
   pure virtual function bit load();

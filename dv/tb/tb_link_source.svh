@@ -1,4 +1,4 @@
-// Link source: per-lane frames with skew and faults, random idle data
+// Per-lane link frames with skew and faults, and random data while idle
 
 class tb_link_source;
   // Cells kept ahead of M_0, enough for an early frame of slot 0

@@ -1,4 +1,4 @@
-// Top-level testbench classes for ashl_bdt_top
+// Classes and helpers of both top-level testbenches
 package tb_pkg;
   import ashl_pkg::*;
 

@@ -1,4 +1,4 @@
-// Trigger sink: timestamps decisions and monitoring beats and checks them against expect.txt
+// Decisions and monitoring beats, timestamped and checked against expect.txt
 
 class tb_trigger_sink;
   virtual tb_bdt_if vif;
@@ -11,7 +11,7 @@ class tb_trigger_sink;
   bit done;
   longint last_expected_cycle;
 
-  // Expected output per cycle: expect index, and index * MON_BEATS + beat for monitoring
+  // Expected outputs by cycle, as an expect index, or index * MON_BEATS + beat for monitoring
   int decision_at[longint];
   int monitor_at[longint];
 
