@@ -49,11 +49,12 @@ for simulator in "${SIMULATOR:-build/tb/Vtb_top}" "${CASC_SIMULATOR:-build/tb_ca
   fi
 done
 
-# Seed lines as the seeds finish, then the summary in seed order
+# Seed lines as the seeds finish, kept in seed order in results.txt, then the summary
 started=$SECONDS
 printf '%s\n' "$@" | xargs -P "${JOBS:-4}" -I{} bash -c 'one_seed {}' | tee "$out/results.txt"
 elapsed=$((SECONDS - started))
 results=$(sort -t' ' -k2,2n "$out/results.txt")
+echo "$results" >"$out/results.txt"
 
 seeds="$*"
 if [ "$#" -gt 2 ] && [ "$(seq "$1" "$(($1 + $# - 1))" | xargs)" = "$seeds" ]; then
