@@ -1,4 +1,4 @@
-// Top-level testbench classes for ashl_bdt_top
+// Classes and helpers of both top-level testbenches
 package tb_pkg;
   import ashl_pkg::*;
 
@@ -136,6 +136,46 @@ package tb_pkg;
     return 1;
   endfunction
 
+  // A case file read as words, one line at a time, with blank lines skipped
+  class tb_text_file;
+    string path;
+    int line_number;
+    local int fd;
+
+    function new(string path);
+      this.path = path;
+    endfunction
+
+    function bit open();
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        report_error($sformatf("cannot open %s", path));
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    function bit next(ref string words[$]);
+      string line;
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        line_number++;
+        split_words(line, words);
+        if (words.size() > 0) return 1;
+      end
+      return 0;
+    endfunction
+
+    function void close();
+      $fclose(fd);
+    endfunction
+
+    function void error(string message);
+      report_error($sformatf("%s:%0d: %s", path, line_number, message));
+    endfunction
+  endclass
+
   // CRC-16-CCITT, polynomial 0x1021, init 0xFFFF, MSB first, no reflection
   function automatic logic [CRC_W-1:0] crc16_bit(logic [CRC_W-1:0] crc, logic data_bit);
     logic feedback = crc[CRC_W-1] ^ data_bit;
@@ -164,6 +204,29 @@ package tb_pkg;
       return 0;
     end
     return 1;
+  endfunction
+
+  // Case folder from +case, with the random seed taken from +seed
+  function automatic string open_case();
+    string dir;
+    int unsigned seed = 1;
+
+    if (!$value$plusargs("case=%s", dir)) begin
+      report_error("no +case=<dir> given");
+      finish_case();
+    end
+    case_name = dir;
+    for (int i = dir.len() - 1; i >= 0; i--) begin
+      if (dir.getc(i) == "/" && i < dir.len() - 1) begin
+        case_name = dir.substr(i + 1, dir.len() - 1);
+        break;
+      end
+    end
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+
+    if (!crc16_self_check()) finish_case();
+    return dir;
   endfunction
 
   `include "tb_case.svh"
