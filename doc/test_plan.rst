@@ -27,7 +27,8 @@ Collecting coverage
 -------------------
 
 Every simulation build of ``make test`` is instrumented with
-``--coverage-line --coverage-user``, and ``dv/tb/run_case.sh`` passes
+``--coverage-line --coverage-user``, and ``dv/tb/run_case.sh`` passes,
+through ``dv/tb/simulate.sh``,
 ``+verilator+coverage+file+build/cases/<case>/coverage.dat`` to every run
 (a cascade case writes one file for both chips). ``make coverage`` merges
 these files with those of the unit benches, leaving out the cases listed in
