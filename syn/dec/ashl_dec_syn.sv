@@ -6,7 +6,6 @@ module ashl_dec_syn
     input  logic                                     rst_ni,
     input  logic                                     dp_rst_ni,
     input  logic      [   NUM_VETO-1:0]              veto_i,
-    input  cfg_t                                     cfg_i,
     input  trig_cfg_t [   NUM_TRIG-1:0]              menu_i,
     input  logic                                     menu_commit_i,
     output logic                                     menu_pending_o,
@@ -21,6 +20,7 @@ module ashl_dec_syn
     output logic      [      GEN_W-1:0]              dec_gen_o,
     output logic      [   NUM_TRIG-1:0]              dec_trig_o,
     output logic                                     dec_accept_o,
+    output logic      [   NUM_TRIG-1:0]              dec_candidate_o,
     output logic      [NUM_CLASSES-1:0][SCORE_W-1:0] dec_score_o,
     output logic      [NUM_CLASSES-1:0][  OUT_W-1:0] dec_out_o
 );
@@ -29,7 +29,6 @@ module ashl_dec_syn
   ashl_xout_if xout_bus ();
   ashl_dec_if dec_bus ();
 
-  assign csr_bus.cfg = cfg_i;
   assign csr_bus.menu = menu_i;
   assign csr_bus.menu_commit = menu_commit_i;
   assign menu_pending_o = csr_bus.menu_pending;
@@ -46,6 +45,7 @@ module ashl_dec_syn
   assign dec_gen_o = dec_bus.gen;
   assign dec_trig_o = dec_bus.trig;
   assign dec_accept_o = dec_bus.accept;
+  assign dec_candidate_o = dec_bus.candidate;
   assign dec_score_o = dec_bus.score;
   assign dec_out_o = dec_bus.out;
 

@@ -6,11 +6,8 @@ module ashl_feat_syn
     input  logic                                     rst_ni,
     input  logic                                     dp_rst_ni,
     input  logic                                     obj_valid_i,
-    input  logic                                     obj_sof_i,
     input  logic                                     obj_eof_i,
-    input  logic      [ WORD_IDX_W-1:0]              obj_word_i,
     input  xing_ctx_t                                obj_ctx_i,
-    input  obj_t      [  NUM_LANES-1:0]              obj_obj_i,
     input  logic                                     sorted_valid_i,
     input  xing_ctx_t                                sorted_ctx_i,
     input  obj_t      [  NUM_TYPES-1:0][  TOP_N-1:0] sorted_top_i,
@@ -36,11 +33,8 @@ module ashl_feat_syn
   ashl_feat_if feat_bus ();
 
   assign obj_bus.valid = obj_valid_i;
-  assign obj_bus.sof = obj_sof_i;
   assign obj_bus.eof = obj_eof_i;
-  assign obj_bus.word = obj_word_i;
   assign obj_bus.ctx = obj_ctx_i;
-  assign obj_bus.obj = obj_obj_i;
 
   assign sorted_bus.valid = sorted_valid_i;
   assign sorted_bus.ctx = sorted_ctx_i;

@@ -6,7 +6,6 @@ module ashl_model_syn
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
-    input  cfg_t                   cfg_i,
     input  logic                   soft_reset_i,
     input  logic                   mreq_req_i,
     input  logic                   mreq_we_i,
@@ -49,7 +48,6 @@ module ashl_model_syn
   ashl_bank_if bank_bus ();
   ashl_load_if load_bus ();
 
-  assign csr_bus.cfg = cfg_i;
   assign csr_bus.soft_reset = soft_reset_i;
 
   assign mreq_bus.req = mreq_req_i;

@@ -18,8 +18,6 @@ module ashl_mon_syn
     output logic                                          rate_done_o,
     output logic                                          spy_frozen_o,
     output logic                                          pb_done_o,
-    input  logic                                          seq_t0_i,
-    input  logic      [           XID_W-1:0]              seq_xid_i,
     input  logic                                          seq_locked_i,
     input  logic                                          seq_slot_start_i,
     input  logic      [           XID_W-1:0]              seq_slot_xid_i,
@@ -60,8 +58,6 @@ module ashl_mon_syn
   assign spy_frozen_o = csr_bus.spy_frozen;
   assign pb_done_o = csr_bus.pb_done;
 
-  assign seq_bus.t0 = seq_t0_i;
-  assign seq_bus.xid = seq_xid_i;
   assign seq_bus.locked = seq_locked_i;
   assign seq_bus.slot_start = seq_slot_start_i;
   assign seq_bus.slot_xid = seq_slot_xid_i;

@@ -41,7 +41,10 @@ module ashl_rx_slice
   logic rd_active;
   logic [WORD_IDX_W-1:0] rd_word;
   logic [PTR_W-1:0] rd_base;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The slice has one lane, so it takes the first read enable only.
   logic [NUM_LANES-1:0] rd_enable;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic judge;
   logic wr_en;
   logic [PTR_W-1:0] wr_base;

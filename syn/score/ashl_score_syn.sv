@@ -48,13 +48,25 @@ module ashl_score_syn
   assign score_score_o = score_bus.score;
   assign score_xsum_o = score_bus.xsum;
 
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The standalone build has no partial-score ports.
   ashl_score u_score (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .dp_rst_ni(dp_rst_ni),
-      .esum     (esum_bus),
-      .load     (load_bus),
-      .score    (score_bus)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .dp_rst_ni       (dp_rst_ni),
+      .seq_locked_i    (1'b0),
+      .marker_i        (1'b0),
+      .marker_xid_i    ('0),
+      .casc_ignore_i   (1'b0),
+      .casc_wait_i     ('0),
+      .casc_in_valid_i (1'b0),
+      .casc_in_data_i  ('0),
+      .casc_out_valid_o(),
+      .casc_out_data_o (),
+      .esum            (esum_bus),
+      .load            (load_bus),
+      .score           (score_bus)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule
