@@ -45,13 +45,29 @@ LINT_FILES_casc := -f $(CASC_F) $(MACROS)
 LINT_FILES_casc-sva := -f $(CASC_F) -f $(CASC_SVA_F) $(MACROS)
 LINT_SETS := bdt bdt-sva casc casc-sva
 
-lint: $(addprefix lint-verilator-,$(LINT_SETS)) $(addprefix lint-slang-,$(LINT_SETS))
+# Every flat-port shell and layout slice alone as well, from the file list that names it,
+# so that an open or unused shell port fails. A shell with a CASCADE parameter is
+# linted in both builds. Waivers for the interface fields that one unit leaves alone
+# live in dv/lint/shells.vlt.
+SHELLS := $(basename $(notdir $(shell grep -h '^syn/.*\.sv$$' syn/*/*.f)))
+CASC_SHELLS := $(basename $(notdir $(shell grep -l 'parameter bit CASCADE' $(shell grep -h '^syn/.*\.sv$$' syn/*/*.f))))
+SHELL_LINT = verilator --lint-only -Wall dv/lint/verilator.vlt dv/lint/shells.vlt \
+  -f $(shell grep -l '^syn/.*/$(1)\.sv$$' syn/*/*.f) $(MACROS) --top-module $(1)
+
+lint: $(addprefix lint-verilator-,$(LINT_SETS)) $(addprefix lint-slang-,$(LINT_SETS)) \
+  $(addprefix lint-shell-,$(SHELLS)) $(addprefix lint-casc-shell-,$(CASC_SHELLS))
 
 lint-verilator-%:
 	verilator --lint-only -Wall dv/lint/verilator.vlt $(LINT_FILES_$*) --top-module $(LINT_TOP_$(subst -sva,,$*))
 
 lint-slang-%:
 	slang --top $(LINT_TOP_$(subst -sva,,$*)) $(LINT_FILES_$*)
+
+lint-shell-%:
+	$(call SHELL_LINT,$*)
+
+lint-casc-shell-%:
+	$(call SHELL_LINT,$*) -GCASCADE=1
 
 # Yosys elaboration of both tops: no latch, loop, undriven or multiply driven net
 elab:
