@@ -20,9 +20,15 @@ module ashl_mon
     output logic [NUM_LANES-1:0] link_sof_o
 );
 
-  // The netlist is the standalone build, so a cascade top must not use it
-  if (CASCADE) begin : g_cascade
-    $error("ashl_mon netlist is synthesized with CASCADE = 0");
+  // dv/gate/tb_build.sh defines ASHL_MON_CASC_NETLIST for the netlist of the cascade build
+`ifdef ASHL_MON_CASC_NETLIST
+  localparam bit NetlistCascade = 1'b1;
+`else
+  localparam bit NetlistCascade = 1'b0;
+`endif
+
+  if (CASCADE != NetlistCascade) begin : g_build
+    $error("ashl_mon netlist is synthesized for the other build");
   end
 
   ashl_mon_netlist u_netlist (

@@ -14,9 +14,15 @@ module ashl_regs
     output logic irq_o
 );
 
-  // The netlist is the standalone build, so a cascade top must not use it
-  if (CASCADE) begin : g_cascade
-    $error("ashl_regs netlist is synthesized with CASCADE = 0");
+  // dv/gate/tb_build.sh defines ASHL_REGS_CASC_NETLIST for the netlist of the cascade build
+`ifdef ASHL_REGS_CASC_NETLIST
+  localparam bit NetlistCascade = 1'b1;
+`else
+  localparam bit NetlistCascade = 1'b0;
+`endif
+
+  if (CASCADE != NetlistCascade) begin : g_build
+    $error("ashl_regs netlist is synthesized for the other build");
   end
 
   ashl_regs_netlist u_netlist (

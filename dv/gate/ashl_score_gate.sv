@@ -21,9 +21,15 @@ module ashl_score
     ashl_score_if.src score
 );
 
-  // The netlist is the standalone build, so a cascade top must not use it
-  if (CASCADE) begin : g_cascade
-    $error("ashl_score netlist is synthesized with CASCADE = 0");
+  // dv/gate/tb_build.sh defines ASHL_SCORE_CASC_NETLIST for the netlist of the cascade build
+`ifdef ASHL_SCORE_CASC_NETLIST
+  localparam bit NetlistCascade = 1'b1;
+`else
+  localparam bit NetlistCascade = 1'b0;
+`endif
+
+  if (CASCADE != NetlistCascade) begin : g_build
+    $error("ashl_score netlist is synthesized for the other build");
   end
 
   ashl_score_netlist u_netlist (

@@ -76,7 +76,7 @@ prepare() {
   [ -n "${prepared[$unit]:-}" ] && return 0
   dv/gate/prep.sh "ashl_$base" \
     "$netlists/syn_${shell[$unit]}_$kind/results/asap7/${shell[$unit]}/$kind/1_2_yosys.v" \
-    "build/gate/$unit" "ashl_${unit}_netlist" || return 1
+    "build/gate/$unit" "ashl_${base}_netlist" || return 1
   prepared[$unit]=1
 }
 
@@ -97,7 +97,7 @@ for unit in $units; do
   fi
   soft_args=()
   [ -n "${soft[$base]:-}" ] && soft_args=(--soft ${soft[$base]})
-  if dv/gate/xcheck.py "build/gate/$unit/cells.v" "ashl_${unit}_netlist" "build/gate/$unit/xcheck" \
+  if dv/gate/xcheck.py "build/gate/$unit/cells.v" "ashl_${base}_netlist" "build/gate/$unit/xcheck" \
     --reset ${reset[$base]} "${soft_args[@]}" --control ${control[$base]} --extra $macros; then
     echo "gate $unit reset: PASS"
   else

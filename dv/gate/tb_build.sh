@@ -11,6 +11,7 @@ case ${TB:-top} in
   casc) top=tb_casc_top rtl_list=rtl/ashl_bdt_cascade_top.f sva_list=rtl/ashl_bdt_cascade_sva.f tb_list=dv/tb/tb_casc.f ;;
   *) echo "gate: no testbench $TB"; exit 1 ;;
 esac
+macros="dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv"
 
 # File lists with their nested lists expanded
 expand() {
@@ -23,24 +24,44 @@ expand() {
 }
 rtl=$(expand $rtl_list)
 sva=$(expand $sva_list)
+echo $rtl $sva $macros -f $tb_list | tr ' ' '\n' > "$out/rtl.args"
 
-# The tree engine checker is named after the tree
-declare -A checker=([tree_engine]=tree)
+# A checker that probes signals inside its unit cannot bind to the netlist, so it
+# is left out. The score, sorter and broadcast checkers see only the ports of their
+# unit and stay, bound to the wrapper.
+declare -A inside=(
+  [dec]=ashl_dec_chk
+  [lat]=ashl_lat_chk
+  [regs]=ashl_regs_chk
+  [model]=ashl_model_chk
+  [mon]=ashl_mon_chk
+  [rx]=ashl_rx_chk
+  [feat]=ashl_feat_chk
+  [xform]=ashl_xform_chk
+  [tree_engine]=ashl_tree_chk
+)
 gate=()
 for unit in "$@"; do
   base=${unit%_casc}
   netlist=build/gate/$unit/flat.v
   [ -s "$netlist" ] || { echo "gate: $netlist missing"; exit 1; }
   rtl=$(grep -v "/ashl_$base\.sv$" <<< "$rtl")
-  sva=$(grep -v "/ashl_${checker[$base]:-$base}_chk\.sv$" <<< "$sva")
-  gate+=("$netlist" "dv/gate/ashl_${unit}_gate.sv")
+  [ -z "${inside[$base]:-}" ] || sva=$(grep -v "/${inside[$base]}\.sv$" <<< "$sva")
+  [ "$unit" = "$base" ] || gate+=("+define+ASHL_${base^^}_CASC_NETLIST")
+  gate+=("$netlist" "dv/gate/ashl_${base}_gate.sv")
 done
+echo $rtl $sva "${gate[@]}" $macros -f $tb_list | tr ' ' '\n' > "$out/gate.args"
 
-# Checkers bound into a replaced unit are left out, since their probes are gone. The C++
-# is compiled without optimization to shorten the build, because the cases run here are short.
+# Every checker instance of the RTL build that this build lacks is named, also those
+# bound inside a replaced unit, which would otherwise drop out unseen
+dv/gate/checkers.py "gate $(IFS=+; echo "$*")" "$out" $top "$out/rtl.args" "$out/gate.args" |
+  tee "$out/checkers.txt"
+
+# The C++ is compiled without optimization to shorten the build, because the cases
+# run here are short. An elaboration $error, such as a wrapper's check of the build of
+# its netlist, must stop the build, which -Wno-fatal alone would not do.
 rm -f "$out/V$top"
-verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
+verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Werror-USERERROR \
   -j 2 --build-jobs 2 --output-groups 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-  -O1 -Mdir "$out" $rtl $sva "${gate[@]}" \
-  dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv -f $tb_list \
+  -O1 -Mdir "$out" -f "$out/gate.args" \
   --top-module $top > "$out/build.log" 2>&1 || { tail -30 "$out/build.log"; echo "gate: testbench build failed"; exit 1; }
