@@ -1,4 +1,5 @@
 rtl/common/ashl_pkg.sv
++incdir+dv/unit/common
 rtl/common/ashl_obj_if.sv
 rtl/common/ashl_sorted_if.sv
 rtl/common/ashl_load_if.sv

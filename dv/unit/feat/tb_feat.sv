@@ -30,106 +30,28 @@ module tb_feat;
       .feat     (feat_bus)
   );
 
-  int unsigned passed = 0;
-  int unsigned failed = 0;
+  logic [ PAIR_W-1:0] load_rdata;
+  logic [CHECK_W-1:0] load_rcheck;
 
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 20) $display("FAIL @%0d %s", cycle, what);
-    end
-  endfunction
+  assign load_rdata  = load_bus.rdata_feat;
+  assign load_rcheck = load_bus.rcheck_feat;
 
-  // Reference SECDED encoder, from the code definition
-  function automatic logic [CHECK_W-1:0] secded_check(logic [ITEM_W-1:0] data);
-    logic [CHECK_W-1:0] check = '0;
-    int unsigned position = 3;
-    for (int unsigned i = 0; i < ITEM_W; i++) begin
-      while ((position & (position - 1)) == 0) position++;
-      for (int j = 0; j < 6; j++) if (((position >> j) & 1) != 0) check[j] ^= data[i];
-      check[6] ^= data[i];
-      position++;
-    end
-    for (int j = 0; j < 6; j++) check[6] ^= check[j];
-    return check;
-  endfunction
+  `include "tb_load_port.svh"
 
   // Model of the definition items: value and error class per bank and item
   logic [ITEM_W-1:0] def_model[2][NumItems];
   logic [WORD_CW_W-1:0] def_stored[2][NumItems];
   int unsigned def_errors[2][NumItems];
 
-  // Load bus
-  logic [LOAD_RD_LAT:0] read_expected;
-  logic [LOAD_RD_LAT:0][WORD_CW_W-1:0] read_expected_cw;
-
-  initial begin
-    load_bus.wr_valid = 1'b0;
-    load_bus.rd_valid = 1'b0;
-    load_bus.bank = 1'b0;
-    load_bus.addr = '0;
-    load_bus.wdata = '0;
-    load_bus.wcheck = '0;
-    read_expected = '0;
-  end
-
   task automatic set_def(logic bank, int unsigned item, logic [ITEM_W-1:0] value,
                          int unsigned bits);
-    logic [WORD_CW_W-1:0] cw;
-    int unsigned a;
-    int unsigned b;
-    a  = $urandom_range(WORD_CW_W - 1);
-    b  = (a + 1 + $urandom_range(WORD_CW_W - 2)) % WORD_CW_W;
-    cw = {secded_check(value), value};
-    if (bits >= 1) cw[a] = !cw[a];
-    if (bits >= 2) cw[b] = !cw[b];
-    @(negedge clk);
-    load_bus.wr_valid = 1'b1;
-    load_bus.bank = bank;
-    load_bus.addr = ITEM_FEATDEF + ITEM_ADDR_W'(item);
-    load_bus.wdata = {{(PAIR_W - ITEM_W) {1'b0}}, cw[ITEM_W-1:0]};
-    load_bus.wcheck = cw[WORD_CW_W-1:ITEM_W];
-    @(negedge clk);
-    load_bus.wr_valid = 1'b0;
-    load_bus.wdata = '1;
-    load_bus.wcheck = '1;
-    def_model[bank][item] = value;
-    def_stored[bank][item] = cw;
+    logic [WORD_CW_W-1:0] flip;
+    flip = error_flip(bits);
+    load_write(bank, ITEM_FEATDEF + ITEM_ADDR_W'(item), value, flip);
+    def_model[bank][item]  = value;
+    def_stored[bank][item] = {secded_check(value), value} ^ flip;
     def_errors[bank][item] = bits;
   endtask
-
-  task automatic load_read(logic bank, logic [ITEM_ADDR_W-1:0] addr, logic owned,
-                           logic [WORD_CW_W-1:0] cw);
-    @(negedge clk);
-    load_bus.rd_valid = 1'b1;
-    load_bus.bank = bank;
-    load_bus.addr = addr;
-    read_expected[0] = 1'b1;
-    read_expected_cw[0] = owned ? cw : '0;
-    @(negedge clk);
-    load_bus.rd_valid = 1'b0;
-  endtask
-
-  always @(negedge clk) begin
-    if (rst_ni) begin
-      if (read_expected[LOAD_RD_LAT]) begin
-        check(
-            {load_bus.rcheck_feat, load_bus.rdata_feat} ==
-              {read_expected_cw[LOAD_RD_LAT][WORD_CW_W-1:ITEM_W], 14'b0,
-               read_expected_cw[LOAD_RD_LAT][ITEM_W-1:0]},
-            $sformatf("read-back %h", {load_bus.rcheck_feat, load_bus.rdata_feat}));
-      end else begin
-        check(load_bus.rdata_feat == '0 && load_bus.rcheck_feat == '0, "read-back quiet");
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    read_expected <= {read_expected[LOAD_RD_LAT-1:0], 1'b0};
-    read_expected_cw <= {read_expected_cw[LOAD_RD_LAT-1:0], {WORD_CW_W{1'b0}}};
-  end
 
   // Definitions
   function automatic logic [ITEM_W-1:0] def_a(int unsigned source, int unsigned obj_type,

@@ -27,111 +27,24 @@ module tb_sort;
       .sorted   (sorted_bus)
   );
 
-  int unsigned passed = 0;
-  int unsigned failed = 0;
+  logic [ PAIR_W-1:0] load_rdata;
+  logic [CHECK_W-1:0] load_rcheck;
 
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 20) $display("FAIL @%0d %s", cycle, what);
-    end
-  endfunction
+  assign load_rdata  = load_bus.rdata_sort;
+  assign load_rcheck = load_bus.rcheck_sort;
 
-  // Reference SECDED encoder, from the code definition
-  function automatic logic [CHECK_W-1:0] secded_check(logic [ITEM_W-1:0] data);
-    logic [CHECK_W-1:0] check = '0;
-    int unsigned position = 3;
-    for (int unsigned i = 0; i < ITEM_W; i++) begin
-      while ((position & (position - 1)) == 0) position++;
-      for (int j = 0; j < 6; j++) if (((position >> j) & 1) != 0) check[j] ^= data[i];
-      check[6] ^= data[i];
-      position++;
-    end
-    for (int j = 0; j < 6; j++) check[6] ^= check[j];
-    return check;
-  endfunction
+  `include "tb_load_port.svh"
 
   // Model of the OBJ_THRESH items: value and error class per bank and type
   logic [1:0][NUM_TYPES-1:0][ITEM_W-1:0] thresh_model;
   int unsigned thresh_errors[2][NUM_TYPES];
 
-  // Load bus
-  logic [LOAD_RD_LAT:0] read_expected;
-  logic [LOAD_RD_LAT:0][WORD_CW_W-1:0] read_expected_cw;
-
-  initial begin
-    load_bus.wr_valid = 1'b0;
-    load_bus.rd_valid = 1'b0;
-    load_bus.bank = 1'b0;
-    load_bus.addr = '0;
-    load_bus.wdata = '0;
-    load_bus.wcheck = '0;
-    read_expected = '0;
-  end
-
-  task automatic load_write(logic bank, logic [ITEM_ADDR_W-1:0] addr, logic [ITEM_W-1:0] data,
-                            logic [WORD_CW_W-1:0] flip);
-    logic [WORD_CW_W-1:0] cw;
-    cw = {secded_check(data), data} ^ flip;
-    @(negedge clk);
-    load_bus.wr_valid = 1'b1;
-    load_bus.bank = bank;
-    load_bus.addr = addr;
-    load_bus.wdata = {{(PAIR_W - ITEM_W) {1'b0}}, cw[ITEM_W-1:0]};
-    load_bus.wcheck = cw[WORD_CW_W-1:ITEM_W];
-    @(negedge clk);
-    load_bus.wr_valid = 1'b0;
-    load_bus.wdata = '1;
-    load_bus.wcheck = '1;
-  endtask
-
   task automatic set_thresh(logic bank, int unsigned t, logic [ITEM_W-1:0] value,
                             int unsigned bits);
-    logic [WORD_CW_W-1:0] flip = '0;
-    int unsigned a;
-    int unsigned b;
-    a = $urandom_range(WORD_CW_W - 1);
-    b = (a + 1 + $urandom_range(WORD_CW_W - 2)) % WORD_CW_W;
-    if (bits >= 1) flip[a] = 1'b1;
-    if (bits >= 2) flip[b] = 1'b1;
-    load_write(bank, ITEM_OBJ_THRESH + ITEM_ADDR_W'(t), value, flip);
+    load_write(bank, ITEM_OBJ_THRESH + ITEM_ADDR_W'(t), value, error_flip(bits));
     thresh_model[bank][t]  = value;
     thresh_errors[bank][t] = bits;
   endtask
-
-  // Reads are checked by the monitor below against the stored codeword
-  task automatic load_read(logic bank, logic [ITEM_ADDR_W-1:0] addr, logic owned,
-                           logic [WORD_CW_W-1:0] cw);
-    @(negedge clk);
-    load_bus.rd_valid = 1'b1;
-    load_bus.bank = bank;
-    load_bus.addr = addr;
-    read_expected[0] = 1'b1;
-    read_expected_cw[0] = owned ? cw : '0;
-    @(negedge clk);
-    load_bus.rd_valid = 1'b0;
-  endtask
-
-  always @(negedge clk) begin
-    if (rst_ni) begin
-      if (read_expected[LOAD_RD_LAT]) begin
-        check(
-            {load_bus.rcheck_sort, load_bus.rdata_sort} ==
-              {read_expected_cw[LOAD_RD_LAT][WORD_CW_W-1:ITEM_W], 14'b0,
-               read_expected_cw[LOAD_RD_LAT][ITEM_W-1:0]},
-            $sformatf("read-back %h", {load_bus.rcheck_sort, load_bus.rdata_sort}));
-      end else begin
-        check(load_bus.rdata_sort == '0 && load_bus.rcheck_sort == '0, "read-back quiet");
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    read_expected <= {read_expected[LOAD_RD_LAT-1:0], 1'b0};
-    read_expected_cw <= {read_expected_cw[LOAD_RD_LAT-1:0], {WORD_CW_W{1'b0}}};
-  end
 
   // Crossings
   typedef struct {
