@@ -8,9 +8,7 @@ module tb_casc_regs
     output int   failed_o
 );
 
-  localparam logic [1:0] Okay = 2'b00;
-  localparam logic [1:0] SlvErr = 2'b10;
-
+  logic clk;
   logic rst_n;
   logic dp_rst_n;
   logic irq;
@@ -20,6 +18,8 @@ module tb_casc_regs
   ashl_csr_if csr ();
   ashl_mreq_if mreq ();
   ashl_rreq_if rreq ();
+
+  assign clk = clk_i;
 
   ashl_regs #(
       .CASCADE(1'b1)
@@ -80,53 +80,15 @@ module tb_casc_regs
     end
   endfunction
 
-  // One transaction at a time, address and data together. The slave holds its
-  // READY signals high while idle, so a transaction is taken in its first cycle.
-  task automatic write(logic [AXI_ADDR_W-1:0] addr, logic [AXI_DATA_W-1:0] data,
-                       logic [1:0] expected);
-    while (!(axi.awready && axi.wready)) @(negedge clk_i);
-    axi.awvalid = 1'b1;
-    axi.awaddr  = addr;
-    axi.wvalid  = 1'b1;
-    axi.wdata   = data;
-    axi.wstrb   = 4'hF;
-    @(negedge clk_i);
-    axi.awvalid = 1'b0;
-    axi.wvalid  = 1'b0;
-    axi.bready  = 1'b1;
-    while (!axi.bvalid) @(negedge clk_i);
-    check(axi.bresp == expected, $sformatf("write 0x%04h answered %0d", addr, axi.bresp));
-    @(negedge clk_i);
-    axi.bready = 1'b0;
+  task automatic expect_equal(logic [63:0] actual, logic [63:0] expected, string what);
+    check(actual === expected, $sformatf("%s: got 0x%0h, expected 0x%0h", what, actual, expected));
   endtask
 
-  task automatic read(logic [AXI_ADDR_W-1:0] addr, logic [1:0] expected,
-                      output logic [AXI_DATA_W-1:0] data);
-    while (!axi.arready) @(negedge clk_i);
-    axi.arvalid = 1'b1;
-    axi.araddr  = addr;
-    @(negedge clk_i);
-    axi.arvalid = 1'b0;
-    axi.rready  = 1'b1;
-    while (!axi.rvalid) @(negedge clk_i);
-    check(axi.rresp == expected, $sformatf("read 0x%04h answered %0d", addr, axi.rresp));
-    data = axi.rdata;
-    @(negedge clk_i);
-    axi.rready = 1'b0;
+  // Nothing is raised in the cycle a transaction executes
+  task automatic on_execute();
   endtask
 
-  task automatic expect_read(logic [AXI_ADDR_W-1:0] addr, logic [AXI_DATA_W-1:0] expected);
-    logic [AXI_DATA_W-1:0] data;
-    read(addr, Okay, data);
-    check(data == expected, $sformatf(
-          "read 0x%04h gave 0x%08h, expected 0x%08h", addr, data, expected));
-  endtask
-
-  task automatic expect_refused_read(logic [AXI_ADDR_W-1:0] addr);
-    logic [AXI_DATA_W-1:0] data;
-    read(addr, SlvErr, data);
-    check(data == '0, $sformatf("refused read 0x%04h gave data", addr));
-  endtask
+  `include "tb_axil_host.svh"
 
   initial begin
     logic [AXI_DATA_W-1:0] data;
@@ -135,22 +97,14 @@ module tb_casc_regs
     failed_o = 0;
     rst_n = 1'b0;
     cascade_event = 1'b0;
-    axi.awvalid = 1'b0;
-    axi.awaddr = '0;
-    axi.wvalid = 1'b0;
-    axi.wdata = '0;
-    axi.wstrb = '0;
-    axi.bready = 1'b0;
-    axi.arvalid = 1'b0;
-    axi.araddr = '0;
-    axi.rready = 1'b0;
+    axi_idle();
     repeat (3) @(negedge clk_i);
     rst_n = 1'b1;
     repeat (2) @(negedge clk_i);
 
     // Identity and the intrinsic latency at W = 0
     expect_read(REG_ID, BLOCK_ID);
-    read(REG_CONFIG, Okay, data);
+    read(REG_CONFIG, data);
     check(data[12] == 1'b1, "CONFIG.variant reads 1");
     expect_read(REG_CONFIG, 32'h1040_9B18);
     expect_read(REG_VERSION, 32'h0000_0100);
@@ -187,15 +141,15 @@ module tb_casc_regs
     for (int b = 0; b < NUM_TRIG; b += 7) begin
       for (int k = 0; k < 3; k++) begin
         write(REG_TRIG + AXI_ADDR_W'(16 * b + 4 * k), 32'h1, SlvErr);
-        expect_refused_read(REG_TRIG + AXI_ADDR_W'(16 * b + 4 * k));
+        expect_read(REG_TRIG + AXI_ADDR_W'(16 * b + 4 * k), '0, SlvErr);
       end
     end
     write(REG_MENU_COMMIT, 32'h1, SlvErr);
-    expect_refused_read(REG_MENU_COMMIT);
+    expect_read(REG_MENU_COMMIT, '0, SlvErr);
     write(REG_MENU_STATUS, 32'h0, SlvErr);
-    expect_refused_read(REG_MENU_STATUS);
+    expect_read(REG_MENU_STATUS, '0, SlvErr);
     write(REG_DEFAULT_DECISION, 32'h1FF, SlvErr);
-    expect_refused_read(REG_DEFAULT_DECISION);
+    expect_read(REG_DEFAULT_DECISION, '0, SlvErr);
     check(csr.cfg.default_trig == '0 && !csr.cfg.default_accept, "default decision stays zero");
     check(csr.menu == '0, "menu stays zero");
     expect_read(REG_ERR_STICKY, 32'h1);
@@ -210,7 +164,7 @@ module tb_casc_regs
       repeat (10) @(negedge clk_i);
     end
     expect_read(REG_CASCADE_ERRORS, 32'd3);
-    read(REG_IRQ_STATUS, Okay, data);
+    read(REG_IRQ_STATUS, data);
     check(data[IRQ_CASCADE_ERROR], "CASCADE_ERROR interrupt source set");
 
     done_o = 1'b1;
