@@ -1,8 +1,5 @@
 #!/usr/bin/env python3
-"""List every covergroup bin of a Verilator coverage file with its count:
-cover_points.py <coverage.dat> [misses file]. Fails on an unhit bin that the
-misses file does not list, on a missing or unreadable file, and when the file
-holds no covergroup bin."""
+"""Covergroup bins of a Verilator coverage file with their counts."""
 
 import pathlib
 import re
@@ -56,7 +53,7 @@ def read_misses(path):
 
 def main():
     if len(sys.argv) not in (2, 3):
-        print(__doc__.strip())
+        print("usage: cover_points.py COVERAGE_DAT [MISSES]")
         return 2
     try:
         bins = read_bins(pathlib.Path(sys.argv[1]))
@@ -68,6 +65,7 @@ def main():
         print(f"cover: no covergroup bins in {sys.argv[1]}")
         return 1
 
+    # An unhit bin fails unless the misses file gives its reason
     unlisted = []
     for name in sorted(bins):
         count = bins[name]

@@ -1,21 +1,20 @@
 #!/usr/bin/env bash
-# Gate-level checks of the unit netlists: reset from X in Icarus, the tree unit bench with the
-# engine netlist, smoke in the top testbench
-# NETLISTS is the build folder of make synth-units, UNITS the units of the reset check,
-# TREE_ENGINES the engines of the tree bench (empty for no bench), SMOKE the unit groups
-# swapped into the top (empty for none), CASC_SMOKE those swapped into the cascade top,
-# which run CASC_CASE (the shortest pair case, whose sums saturate only when added).
+# Gate-level checks of the unit netlists of make synth-units
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 netlists=${NETLISTS:-build}
+macros="dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv"
+
+# Engines of the tree bench, and unit groups swapped into the top and into the
+# cascade pair, each empty for none. The cascade case is the shortest pair case,
+# whose sums saturate only when the partner's are added.
+tree_engines=${TREE_ENGINES-6}
 smoke=${SMOKE-dec dec+lat+model+regs bcast}
 casc_smoke=${CASC_SMOKE-score_casc}
 casc_case=${CASC_CASE:-casc_saturation}
-tree_engines=${TREE_ENGINES-6}
-macros="dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv"
 
-# Shell, resets and control outputs per unit. A name ending in _casc is the
-# cascade build of the unit, with the resets and outputs of the unit.
+# Units of the reset check, each with its shell, resets and control outputs. A name
+# ending in _casc is the cascade build of the unit, with the resets and outputs of the unit.
 units=${UNITS-dec lat regs model score tree_engine mon rx xform sort feat bcast score_casc model_casc regs_casc mon_casc}
 declare -A shell=(
   [dec]=ashl_dec_syn

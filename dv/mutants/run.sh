@@ -1,10 +1,5 @@
 #!/usr/bin/env bash
-# Apply each deliberate test bug of mutants.tsv to a copy and run its test.
-# A mutant is killed when its test reports a failure or its cycle watchdog fires;
-# a build error or a wall-clock time-out is no kill. A failed proof kills, and an
-# undecided or errored proof with none failed is an error. Rows marked in
-# waived.tsv are reported with their reason, and rows in equivalent.tsv were
-# proved equal to the original by dv/mutants/equiv.sh and are not run again.
+# Apply each deliberate test bug of mutants.tsv to a copy and run its test
 # Usage: dv/mutants/run.sh [ID...]   (default: every row whose unit is in ci_units.txt)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
@@ -15,6 +10,8 @@ work=$root/build/mutants
 run_one() {
   local id=$1 unit file line kind old new test copy log status
   IFS=$'\t' read -r id unit file line kind old new test _ < <(grep -P "^$id\t" "$table")
+
+  # Rows proved equal to the original by dv/mutants/equiv.sh are not run again
   if grep -qP "^$id\t" dv/mutants/equivalent.tsv; then
     echo "$id: equivalent ($unit): $(grep -P "^$id\t" dv/mutants/equivalent.tsv | cut -f2)"
     return
@@ -31,6 +28,9 @@ run_one() {
   timeout 3600 make -C "$copy" BUILD=build "$test" > "$log" 2>&1
   status=$?
   rm -rf "$copy"/build/{unit_*,tb,tb_casc}
+
+  # A failure report, a fired cycle watchdog or a failed proof kills. A build error,
+  # a wall-clock time-out or an undecided proof is no kill but an error.
   if [ $status -eq 124 ]; then
     echo "$id: ERROR wall-clock time-out ($unit, $test)"
   elif grep -qs '(build)' "$copy"/build/results/*.log; then
