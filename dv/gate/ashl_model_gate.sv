@@ -12,14 +12,8 @@ module ashl_model
     ashl_load_if.store load
 );
 
-  // dv/gate/tb_build.sh defines ASHL_MODEL_CASC_NETLIST for the netlist of the cascade build
-`ifdef ASHL_MODEL_CASC_NETLIST
-  localparam bit NetlistCascade = 1'b1;
-`else
-  localparam bit NetlistCascade = 1'b0;
-`endif
-
-  if (CASCADE != NetlistCascade) begin : g_build
+  // dv/gate/tb_build.sh gives the build the netlist was synthesized for
+  if (CASCADE != `ASHL_MODEL_NETLIST_CASCADE) begin : g_build
     $error("ashl_model netlist is synthesized for the other build");
   end
 

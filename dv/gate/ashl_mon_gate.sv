@@ -20,14 +20,8 @@ module ashl_mon
     output logic [NUM_LANES-1:0] link_sof_o
 );
 
-  // dv/gate/tb_build.sh defines ASHL_MON_CASC_NETLIST for the netlist of the cascade build
-`ifdef ASHL_MON_CASC_NETLIST
-  localparam bit NetlistCascade = 1'b1;
-`else
-  localparam bit NetlistCascade = 1'b0;
-`endif
-
-  if (CASCADE != NetlistCascade) begin : g_build
+  // dv/gate/tb_build.sh gives the build the netlist was synthesized for
+  if (CASCADE != `ASHL_MON_NETLIST_CASCADE) begin : g_build
     $error("ashl_mon netlist is synthesized for the other build");
   end
 

@@ -14,14 +14,8 @@ module ashl_regs
     output logic irq_o
 );
 
-  // dv/gate/tb_build.sh defines ASHL_REGS_CASC_NETLIST for the netlist of the cascade build
-`ifdef ASHL_REGS_CASC_NETLIST
-  localparam bit NetlistCascade = 1'b1;
-`else
-  localparam bit NetlistCascade = 1'b0;
-`endif
-
-  if (CASCADE != NetlistCascade) begin : g_build
+  // dv/gate/tb_build.sh gives the build the netlist was synthesized for
+  if (CASCADE != `ASHL_REGS_NETLIST_CASCADE) begin : g_build
     $error("ashl_regs netlist is synthesized for the other build");
   end
 

@@ -47,7 +47,7 @@ for unit in "$@"; do
   [ -s "$netlist" ] || { echo "gate: $netlist missing"; exit 1; }
   rtl=$(grep -v "/ashl_$base\.sv$" <<< "$rtl")
   [ -z "${inside[$base]:-}" ] || sva=$(grep -v "/${inside[$base]}\.sv$" <<< "$sva")
-  [ "$unit" = "$base" ] || gate+=("+define+ASHL_${base^^}_CASC_NETLIST")
+  gate+=("+define+ASHL_${base^^}_NETLIST_CASCADE=$([ "$unit" = "$base" ] && echo 0 || echo 1)")
   gate+=("$netlist" "dv/gate/ashl_${base}_gate.sv")
 done
 echo $rtl $sva "${gate[@]}" $macros -f $tb_list | tr ' ' '\n' > "$out/gate.args"
