@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
-# Draw mutant lines once, by default half from control logic and half from datapath logic.
-# Appends rows to mutants.tsv; rows already there are never redrawn.
+# Append newly drawn mutant rows to mutants.tsv, never a line that is already there
 # Usage: [CONTROL=N] [MATCH=regex] [TEST=target] dv/mutants/draw.sh COUNT UNIT...
 #        (UNIT names a folder under rtl/; TEST overrides the test of the drawn rows)
 set -euo pipefail
