@@ -12,9 +12,9 @@ module ashl_model
     ashl_load_if.store load
 );
 
-  // The netlist is the standalone build, so a cascade top must not use it
-  if (CASCADE) begin : g_cascade
-    $error("ashl_model netlist is synthesized with CASCADE = 0");
+  // dv/gate/tb_build.sh gives the build the netlist was synthesized for
+  if (CASCADE != `ASHL_MODEL_NETLIST_CASCADE) begin : g_build
+    $error("ashl_model netlist is synthesized for the other build");
   end
 
   ashl_model_netlist u_netlist (

@@ -20,9 +20,9 @@ module ashl_mon
     output logic [NUM_LANES-1:0] link_sof_o
 );
 
-  // The netlist is the standalone build, so a cascade top must not use it
-  if (CASCADE) begin : g_cascade
-    $error("ashl_mon netlist is synthesized with CASCADE = 0");
+  // dv/gate/tb_build.sh gives the build the netlist was synthesized for
+  if (CASCADE != `ASHL_MON_NETLIST_CASCADE) begin : g_build
+    $error("ashl_mon netlist is synthesized for the other build");
   end
 
   ashl_mon_netlist u_netlist (

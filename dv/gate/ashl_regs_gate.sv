@@ -14,9 +14,9 @@ module ashl_regs
     output logic irq_o
 );
 
-  // The netlist is the standalone build, so a cascade top must not use it
-  if (CASCADE) begin : g_cascade
-    $error("ashl_regs netlist is synthesized with CASCADE = 0");
+  // dv/gate/tb_build.sh gives the build the netlist was synthesized for
+  if (CASCADE != `ASHL_REGS_NETLIST_CASCADE) begin : g_build
+    $error("ashl_regs netlist is synthesized for the other build");
   end
 
   ashl_regs_netlist u_netlist (

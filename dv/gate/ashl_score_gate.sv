@@ -21,9 +21,9 @@ module ashl_score
     ashl_score_if.src score
 );
 
-  // The netlist is the standalone build, so a cascade top must not use it
-  if (CASCADE) begin : g_cascade
-    $error("ashl_score netlist is synthesized with CASCADE = 0");
+  // dv/gate/tb_build.sh gives the build the netlist was synthesized for
+  if (CASCADE != `ASHL_SCORE_NETLIST_CASCADE) begin : g_build
+    $error("ashl_score netlist is synthesized for the other build");
   end
 
   ashl_score_netlist u_netlist (
