@@ -1020,12 +1020,13 @@ its flat-port shell, with every interface signal turned into a plain port
 for Icarus and once flattened into plain logic from the cell functions of the
 liberty files for Verilator. A wrapper in ``dv/gate`` takes the unit's name
 and interface ports back and instantiates the netlist, so it can replace the
-RTL file in any file list. The cascade builds of the score accumulator, model
-store, register block and monitor have wrappers of their own
-(``ashl_<unit>_casc_gate.sv``, netlist module ``<unit>_casc_netlist``). Every
-wrapper stops elaboration when the ``CASCADE`` parameter of the top does not
-match its netlist, so a standalone netlist can never stand in for a cascade
-one. The target looks for the netlists under ``build/`` and takes another
+RTL file in any file list. The standalone and cascade netlists of a unit
+share one wrapper and the netlist module name ``<unit>_netlist``.
+``dv/gate/tb_build.sh`` defines ``ASHL_<UNIT>_NETLIST_CASCADE`` for each
+netlist, and the wrapper stops elaboration when it does not match the
+``CASCADE`` parameter of the top, so a standalone netlist can never stand in
+for a cascade one. The gate builds make that stop an error, because
+``-Wno-fatal`` had turned it into a warning. The target looks for the netlists under ``build/`` and takes another
 folder with ``NETLISTS=<folder>``. ``UNITS`` picks the units of the reset
 check (a cascade build is named ``<unit>_casc``). A missing netlist fails
 the target, and so does a netlist without the unit module, as the shells of
@@ -1289,8 +1290,13 @@ Smoke case with netlists in the top
 
 The stitched top is too large to simulate, so we build the top-level testbench
 with a group of unit netlists in place of their RTL and run the ``smoke`` case
-on it (``dv/gate/tb_build.sh``). The checkers that bind into a replaced unit
-are left out, since the signals they probe no longer exist. The testbench
+on it (``dv/gate/tb_build.sh``). A checker that probes signals inside a
+replaced unit is left out, since those signals no longer exist. The score
+accumulator, sorter and broadcast checkers see only their unit's ports and
+stay bound to the wrapper. Before each build, ``dv/gate/checkers.py`` prints
+every checker instance that the gate build lacks, with the netlist that
+replaced it, and a checker that looks inside a unit without being listed as
+left out fails the build. The testbench
 starts every register at a random value, as ``make test`` does, not at X. A
 build took 24 to 26 minutes on the shared machine with the C++ at ``-Os``, and
 close to an hour when the machine ran at a load of about 30, which is why the

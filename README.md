@@ -179,7 +179,7 @@ counts one.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers |
+| `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers, and Verilator `-Wall` on every synthesis shell and layout slice alone |
 | `make elab` | Yosys elaboration of both tops, which fails on a latch, a loop, or an undriven or multiply driven net |
 | `make test` | model self-test, 11 unit testbenches, 77 top-level cases (56 on the standalone testbench, 21 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
 | `make unit-NAME`, `make unit-tests` | one unit testbench (NAME is one of `secded rx sort feat tree xform lat regs casc mon play`), or all eleven |
