@@ -328,6 +328,21 @@ package ashl_pkg;
   } cfg_t;
 
 
+  // Hamming position of a SECDED data bit, skipping the powers of two
+  function automatic int unsigned secded_position(int unsigned index);
+    int unsigned count;
+    int unsigned position;
+    count = 0;
+    position = 0;
+    for (int unsigned p = 3; p < 128; p++) begin
+      if ((p & (p - 1)) != 0) begin
+        if (count == index) position = p;
+        count++;
+      end
+    end
+    return position;
+  endfunction
+
   function automatic logic [SORT_KEY_W-1:0] sort_key(obj_t obj, logic [SLOT_IDX_W-1:0] slot);
     return {obj.valid, obj.pt, SLOT_IDX_W'(SLOTS_PER_TYPE - 1) - slot};
   endfunction

@@ -9,22 +9,7 @@ module ashl_secded_dec #(
     output logic                         dbe_o
 );
 
-  // Hamming position of each data bit, skipping powers of two
-  function automatic int unsigned bit_position(int unsigned index);
-    int unsigned count;
-    int unsigned position;
-    count = 0;
-    position = 0;
-    for (int unsigned p = 3; p < 128; p++) begin
-      if ((p & (p - 1)) != 0) begin
-        if (count == index) position = p;
-        count++;
-      end
-    end
-    return position;
-  endfunction
-
-  localparam int unsigned LastPosition = bit_position(DATA_W - 1);
+  localparam int unsigned LastPosition = ashl_pkg::secded_position(DATA_W - 1);
 
   logic [ashl_pkg::CHECK_W-1:0] expected;
   logic [5:0] syndrome;
@@ -45,7 +30,7 @@ module ashl_secded_dec #(
   assign dbe_o = (syndrome != '0) && (!odd || (int'(syndrome) > LastPosition));
 
   for (genvar i = 0; i < DATA_W; i++) begin : g_fix
-    localparam logic [5:0] Position = 6'(bit_position(i));
+    localparam logic [5:0] Position = 6'(ashl_pkg::secded_position(i));
     assign data_o[i] = data_i[i] ^ (odd && (syndrome == Position));
   end
 

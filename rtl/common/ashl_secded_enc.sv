@@ -6,25 +6,11 @@ module ashl_secded_enc #(
     output logic [ashl_pkg::CHECK_W-1:0] check_o
 );
 
-  // Hamming position of each data bit, skipping powers of two
-  function automatic int unsigned data_position(int unsigned index);
-    int unsigned count;
-    int unsigned position;
-    count = 0;
-    position = 0;
-    for (int unsigned p = 3; p < 128; p++) begin
-      if ((p & (p - 1)) != 0) begin
-        if (count == index) position = p;
-        count++;
-      end
-    end
-    return position;
-  endfunction
-
+  // Data bits under one Hamming check bit
   function automatic logic [DATA_W-1:0] check_mask(int unsigned bit_index);
     logic [DATA_W-1:0] mask;
     for (int unsigned i = 0; i < DATA_W; i++) begin
-      mask[i] = ((data_position(i) >> bit_index) & 1) != 0;
+      mask[i] = ((ashl_pkg::secded_position(i) >> bit_index) & 1) != 0;
     end
     return mask;
   endfunction
