@@ -11,17 +11,12 @@ module ashl_item_bank
     parameter int unsigned NUM_ITEMS = 1,
     localparam int unsigned INDEX_W = (NUM_ITEMS > 1) ? $clog2(NUM_ITEMS) : 1
 ) (
-    input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
-    input  logic                                                 load_wr_i,
-    input  logic                                                 load_rd_i,
-    input  logic                                                 load_bank_i,
-    input  logic [ITEM_ADDR_W-1:0]                               load_addr_i,
-    input  logic [     ITEM_W-1:0]                               load_wdata_i,
-    input  logic [    CHECK_W-1:0]                               load_wcheck_i,
-    output logic [     PAIR_W-1:0]                               rdata_o,
-    output logic [    CHECK_W-1:0]                               rcheck_o,
-    output logic [            1:0][NUM_ITEMS-1:0][WORD_CW_W-1:0] cw_o
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  load_req_t                                             request_i,
+    output logic      [ PAIR_W-1:0]                               rdata_o,
+    output logic      [CHECK_W-1:0]                               rcheck_o,
+    output logic      [        1:0][NUM_ITEMS-1:0][WORD_CW_W-1:0] cw_o
 );
 
   localparam int unsigned READ_STAGES = LOAD_RD_LAT - 1;
@@ -49,17 +44,21 @@ module ashl_item_bank
       wr_q <= 1'b0;
       rd_q <= 1'b0;
     end else begin
-      wr_q <= load_wr_i;
-      rd_q <= load_rd_i;
+      wr_q <= request_i.wr_valid;
+      rd_q <= request_i.rd_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    bank_q   <= load_bank_i;
-    addr_q   <= load_addr_i;
-    wdata_q  <= load_wdata_i;
-    wcheck_q <= load_wcheck_i;
+    bank_q   <= request_i.bank;
+    addr_q   <= request_i.addr;
+    wdata_q  <= request_i.wdata[ITEM_W-1:0];
+    wcheck_q <= request_i.wcheck;
   end
+
+  // Items are one word, so the upper half of a pair carries nothing here
+  logic unused_wdata;
+  assign unused_wdata = ^request_i.wdata[PAIR_W-1:ITEM_W];
 
   // Address decode
   logic               hit;

@@ -10,6 +10,11 @@ interface ashl_load_if;
   logic [PAIR_W-1:0]      wdata;
   logic [CHECK_W-1:0]     wcheck;
 
+  // Request as one word, as the units with item banks see it
+  load_req_t              request;
+
+  assign request = '{wr_valid, rd_valid, bank, addr, wdata, wcheck};
+
   // Read-back, valid LOAD_RD_LAT cycles after rd_valid, zero from units not addressed
   logic [PAIR_W-1:0]      rdata_sort;
   logic [CHECK_W-1:0]     rcheck_sort;
@@ -30,14 +35,11 @@ interface ashl_load_if;
       input rdata_sort, rcheck_sort, rdata_feat, rcheck_feat, rdata_tree, rcheck_tree,
       input rdata_score, rcheck_score, rdata_xform, rcheck_xform, gen_active
   );
-  modport sort(input wr_valid, rd_valid, bank, addr, wdata, wcheck, output rdata_sort, rcheck_sort);
-  modport feat(input wr_valid, rd_valid, bank, addr, wdata, wcheck, output rdata_feat, rcheck_feat);
+  modport sort(input request, output rdata_sort, rcheck_sort);
+  modport feat(input request, output rdata_feat, rcheck_feat);
   modport tree(input wr_valid, rd_valid, bank, addr, wdata, wcheck, output rdata_tree, rcheck_tree);
-  modport score(
-      input wr_valid, rd_valid, bank, addr, wdata, wcheck,
-      output rdata_score, rcheck_score, gen_active
-  );
-  modport xform(input wr_valid, rd_valid, bank, addr, wdata, wcheck, output rdata_xform, rcheck_xform);
+  modport score(input request, output rdata_score, rcheck_score, gen_active);
+  modport xform(input request, output rdata_xform, rcheck_xform);
   modport mon(
       input wr_valid, rd_valid, bank, addr, wdata, wcheck,
       input rdata_sort, rcheck_sort, rdata_feat, rcheck_feat, rdata_tree, rcheck_tree,

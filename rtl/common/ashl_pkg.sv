@@ -314,6 +314,16 @@ package ashl_pkg;
     logic [7:0]  minor;
   } version_reg_t;
 
+  // Request on the model load bus, as the item banks take it
+  typedef struct packed {
+    logic                   wr_valid;
+    logic                   rd_valid;
+    logic                   bank;
+    logic [ITEM_ADDR_W-1:0] addr;
+    logic [PAIR_W-1:0]      wdata;
+    logic [CHECK_W-1:0]     wcheck;
+  } load_req_t;
+
   // Configuration held by the register block
   typedef struct packed {
     logic [RX_OFFSET_W-1:0] rx_offset;

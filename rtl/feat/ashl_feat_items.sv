@@ -14,20 +14,12 @@ module ashl_feat_items
       .RANGE_LEN (ITEM_ADDR_W'(2 * NUM_FEATURES)),
       .NUM_ITEMS (2 * NUM_FEATURES)
   ) u_bank (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .load_wr_i    (load.wr_valid),
-      .load_rd_i    (load.rd_valid),
-      .load_bank_i  (load.bank),
-      .load_addr_i  (load.addr),
-      .load_wdata_i (load.wdata[ITEM_W-1:0]),
-      .load_wcheck_i(load.wcheck),
-      .rdata_o      (load.rdata_feat),
-      .rcheck_o     (load.rcheck_feat),
-      .cw_o         (cw_o)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(load.request),
+      .rdata_o  (load.rdata_feat),
+      .rcheck_o (load.rcheck_feat),
+      .cw_o     (cw_o)
   );
-
-  logic unused_load;
-  assign unused_load = ^load.wdata[PAIR_W-1:ITEM_W];
 
 endmodule

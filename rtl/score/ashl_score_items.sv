@@ -19,17 +19,12 @@ module ashl_score_items
       .RANGE_LEN ({ITEM_ADDR_W'(1), ITEM_ADDR_W'(NUM_CLASSES)}),
       .NUM_ITEMS (NUM_ITEMS)
   ) u_bank (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .load_wr_i    (load.wr_valid),
-      .load_rd_i    (load.rd_valid),
-      .load_bank_i  (load.bank),
-      .load_addr_i  (load.addr),
-      .load_wdata_i (load.wdata[ITEM_W-1:0]),
-      .load_wcheck_i(load.wcheck),
-      .rdata_o      (load.rdata_score),
-      .rcheck_o     (load.rcheck_score),
-      .cw_o         (item_cw_o)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(load.request),
+      .rdata_o  (load.rdata_score),
+      .rcheck_o (load.rcheck_score),
+      .cw_o     (item_cw_o)
   );
 
   // Generation of the active bank, which is the one the load bus does not name
@@ -38,7 +33,7 @@ module ashl_score_items
   logic [ GEN_W-1:0] gen_active_q;
 
   always_ff @(posedge clk_i) begin
-    shadow_q <= load.bank;
+    shadow_q <= load.request.bank;
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -60,11 +55,8 @@ module ashl_score_items
 
   assign load.gen_active = gen_active_q;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Items are 32 bits wide, so the upper data bits of the bus and the upper
-  // half of the generation item carry nothing here.
-  logic unused_bits;
-  assign unused_bits = ^{load.wdata[PAIR_W-1:ITEM_W], gen_item[ITEM_W-1:GEN_W]};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // The generation is the low GEN_W bits of its item
+  logic unused_gen;
+  assign unused_gen = ^gen_item[ITEM_W-1:GEN_W];
 
 endmodule

@@ -96,7 +96,7 @@ bind ashl_feat ashl_feat_chk u_feat_chk (
     .feat_valid_i   (feat.valid),
     .feat_beat_i    (feat.beat),
     .feat_ctx_i     (feat.ctx),
-    .load_rd_valid_i(load.rd_valid),
+    .load_rd_valid_i(load.request.rd_valid),
     .load_rdata_i   (load.rdata_feat),
     .load_rcheck_i  (load.rcheck_feat)
 );

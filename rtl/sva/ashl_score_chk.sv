@@ -132,7 +132,7 @@ bind ashl_score ashl_score_chk #(
     .score_ctx_i  (score.ctx),
     .score_i      (score.score),
     .xsum_i       (score.xsum),
-    .rd_valid_i   (load.rd_valid),
+    .rd_valid_i   (load.request.rd_valid),
     .rdata_i      (load.rdata_score),
     .rcheck_i     (load.rcheck_score)
 );

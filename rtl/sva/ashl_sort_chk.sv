@@ -90,7 +90,7 @@ bind ashl_sort ashl_sort_chk u_sort_chk (
     .obj_word_i     (obj.word),
     .sorted_valid_i (sorted.valid),
     .sorted_top_i   (sorted.top),
-    .load_rd_valid_i(load.rd_valid),
+    .load_rd_valid_i(load.request.rd_valid),
     .load_rdata_i   (load.rdata_sort),
     .load_rcheck_i  (load.rcheck_sort)
 );

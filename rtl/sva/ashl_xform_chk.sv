@@ -88,7 +88,7 @@ bind ashl_xform ashl_xform_chk u_ashl_xform_chk (
     .xout_gen   (xout.gen),
     .stage_valid(valid_q),
     .stage_ctl  (ctl_q),
-    .rd_valid   (load.rd_valid),
+    .rd_valid   (load.request.rd_valid),
     .rdata      (load.rdata_xform),
     .rcheck     (load.rcheck_xform)
 );

@@ -32,21 +32,13 @@ module ashl_xform_items
       .RANGE_LEN ({{COEF_SETS{ITEM_ADDR_W'(PADE_TERMS)}}, ITEM_ADDR_W'(IDX_COEF)}),
       .NUM_ITEMS (ITEM_COUNT)
   ) u_bank (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .load_wr_i    (load.wr_valid),
-      .load_rd_i    (load.rd_valid),
-      .load_bank_i  (load.bank),
-      .load_addr_i  (load.addr),
-      .load_wdata_i (load.wdata[ITEM_W-1:0]),
-      .load_wcheck_i(load.wcheck),
-      .rdata_o      (load.rdata_xform),
-      .rcheck_o     (load.rcheck_xform),
-      .cw_o         (cw)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(load.request),
+      .rdata_o  (load.rdata_xform),
+      .rcheck_o (load.rcheck_xform),
+      .cw_o     (cw)
   );
-
-  logic unused_load;
-  assign unused_load = ^load.wdata[PAIR_W-1:ITEM_W];
 
   // SECDED decode of both banks
   for (genvar b = 0; b < 2; b++) begin : g_bank

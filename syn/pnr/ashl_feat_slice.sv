@@ -31,23 +31,30 @@ module ashl_feat_slice
   // Items in the order of the full former, with FEAT_UNITS replaced by UNITS
   logic [1:0][NumItems-1:0][WORD_CW_W-1:0] def_cw;
 
+  // Load bus request, widened from the one-word data pins
+  load_req_t load_request;
+
+  assign load_request = '{
+          wr_valid: load_wr_valid_i,
+          rd_valid: load_rd_valid_i,
+          bank: load_bank_i,
+          addr: load_addr_i,
+          wdata: PAIR_W'(load_wdata_i),
+          wcheck: load_wcheck_i
+      };
+
   ashl_item_bank #(
       .NUM_RANGES(1),
       .RANGE_BASE(ITEM_FEATDEF),
       .RANGE_LEN (ITEM_ADDR_W'(NumItems)),
       .NUM_ITEMS (NumItems)
   ) u_bank (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .load_wr_i    (load_wr_valid_i),
-      .load_rd_i    (load_rd_valid_i),
-      .load_bank_i  (load_bank_i),
-      .load_addr_i  (load_addr_i),
-      .load_wdata_i (load_wdata_i),
-      .load_wcheck_i(load_wcheck_i),
-      .rdata_o      (load_rdata_o),
-      .rcheck_o     (load_rcheck_o),
-      .cw_o         (def_cw)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(load_request),
+      .rdata_o  (load_rdata_o),
+      .rcheck_o (load_rcheck_o),
+      .cw_o     (def_cw)
   );
 
   for (genvar u = 0; u < UNITS; u++) begin : g_unit
