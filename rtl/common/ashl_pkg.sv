@@ -314,6 +314,16 @@ package ashl_pkg;
     logic [7:0]  minor;
   } version_reg_t;
 
+  // Request on the model load bus, as the item banks take it
+  typedef struct packed {
+    logic                   wr_valid;
+    logic                   rd_valid;
+    logic                   bank;
+    logic [ITEM_ADDR_W-1:0] addr;
+    logic [PAIR_W-1:0]      wdata;
+    logic [CHECK_W-1:0]     wcheck;
+  } load_req_t;
+
   // Configuration held by the register block
   typedef struct packed {
     logic [RX_OFFSET_W-1:0] rx_offset;
@@ -327,6 +337,21 @@ package ashl_pkg;
     logic [3:0]             casc_wait;
   } cfg_t;
 
+
+  // Hamming position of a SECDED data bit, skipping the powers of two
+  function automatic int unsigned secded_position(int unsigned index);
+    int unsigned count;
+    int unsigned position;
+    count = 0;
+    position = 0;
+    for (int unsigned p = 3; p < 128; p++) begin
+      if ((p & (p - 1)) != 0) begin
+        if (count == index) position = p;
+        count++;
+      end
+    end
+    return position;
+  endfunction
 
   function automatic logic [SORT_KEY_W-1:0] sort_key(obj_t obj, logic [SLOT_IDX_W-1:0] slot);
     return {obj.valid, obj.pt, SLOT_IDX_W'(SLOTS_PER_TYPE - 1) - slot};
