@@ -1,4 +1,4 @@
-// CRC-16-CCITT over one 64-bit word per call, most significant bit first
+// CRC-16-CCITT over one 64-bit word, MSB first
 module ashl_crc16_64
   import ashl_pkg::*;
 (
@@ -7,7 +7,7 @@ module ashl_crc16_64
     output logic [ CRC_W-1:0] crc_o
 );
 
-  // Unrolled serial update, which synthesis flattens into an XOR tree
+  // Unrolled serial update
   always_comb begin
     logic [CRC_W-1:0] state;
     logic feedback;

@@ -1,8 +1,7 @@
 // Link receiver. The sequencer locks to the crossing marker and times a
 // receive window and a read-out for every slot. Each lane checks its frames
-// and writes their objects into its elastic buffer, and all 16 buffers are
-// read in lockstep so the crossing leaves as 11 beats, the last at T0 + 3 with
-// the crossing's LINK, LOCK and MARKER flags.
+// and writes their objects into its elastic buffer, and we read the 16
+// buffers in lockstep, one beat per frame word.
 module ashl_rx
   import ashl_pkg::*;
 (

@@ -1,4 +1,4 @@
-// Elastic buffer of one lane, a ring of object words addressed by crossing base and word
+// Elastic buffer of one lane
 module ashl_rx_ebuf
   import ashl_pkg::*;
 #(
@@ -34,7 +34,7 @@ module ashl_rx_ebuf
   end
 
   // An entry is held from its write until it is read, so a word that never
-  // arrived reads as an empty slot.
+  // arrives reads as an empty slot.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       held_q <= '0;

@@ -1,8 +1,7 @@
-// One link lane of the receiver. Each word is registered on entry, placed
-// against the receive window, checked (CRC, length, timing, crossing ID) and
-// written to the lane's elastic buffer. Errors collect per crossing in two
-// alternating sets, which the read-out judges and clears after word 10 has
-// been read. The lane lock state is updated in that same cycle.
+// One link lane of the receiver. Each word is registered, placed against the
+// receive window, checked and written to the lane's elastic buffer. Errors
+// collect per crossing in two alternating sets, and the read-out judges and
+// clears a set once the crossing's last word has been read.
 module ashl_rx_lane
   import ashl_pkg::*;
 #(
@@ -138,7 +137,7 @@ module ashl_rx_lane
 
   assign crc_bad = crc_next != data_q[LANE_W-1:CRC_LSB];
 
-  // Error events, each charged to the crossing it belongs to
+  // Error events per crossing
   lane_err_t event_err[2];
 
   always_comb begin
@@ -181,7 +180,7 @@ module ashl_rx_lane
   assign wr_word_o = frame_start ? '0 : word_q;
   assign wr_obj_o  = data_q[OBJ_W-1:0];
 
-  // Judgement of one crossing
+  // Judgement
   lane_err_t judged;
   logic [NUM_LANE_ERR_KINDS-1:0] kinds;
 
@@ -195,8 +194,9 @@ module ashl_rx_lane
     kinds[LANE_ERR_XID] = judged.xid;
   end
 
-  // Lane lock. The threshold compares are registered ahead of the judgement,
-  // which is at least 11 cycles after the counts last moved.
+  // Lane lock
+  // The threshold compares are registered. That is safe because the counts
+  // last moved at least one slot before the judgement that uses them.
   logic locked_q;
   logic locked_next;
   logic good;

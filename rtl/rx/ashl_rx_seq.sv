@@ -1,9 +1,8 @@
 // Crossing sequencer of the receiver. It locks to the first marker after reset,
-// then runs 11-cycle slots on its own and only checks later markers. The
-// receive window starts R - 8 cycles after the lock and each read-out starts
-// at the end of its window, so the lanes, the beats and T0 all count from one
-// slot. The counters hold the state of the previous cycle, which lines them
-// up with the lanes' input registers.
+// then runs the slots on its own and only checks later markers. The receive
+// window and the read-out are both timed from that lock, so the lanes, the
+// beats and T0 all count from one slot. The counters run a cycle behind the
+// marker to line up with the lanes' input registers.
 module ashl_rx_seq
   import ashl_pkg::*;
 #(
@@ -42,8 +41,8 @@ module ashl_rx_seq
   localparam logic [WORD_IDX_W-1:0] T0_WORD = WORD_IDX_W'(FRAME_WORDS - 4);
   localparam logic [PTR_W-1:0] BASE_STEP = PTR_W'(FRAME_WORDS);
 
-  // The context of a slot is read up to R + 12 cycles after it starts, which
-  // is under seven slots, so eight entries indexed by the crossing ID suffice.
+  // A slot's context is read up to R + 12 cycles after the slot starts, which
+  // is under seven slots, so eight entries indexed by the crossing ID are enough.
   localparam int unsigned CTX_W = 3;
   localparam int unsigned CTX_DEPTH = 2 ** CTX_W;
 
@@ -125,8 +124,9 @@ module ashl_rx_seq
     end
   end
 
-  // Slot context ring. The bank tag is taken in the slot_start cycle because
-  // the model store presents the new bank in exactly that cycle for a swap.
+  // Slot context ring
+  // We take the bank tag in the slot_start cycle because that is when the
+  // model store presents the new bank of a swap.
   logic [CTX_DEPTH-1:0] ctx_bank_q;
   logic [CTX_DEPTH-1:0] ctx_marker_q;
   logic [NUM_LANES-1:0] ctx_enable_q[CTX_DEPTH];
@@ -196,7 +196,7 @@ module ashl_rx_seq
     end
   end
 
-  // Read-out, one word per cycle from the end of each window
+  // Read-out
   logic rd_start;
   logic rd_active_q;
   logic [WORD_IDX_W-1:0] rd_word_q;
@@ -229,7 +229,7 @@ module ashl_rx_seq
     end
   end
 
-  // T0 strobe, three cycles ahead of the last beat
+  // T0 strobe
   logic t0_q;
   logic [XID_W-1:0] t0_xid_q;
 
