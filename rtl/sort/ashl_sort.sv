@@ -1,7 +1,6 @@
-// Unpacker and sorter. The receiver's beats are registered on entry, empty
-// slots are zeroed, and each of the four object types is ranked by its own
-// ashl_sort_type. The sum and count thresholds are decoded from the crossing's
-// bank on every beat, and the results leave four cycles after the last word.
+// Unpacker and sorter. We register the receiver's beats, zero the empty
+// slots and hand each object type to its own ashl_sort_type, which ranks the
+// objects and sums them against the thresholds of the crossing's bank.
 module ashl_sort
   import ashl_pkg::*;
 (
@@ -41,7 +40,7 @@ module ashl_sort
     end
   end
 
-  // Thresholds of the crossing's bank
+  // Thresholds
   logic [1:0][NUM_TYPES-1:0][WORD_CW_W-1:0] thresh_cw;
   logic [NUM_TYPES-1:0][ITEM_W-1:0] thresh;
   logic [NUM_TYPES-1:0] thresh_sbe;
@@ -88,7 +87,7 @@ module ashl_sort
     );
   end
 
-  // Crossing context from the last beat, with the threshold errors added
+  // Crossing context and threshold errors
   xing_ctx_t tail_ctx_q;
   logic tail_valid_q;
   logic place_valid_q;

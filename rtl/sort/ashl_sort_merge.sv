@@ -1,8 +1,7 @@
-// Rank merge of sorted top-8 lists with the four objects of one word.
-// In the first cycle every pair of candidates is compared on its sort key and
-// the results are registered. In the second cycle each candidate counts the
-// candidates ahead of it, which is its rank, and ranks 0 to 7 are filled by a
-// one-hot AND-OR select. Pairs inside one sorted list are known and cost nothing.
+// Rank merge of sorted top-8 lists with the four objects of one word. The
+// first cycle compares every pair of candidates and registers the results. In
+// the second each candidate counts the candidates ahead of it to get its rank,
+// and the ranks are filled by a one-hot AND-OR select.
 module ashl_sort_merge
   import ashl_pkg::*;
 #(
@@ -19,14 +18,14 @@ module ashl_sort_merge
     output logic [TOP_N-1:0][SLOT_IDX_W-1:0] top_slot_o
 );
 
-  localparam int unsigned ListCands = LISTS * TOP_N;
-  localparam int unsigned Cands = ListCands + LANES_PER_TYPE;
-  localparam int unsigned Pairs = Cands * (Cands - 1) / 2;
-  localparam int unsigned RankW = $clog2(Cands);
+  localparam int unsigned ListCandidates = LISTS * TOP_N;
+  localparam int unsigned Candidates = ListCandidates + LANES_PER_TYPE;
+  localparam int unsigned Pairs = Candidates * (Candidates - 1) / 2;
+  localparam int unsigned RankW = $clog2(Candidates);
 
-  // Position of pair (a, b), a < b, in the flat result vector
+  // Pair (a, b) with a < b in the flat vector
   function automatic int unsigned pair_index(int unsigned a, int unsigned b);
-    return a * Cands - a * (a + 1) / 2 + (b - a - 1);
+    return a * Candidates - a * (a + 1) / 2 + (b - a - 1);
   endfunction
 
   // Candidates, lists first
@@ -34,12 +33,12 @@ module ashl_sort_merge
   obj_t [LANES_PER_TYPE-1:0] new_obj_q;
   logic [LANES_PER_TYPE-1:0][SLOT_IDX_W-1:0] new_slot_q;
 
-  obj_t [Cands-1:0] cmp_obj;
-  logic [Cands-1:0][SLOT_IDX_W-1:0] cmp_slot;
-  obj_t [Cands-1:0] sel_obj;
-  logic [Cands-1:0][SLOT_IDX_W-1:0] sel_slot;
+  obj_t [Candidates-1:0] cmp_obj;
+  logic [Candidates-1:0][SLOT_IDX_W-1:0] cmp_slot;
+  obj_t [Candidates-1:0] sel_obj;
+  logic [Candidates-1:0][SLOT_IDX_W-1:0] sel_slot;
 
-  // Lists are read in both cycles, so a cleared list must read as empty in both
+  // The lists are read in both cycles, so a cleared list must read as empty in both.
   always_comb begin
     for (int unsigned l = 0; l < LISTS; l++) begin
       for (int unsigned i = 0; i < TOP_N; i++) begin
@@ -50,10 +49,10 @@ module ashl_sort_merge
       end
     end
     for (int unsigned j = 0; j < LANES_PER_TYPE; j++) begin
-      cmp_obj[ListCands+j]  = new_obj_i[j];
-      cmp_slot[ListCands+j] = new_slot_i[j];
-      sel_obj[ListCands+j]  = new_obj_q[j];
-      sel_slot[ListCands+j] = new_slot_q[j];
+      cmp_obj[ListCandidates+j]  = new_obj_i[j];
+      cmp_slot[ListCandidates+j] = new_slot_i[j];
+      sel_obj[ListCandidates+j]  = new_obj_q[j];
+      sel_slot[ListCandidates+j] = new_slot_q[j];
     end
   end
 
@@ -61,9 +60,10 @@ module ashl_sort_merge
   logic [Pairs-1:0] ahead_d;
   logic [Pairs-1:0] ahead_q;
 
-  for (genvar a = 0; a < Cands; a++) begin : g_row
-    for (genvar b = a + 1; b < Cands; b++) begin : g_col
-      if (a < ListCands && b < ListCands && (a / TOP_N) == (b / TOP_N)) begin : g_known
+  for (genvar a = 0; a < Candidates; a++) begin : g_row
+    for (genvar b = a + 1; b < Candidates; b++) begin : g_col
+      // Pairs within one sorted list are known
+      if (a < ListCandidates && b < ListCandidates && (a / TOP_N) == (b / TOP_N)) begin : g_known
         assign ahead_d[pair_index(a, b)] = 1'b1;
       end else begin : g_cmp
         assign ahead_d[pair_index(
@@ -86,27 +86,28 @@ module ashl_sort_merge
     end
   end
 
-  // Rank by count of candidates ahead
-  logic [Cands-1:0][RankW-1:0] rank;
+  // Rank
+  logic [Candidates-1:0][RankW-1:0] rank;
 
   always_comb begin
-    for (int unsigned c = 0; c < Cands; c++) begin
+    for (int unsigned c = 0; c < Candidates; c++) begin
       rank[c] = '0;
       for (int unsigned a = 0; a < c; a++) begin
         rank[c] = rank[c] + RankW'(ahead_q[pair_index(a, c)]);
       end
-      for (int unsigned b = c + 1; b < Cands; b++) begin
+      for (int unsigned b = c + 1; b < Candidates; b++) begin
         rank[c] = rank[c] + RankW'(!ahead_q[pair_index(c, b)]);
       end
     end
   end
 
-  // One-hot placement. Empty candidates are all zero, so sharing a rank is harmless.
+  // One-hot placement
+  // Empty candidates are all zero, so they can share a rank.
   always_comb begin
     top_obj_o  = '0;
     top_slot_o = '0;
     for (int unsigned r = 0; r < TOP_N; r++) begin
-      for (int unsigned c = 0; c < Cands; c++) begin
+      for (int unsigned c = 0; c < Candidates; c++) begin
         if (rank[c] == RankW'(r)) begin
           top_obj_o[r]  = top_obj_o[r] | sel_obj[c];
           top_slot_o[r] = top_slot_o[r] | sel_slot[c];

@@ -1,8 +1,7 @@
-// Top-8 selection, pT sum and count for one object type.
-// Even and odd words feed two running top-8 lists, so each list has two cycles
-// per update (compare, then place) and the loop closes at one merge level.
-// The last word is held one cycle and merged with both lists in one wide rank
-// merge. Sum and count run on the same beats through a three-stage pipeline.
+// Top-8 selection, pT sum and count of one object type. Even and odd words
+// feed two running lists, which gives each list two cycles per update, and the
+// last word is merged with both lists in one wide merge. The sum and count run
+// on the same beats in a short pipeline of their own.
 module ashl_sort_type
   import ashl_pkg::*;
 (
@@ -37,7 +36,7 @@ module ashl_sort_type
     assign slot[k] = SLOT_IDX_W'(word_i) * SLOT_IDX_W'(LANES_PER_TYPE) + SLOT_IDX_W'(k);
   end
 
-  // Running lists, even words and odd words
+  // Running lists
   obj_t [1:0][TOP_N-1:0] list_obj_q;
   logic [1:0][TOP_N-1:0][SLOT_IDX_W-1:0] list_slot_q;
   obj_t [1:0][TOP_N-1:0] merged_obj;
@@ -78,7 +77,7 @@ module ashl_sort_type
     end
   end
 
-  // Last word, held for the final merge
+  // Last word
   logic tail_valid_q;
   obj_t [LANES_PER_TYPE-1:0] tail_obj_q;
   logic [LANES_PER_TYPE-1:0][SLOT_IDX_W-1:0] tail_slot_q;
@@ -98,9 +97,10 @@ module ashl_sort_type
     end
   end
 
-  // Final merge. The lists are read live in both of its cycles. The next
-  // crossing writes the even list no earlier than the end of the placement
-  // cycle and the odd list one cycle later, so back-to-back crossings are safe.
+  // Final merge
+  // The lists are read live in both cycles of the merge. This is safe for
+  // back-to-back crossings because the next crossing writes the even list at
+  // the end of the placement cycle at the earliest, and the odd list later.
   logic [TOP_N-1:0][SLOT_IDX_W-1:0] final_slot;
 
   ashl_sort_merge #(
@@ -174,7 +174,7 @@ module ashl_sort_type
     end
   end
 
-  // Accumulate over the crossing, the last beat's total goes straight out
+  // Crossing totals
   logic [  SUM_W-1:0] sum_q;
   logic [COUNT_W-1:0] count_q;
 
@@ -188,7 +188,7 @@ module ashl_sort_type
     end
   end
 
-  // Slots leave with the ranks only to close the merge loop
+  // Slots are only needed inside the merge loop
   logic unused_final_slot;
   assign unused_final_slot = ^final_slot;
 
