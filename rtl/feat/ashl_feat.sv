@@ -1,9 +1,7 @@
-// Feature former. Each of the 32 units computes feature u for beat 0 and
-// feature u+32 for beat 1, one cycle apart, so the sorted crossing is held for
-// the second beat. The bank tag is taken from the last word the receiver hands
-// to the sorter, which is exactly LAT_SORT cycles ahead of the sorted crossing,
-// so every unit decodes its definition in the cycle before each pick. Model
-// errors are gathered so that beat 1 carries the final flags.
+// Feature former. Each of the 32 units computes one feature of each beat, one
+// cycle apart, so we hold the sorted crossing for the second beat. The units
+// decode their definitions a cycle ahead of each pick, with the bank taken from
+// the receiver's last word, and beat 1 carries the crossing's final flags.
 module ashl_feat
   import ashl_pkg::*;
 (
@@ -28,7 +26,7 @@ module ashl_feat
       .cw_o  (def_cw)
   );
 
-  // Crossing hold for the second beat
+  // Crossing hold
   logic second_q;
   xing_ctx_t hold_ctx_q;
   obj_t [NUM_TYPES-1:0][TOP_N-1:0] hold_top_q;
@@ -65,6 +63,8 @@ module ashl_feat
   assign src_count = second_q ? hold_count_q : sorted.count;
 
   // Bank look-ahead
+  // The receiver's last word comes exactly LAT_SORT cycles ahead of the sorted
+  // crossing, so its bank tag is known in time for the decode.
   logic [LAT_SORT-1:0] ahead_valid_q;
   logic [LAT_SORT-1:0] ahead_bank_q;
   logic def_en;
@@ -83,8 +83,8 @@ module ashl_feat
     ahead_bank_q <= {ahead_bank_q[LAT_SORT-2:0], obj.ctx.bank};
   end
 
-  // Beat 1 is decoded in the cycle the sorter presents the crossing. The
-  // select uses our own copy of that valid to keep the port off the path.
+  // Beat 1 is decoded in the cycle the sorter presents the crossing. We use our
+  // own copy of that valid for the select to keep the port off the path.
   assign def_beat = ahead_valid_q[LAT_SORT-1];
   assign def_en   = ahead_valid_q[LAT_SORT-2] || def_beat;
   assign def_bank = def_beat ? ahead_bank_q[LAT_SORT-1] : ahead_bank_q[LAT_SORT-2];
@@ -147,7 +147,7 @@ module ashl_feat
     );
   end
 
-  // Model errors, with those of beat 0 kept for beat 1
+  // Model errors of both beats
   logic mult_sbe_q;
   logic mult_dbe_q;
   logic first_sbe_q;

@@ -1,9 +1,7 @@
-// One feature unit, two features per crossing in consecutive cycles.
-// The definition words of the next pick are selected and decoded a cycle ahead
-// into a definition register, so the pick cycle only selects the raw value.
-// The 24x16 product is formed as two partial products and summed in the next
-// cycle, and the last stage does the rounding shift, offset and saturation
-// together, with the round bit entering the offset add as a carry.
+// One feature unit, two features per crossing in consecutive cycles. The
+// definition of the next pick is decoded a cycle ahead, so the pick cycle only
+// selects the raw value. The raw value is then scaled in two partial products,
+// and the last stage rounds, adds the offset and saturates.
 module ashl_feat_unit
   import ashl_pkg::*;
 (
@@ -51,7 +49,7 @@ module ashl_feat_unit
     logic signed [FEAT_W-1:0] offset;
   } def_b_t;
 
-  // Definition decode, one cycle ahead of the pick
+  // Definition decode
   logic [WORD_CW_W-1:0] cw_a;
   logic [WORD_CW_W-1:0] cw_b;
   def_a_t def_a;
@@ -139,7 +137,7 @@ module ashl_feat_unit
     end
   end
 
-  // Partial products on the two halves of the scale
+  // Partial products
   logic signed [RAW_W+HalfW:0] low_q;
   logic signed [RAW_W+HalfW-1:0] high_q;
   logic [ShiftW-1:0] mult_shift_q;
@@ -171,10 +169,11 @@ module ashl_feat_unit
     end
   end
 
-  // Rounding shift, offset and saturation. One spare bit below the product
-  // catches the last bit shifted out, which is the round-half-up increment.
-  // The shifted value is clamped to 18 bits before the offset add to keep the
-  // adder short. Anything beyond that range saturates whatever the offset is.
+  // Round, offset and saturate
+  // A spare bit below the product catches the last bit shifted out, which is
+  // the round-half-up increment and enters the offset add as a carry. We clamp
+  // the shifted value to 18 bits first to keep the adder short, because
+  // anything beyond that range saturates whatever the offset is.
   logic signed [ProductW:0] shifted_ext;
   logic signed [ProductW-1:0] shifted;
   logic round_up;
