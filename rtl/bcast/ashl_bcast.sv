@@ -1,8 +1,7 @@
-// Feature broadcast. The two beats of a crossing are registered once on entry
-// and then fanned out to every engine, where each of the two windows rotates
-// the beat by its start offset. Local file entry i then always takes lane
-// i mod 32 of one rotated beat, so an engine loads its file with fixed wiring
-// and a write enable per entry.
+// Feature broadcast. We register the two beats of a crossing once and fan them
+// out to every engine, where each of the two windows rotates the beat by its
+// start offset. Local file entry i then always takes lane i mod 32 of one
+// rotated beat, so an engine loads its file with fixed wiring.
 module ashl_bcast
   import ashl_pkg::*;
 #(
@@ -49,7 +48,7 @@ module ashl_bcast
     in_feature <= feat.feature;
   end
 
-  // File copy, flips after each crossing
+  // File copy
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
       copy_q <= 1'b0;
@@ -87,7 +86,7 @@ module ashl_bcast
     assign start_b = window.base_b - window.len_a[FEAT_IDX_W-1:0];
     assign end_b   = {1'b0, window.len_a} + {1'b0, window.len_b};
 
-    // Entry i of window A holds feature baseA + i, so its beat is bit 5 of that sum
+    // Entry i of window A holds feature base_a + i, whose top bit is its beat.
     always_comb begin
       for (int unsigned i = 0; i < NUM_FEATURES; i++) begin
         logic [FEAT_IDX_W-1:0] source_a;

@@ -1,23 +1,23 @@
-// Local feature file loads from the broadcast to the engines, and the engine windows back
+// Feature file loads from the broadcast to the engines
 interface ashl_ffile_if #(
     parameter int unsigned ENGINES = ashl_pkg::NUM_ENGINES
 );
   import ashl_pkg::*;
 
-  // Beat in flight to the files, one per cycle, beat 0 first
+  // Beat to the files
   logic                                                  valid;
   logic                                                  beat;
   logic                                                  copy;
   xing_ctx_t                                             ctx;
 
-  // Per engine, the beat rotated for each window and the entry controls
+  // Rotated beats and entry controls
   logic      [ENGINES-1:0][  FEAT_UNITS-1:0][FEAT_W-1:0] lane_a;
   logic      [ENGINES-1:0][  FEAT_UNITS-1:0][FEAT_W-1:0] lane_b;
   logic      [ENGINES-1:0][NUM_FEATURES-1:0]             wr;
   logic      [ENGINES-1:0][NUM_FEATURES-1:0]             sel_b;
   logic      [ENGINES-1:0][NUM_FEATURES-1:0]             zero;
 
-  // Corrected windows of both banks
+  // Windows of both banks, corrected
   windows_t  [ENGINES-1:0][             1:0]             windows;
 
   modport bcast(output valid, beat, copy, ctx, lane_a, lane_b, wr, sel_b, zero, input windows);
