@@ -1,7 +1,6 @@
-// Tree engine array. The load bus is registered once here and fanned out to
-// the engines, each engine runs its own crossing walk from the file loads, and
-// the class sums leave with the crossing context delayed to match. Read-back
-// data of the engines is ORed in two registered steps.
+// Tree engine array. We register the load bus once and fan it out to the
+// engines, each engine walks its own trees over its feature file, and the
+// class sums leave with the crossing context delayed to match.
 module ashl_tree
   import ashl_pkg::*;
 #(
@@ -91,7 +90,7 @@ module ashl_tree
     );
   end
 
-  // Read-back OR, in groups and then across groups
+  // Read-back OR, two registered steps
   logic [GROUPS-1:0][ PAIR_W-1:0] group_rdata;
   logic [GROUPS-1:0][CHECK_W-1:0] group_rcheck;
 
@@ -139,7 +138,7 @@ module ashl_tree
     end
   end
 
-  // Crossing context, delayed to the sums
+  // Crossing context
   logic      ctx_valid[CTX_DELAY];
   xing_ctx_t ctx_line [CTX_DELAY];
 

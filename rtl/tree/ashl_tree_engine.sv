@@ -1,9 +1,8 @@
-// One tree engine. The 11 tree slots of a crossing enter one per cycle and walk
-// six level stages, each with its own node memory. A node pair is addressed as
+// One tree engine. The tree slots of a crossing enter one per cycle and walk
+// the level stages, each with its own node memory. A node pair is addressed as
 // soon as the compare two levels up is known, so the memory output can be
-// SECDED-corrected and registered before the child select and each level still
-// costs one cycle. Leaf values are summed per class, and SECDED events count
-// only for words the walk used.
+// corrected and registered before the child select and each level still costs
+// one cycle. Leaf values are summed per class.
 module ashl_tree_engine
   import ashl_pkg::*;
 #(
@@ -124,7 +123,7 @@ module ashl_tree_engine
 
   assign unused_offset = ^load_offset_q[OFFSET_W-1:OFFSET_W-2];
 
-  // Tree issue, one slot per cycle from the first beat on
+  // Tree issue
   logic                   start;
   logic                   issue_valid;
   logic [TREE_SLOT_W-1:0] issue_slot;
@@ -212,7 +211,7 @@ module ashl_tree_engine
     decode_copy <= issue_copy;
   end
 
-  // Token stages: 0 to 5 are the levels, 6 picks the leaf value
+  // Token stages, the levels and then the leaf pick
   logic                    level_valid [      STAGES];
   logic  [TREE_SLOT_W-1:0] level_slot  [      STAGES];
   logic                    level_bank  [      STAGES];
@@ -224,7 +223,7 @@ module ashl_tree_engine
   logic                    level_sbe   [      STAGES];
   logic                    level_dbe   [      STAGES];
 
-  // Corrected pairs, one per level stage 1 to 5
+  // Corrected pairs
   logic  [     PAIR_W-1:0] level_pair  [1:TREE_DEPTH];
   logic                    pair_sbe    [1:TREE_DEPTH];
   logic                    pair_dbe    [1:TREE_DEPTH];
@@ -346,7 +345,7 @@ module ashl_tree_engine
     );
   end
 
-  // Levels 2 to 5, each addressed two stages ahead with the fresh direction
+  // Levels 2 to 5
   pair_word_t level_word[2:TREE_DEPTH-1];
 
   ashl_tree_ram #(
@@ -439,8 +438,9 @@ module ashl_tree_engine
     end
   end
 
-  // Leaf pairs, split by the last level-4 direction so that both halves are
-  // read with the registered path and the direction only picks a half
+  // Leaf pairs
+  // We split the leaf pairs by the last level-4 direction, so both halves are
+  // read with the registered path and the direction only picks a half.
   item_word_t              leaf_word  [2];
   item_word_t              leaf_pick;
   logic       [ITEM_W-1:0] leaf_data;
@@ -562,7 +562,8 @@ module ashl_tree_engine
     end
   end
 
-  // The windows of the bank count once per crossing, with the first tree
+  // SECDED events count only for words the walk used, and the windows of the
+  // bank count once per crossing with the first tree.
   assign total_sbe = (first ? window_sbe_q[value_bank] : sum_sbe_q) || value_sbe;
   assign total_dbe = (first ? window_dbe_q[value_bank] : sum_dbe_q) || value_dbe;
 

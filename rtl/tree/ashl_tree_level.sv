@@ -1,7 +1,4 @@
-// One level stage of a tree engine: the node's feature is read from the token's
-// file copy and compared with the threshold, and the token moves on with the
-// direction appended to its path. A token that has reached a leaf keeps its
-// value and ignores the stages left.
+// One level stage of a tree engine
 module ashl_tree_level
   import ashl_pkg::*;
 (
@@ -56,6 +53,7 @@ module ashl_tree_level
     copy_o  <= copy_i;
     class_o <= class_i;
     path_o  <= {path_i[TREE_DEPTH-2:0], dir_o};
+    // A token that has reached a leaf keeps its value through the stages left.
     done_o  <= done_i || node_i.leaf;
     value_o <= done_i ? value_i : node_i.thresh;
     sbe_o   <= sbe_i || word_sbe_i;

@@ -1,6 +1,4 @@
-// Load bus of one engine: the registered strobes, the item decode of the
-// engine offset, and the read-back of the codeword as stored, one cycle after
-// the memories answer.
+// Load bus port of one tree engine
 module ashl_tree_load
   import ashl_pkg::*;
 #(
@@ -87,7 +85,7 @@ module ashl_tree_load
     hit_leaf_odd = hit_leaf && load_offset_q[0];
   end
 
-  // Read-back, the codeword as stored
+  // Read-back of the stored codeword, a cycle after the memories
   typedef enum logic [3:0] {
     READ_NONE,
     READ_WINDOW,

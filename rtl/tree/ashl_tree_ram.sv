@@ -1,4 +1,4 @@
-// Node memory of one engine level in both banks, shared by the pipeline and the load bus
+// Node memory of one engine level, both banks
 module ashl_tree_ram #(
     parameter  int unsigned DEPTH  = 16,
     parameter  int unsigned WIDTH  = 53,
@@ -17,9 +17,9 @@ module ashl_tree_ram #(
     output logic [ WIDTH-1:0] load_rdata_o
 );
 
-  // Levels 2 and 3 in flops, with their enables and read multiplexers, take
-  // 2.5 and 5 times the area of a 128x64 macro, so only the root and level 1
-  // (about one macro's area each) stay in flops.
+  // Only the root and level 1 stay in flops. Levels 2 and 3 in flops, with
+  // their enables and read multiplexers, take 2.5 and 5 times the area of a
+  // 128x64 macro.
   localparam int unsigned FLOP_LIMIT = 1024;
 
   logic             pipe_bank_q;
