@@ -1,11 +1,8 @@
-// Score accumulator. Each class score is the exact sum of the 24 engine sums
-// and the class base score, reduced in a carry-save tree and resolved by one
-// carry-propagate add, then saturated once to 16 bits. The base scores and the
-// generation are banked items held as SECDED codewords in flops and decoded for
-// the bank of the crossing in the first stage. The three stages are: tree and
-// item decode, base add and carry-propagate add, saturation. The cascade
-// build sends the exact sums to the partner and replaces the saturation stage
-// by the partner add, which ends at T0 + 42 + W.
+// Score accumulator. Each class score is the exact sum of the engine sums and
+// the class base score, reduced in a carry-save tree, resolved by one
+// carry-propagate add and saturated once. The cascade build also sends the
+// exact sums to the partner and puts the partner add in place of our own
+// saturation stage.
 module ashl_score
   import ashl_pkg::*;
 #(
@@ -45,7 +42,7 @@ module ashl_score
       .item_cw_o(item_cw)
   );
 
-  // Item decode for the crossing's bank
+  // Item decode
   logic [NumItems-1:0][ITEM_W-1:0] item_data;
   logic [NumItems-1:0]             item_sbe;
   logic [NumItems-1:0]             item_dbe;
@@ -62,7 +59,7 @@ module ashl_score
     );
   end
 
-  // Engine sums into sum and carry per class
+  // Carry-save trees
   logic [NUM_CLASSES-1:0][XSUM_W-1:0] tree_sum;
   logic [NUM_CLASSES-1:0][XSUM_W-1:0] tree_carry;
 
@@ -198,7 +195,7 @@ module ashl_score
     assign casc_out_data_o  = '0;
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // The partner ports and the cascade settings carry nothing here.
+    // Partner ports and cascade settings
     logic unused_casc;
     assign unused_casc = ^{seq_locked_i, marker_i, marker_xid_i, casc_ignore_i, casc_wait_i,
                            casc_in_valid_i, casc_in_data_i};
@@ -206,7 +203,7 @@ module ashl_score
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the low 16 bits of the base items are defined.
+  // Upper bits of the base items
   logic unused_bits;
   always_comb begin
     unused_bits = 1'b0;

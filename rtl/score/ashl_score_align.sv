@@ -1,10 +1,7 @@
-// Alignment buffer for the partner's partial scores. Beats are assembled into
-// words, and a finished word is kept in one of four entries, indexed by the low
+// Alignment buffer for the partner's partial scores. We assemble the beats into
+// words and keep a finished word in one of four entries, indexed by the low
 // crossing ID bits, when its crossing is among the next four deadlines. At each
-// deadline the crossing takes its entry, or the word finishing in that very
-// cycle, and the entry is emptied. Deadlines follow the own crossings, which
-// reach us at T0 + 37, delayed by 2 + W, and the crossing ID of the next
-// deadline counts up from the ID of the locking marker.
+// deadline the crossing takes its entry, or the word finishing in that cycle.
 module ashl_score_align
   import ashl_pkg::*;
 (
@@ -33,6 +30,7 @@ module ashl_score_align
   } asm_e;
 
   // Deadlines
+  // A deadline follows each of our own crossings by 2 + W cycles.
   logic [DueLen-1:0] due_q;
   logic              deadline;
 
@@ -46,7 +44,7 @@ module ashl_score_align
 
   assign deadline = due_q[5'(wait_i)+5'd1];
 
-  // Crossing of the next deadline
+  // Crossing of the next deadline, counted from the locking marker
   logic             lock_now;
   logic [XID_W-1:0] next_xid_q;
 
@@ -127,8 +125,9 @@ module ashl_score_align
   assign slot_new = head_xid_q[SlotW-1:0];
   assign slot_due = next_xid_q[SlotW-1:0];
 
-  // Entries. A word finishing at its own deadline goes straight out, so an
-  // entry is never written and emptied in the same cycle.
+  // Entries
+  // A word finishing at its own deadline goes straight out, so an entry is
+  // never written and emptied in the same cycle.
   logic       [CASC_KEEP-1:0] held_q;
   casc_word_t                 entry_q[CASC_KEEP];
 
@@ -169,7 +168,7 @@ module ashl_score_align
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Beat 0 and beats 1 and 2 leave their upper bits unused.
+  // Upper bits of the beats
   logic unused_bits;
   assign unused_bits = ^{casc_in_data_i[CASC_BEAT_LSB-1:2*XSUM_W]};
   /* verilator lint_on UNUSEDSIGNAL */

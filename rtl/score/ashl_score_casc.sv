@@ -1,8 +1,7 @@
-// Cascade part of the score accumulator: the partial-score output and the
-// partner add. Our exact sums wait in a two-entry ring until the crossing's
-// deadline at T0 + 39 + W, when the alignment buffer hands over the partner's
-// word. One cycle checks the word and adds the two sums exactly, and the next
-// saturates once, so the scores leave at T0 + 42 + W for every W.
+// Cascade part of the score accumulator, with the partial-score output and the
+// partner add. Our exact sums wait until the crossing's deadline, when the
+// alignment buffer hands over the partner's word. We check the word and add the
+// two sums exactly in one cycle, and saturate once in the next.
 module ashl_score_casc
   import ashl_pkg::*;
 (
@@ -53,7 +52,8 @@ module ashl_score_casc
       .casc_out_data_o (casc_out_data_o)
   );
 
-  // Own sums, two crossings at most between T0 + 37 and T0 + 40 + W
+  // Own sums
+  // At most two crossings wait between T0 + 37 and T0 + 40 + W.
   own_t own_q[2];
 
   always_ff @(posedge clk_i) begin
@@ -118,9 +118,10 @@ module ashl_score_casc
     end
   end
 
-  // Saturation. The exact sum on the score bus is clamped to its own width,
-  // which only a malformed partner word can reach and which leaves the
-  // saturated score unchanged.
+  // Saturation
+  // The exact sum on the score bus is clamped to its own width too. Only a
+  // malformed partner word can reach that limit, and the saturated score is
+  // the same either way.
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
       score.valid <= 1'b0;
@@ -151,8 +152,7 @@ module ashl_score_casc
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The crossing IDs of the taken word and of its deadline are compared by
-  // the bound checker alone.
+  // Crossing IDs, compared by the bound checker
   logic unused_xid;
   assign unused_xid = ^{take_xid[XID_W-1:1], take_word.xid};
   /* verilator lint_on UNUSEDSIGNAL */

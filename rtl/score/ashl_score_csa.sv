@@ -50,14 +50,14 @@ module ashl_score_csa #(
         assign b = g_level[level-1].node[3*g+1];
         assign c = g_level[level-1].node[3*g+2];
 
-        // The carry out of the top bit is dropped, the sum is modulo 2**WIDTH
+        // The carry out of the top bit is dropped because the sum is modulo 2**WIDTH.
         assign majority = (a[WIDTH-2:0] & b[WIDTH-2:0]) | (a[WIDTH-2:0] & c[WIDTH-2:0])
             | (b[WIDTH-2:0] & c[WIDTH-2:0]);
         assign node[2*g] = a ^ b ^ c;
         assign node[2*g+1] = {majority, 1'b0};
       end
 
-      // Leftover terms pass straight down
+      // Leftover terms
       for (genvar r = 0; r < Rest; r++) begin : g_pass
         assign node[2*Groups+r] = g_level[level-1].node[3*Groups+r];
       end

@@ -1,7 +1,4 @@
-// Partial-score output of the cascade build. Every crossing leaves in three
-// beats at T0 + 37 to T0 + 39: its ID, flags and generation, then the exact
-// sums of classes 0 and 1, then of classes 2 and 3. All four sums are sent,
-// because the summing chip applies its own class count.
+// Partial-score output of the cascade build
 module ashl_score_part
   import ashl_pkg::*;
 (
@@ -16,7 +13,8 @@ module ashl_score_part
     output logic      [     CASC_W-1:0]             casc_out_data_o
 );
 
-  // Beat 0 fields, then the sums one cycle later
+  // Beats
+  // All four sums are sent because the summing chip applies its own class count.
   logic              p1_valid;
   logic              p2_valid;
   logic              p3_valid;
@@ -78,7 +76,7 @@ module ashl_score_part
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The corrected-error mark is not sent.
+  // Fields not sent
   logic unused_bits;
   assign unused_bits = ^{esum_ctx_i.sbe, esum_ctx_i.bank};
   /* verilator lint_on UNUSEDSIGNAL */
