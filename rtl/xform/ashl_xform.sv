@@ -1,10 +1,8 @@
-// The output transform evaluates a Pade logistic per class, or a Pade exp
-// with normalization for softmax, over a fixed 34-cycle pipeline. Four class
-// lanes each run a numerator and a denominator Horner chain into a divider. A
-// second divider normalizes the softmax outputs by their sum, and in logistic
-// mode it divides by 2**16 so both modes take the same path. Every chain stage
-// picks its coefficients by the bank tag of the crossing it holds, because two
-// crossings of different banks can sit in the chains at once.
+// Output transform. It evaluates a Pade logistic per class, or a Pade exp
+// with normalization for softmax, in a fixed pipeline. Each class lane runs a
+// numerator and a denominator Horner chain into a divider, and a second
+// divider normalizes by the sum of the exps, or by 2**16 in logistic mode, so
+// both modes take the same path.
 module ashl_xform
   import ashl_pkg::*;
   import ashl_xform_pkg::*;
@@ -137,7 +135,8 @@ module ashl_xform
     end
   end
 
-  // Magnitudes, |score| for the logistic and max minus score for softmax
+  // Magnitudes
+  // The logistic takes |score|, and softmax the distance below the largest score.
   always_comb begin
     logic signed [MAG_W-1:0] diff[NUM_CLASSES][NUM_CLASSES];
     logic [NUM_CLASSES-1:0] winner;
@@ -157,7 +156,7 @@ module ashl_xform
       end
     end
 
-    // Softmax keeps m - score for the clamp and score - m as the signed offset
+    // Softmax keeps m - score for the clamp and score - m as the signed offset.
     for (int c = 0; c < NUM_CLASSES; c++) begin
       mag_d[c] = '0;
       offset_d[c] = '0;
@@ -191,7 +190,7 @@ module ashl_xform
     end
   end
 
-  // Clamp to the range, remove the centre, scale by 16 and saturate
+  // Clamp, centre, scale and saturate
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (mag_q[c] > MAG_W'(range_q)) begin
@@ -212,7 +211,9 @@ module ashl_xform
     s_q <= s_d;
   end
 
-  // Coefficients per stage, by the bank of the crossing in that stage
+  // Coefficients per stage
+  // Every stage picks its coefficients by the bank of the crossing it holds,
+  // because crossings of both banks can be in the chains at once.
   always_ff @(posedge clk_i) begin
     top_q[0] <= model[ctl_q[ST_MAG].bank].num[PADE_TERMS-1];
     top_q[1] <= model[ctl_q[ST_MAG].bank].den[PADE_TERMS-1];

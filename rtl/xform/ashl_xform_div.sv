@@ -1,9 +1,7 @@
-// Pipelined divider for the transform ratios, floor(num * 2**16 / den)
-// saturated to 0xFFFF, in DIV_LAT cycles. The first stage settles the
-// out-of-range cases and normalizes the divisor. The rest is radix-2 SRT with
-// a carry-save remainder, two digits per stage, so no stage waits on a carry
-// chain. The last stage converts the redundant quotient and takes one off when
-// the final remainder is negative, which gives the exact floor.
+// Pipelined divider for the transform ratios, floor(num * 2**16 / den) with
+// saturation. After a normalizing stage we run radix-2 SRT with a carry-save
+// remainder, so no stage waits on a carry chain. The last stage takes one off
+// the quotient when the final remainder is negative, which gives the exact floor.
 module ashl_xform_div
   import ashl_pkg::*;
   import ashl_xform_pkg::*;
@@ -105,7 +103,7 @@ module ashl_xform_div
     end
   end
 
-  // Normalize so the divisor MSB sits at bit MAG_BITS-1
+  // Divisor normalization
   always_comb begin
     shift = '0;
     for (int i = 0; i < MAG_BITS; i++) begin
@@ -116,7 +114,7 @@ module ashl_xform_div
   assign den_norm = den_i[MAG_BITS-1:0] << shift;
   assign num_norm = num_i[MAG_BITS-1:0] << shift;
 
-  // First digit straight from the normalized dividend
+  // First digit
   assign first = srt_step(
       '{residue: REM_W'(num_norm), carry: '0, quot: '0, quot_m: '1}, REM_W'(den_norm)
   );

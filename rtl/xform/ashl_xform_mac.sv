@@ -1,4 +1,4 @@
-// One Horner step over two cycles: two partial products, then join, round, add and saturate
+// One Horner step over two cycles
 module ashl_xform_mac
   import ashl_pkg::*;
 (

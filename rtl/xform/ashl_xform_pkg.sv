@@ -26,7 +26,7 @@ package ashl_xform_pkg;
   localparam int unsigned DIV_LAT = 9;
   localparam int unsigned EXP_SUM_W = OUT_W + CLASS_W;
 
-  // Register stage at which each result is first held
+  // First register stage of each result
   localparam int unsigned ST_MAG = 1;
   localparam int unsigned ST_S = 2;
   localparam int unsigned ST_PADE = ST_S + 2 * MAC_STEPS;
@@ -35,7 +35,7 @@ package ashl_xform_pkg;
   localparam int unsigned ST_NORM = ST_SUM + DIV_LAT;
   localparam int unsigned ST_OUT = ST_NORM + 1;
 
-  // Crossings in flight that hold a side-buffer slot
+  // Side-buffer slots
   localparam int unsigned XING_SLOTS = 4;
   localparam int unsigned XING_SLOT_W = $clog2(XING_SLOTS);
 
