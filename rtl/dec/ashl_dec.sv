@@ -1,8 +1,7 @@
-// Decision unit. Each of the 8 trigger bits compares a class output or raw
-// score against its threshold in the first stage, then applies its veto mask
-// and fractional prescaler in the second, when the vetoes are sampled. The
-// active menu is copied from the staged one by the first crossing after a
-// commit strobe, which also clears the prescale accumulators.
+// Decision unit. Each trigger bit compares a class output or raw score with
+// its threshold, then applies its veto mask and fractional prescaler in the
+// next stage, where the vetoes are sampled. A commit strobe copies the staged
+// menu to the active one at the next crossing and clears the accumulators.
 module ashl_dec
   import ashl_pkg::*;
 (
@@ -27,7 +26,7 @@ module ashl_dec
   logic                     commit;
 
   // A strobe in the cycle of a crossing waits for the next crossing, and a
-  // strobe while pending is ignored.
+  // strobe while one is pending is ignored.
   assign commit = menu_pending_q && xout.valid && dp_rst_ni;
   assign menu   = commit ? csr.menu : active_menu;
 
@@ -73,7 +72,7 @@ module ashl_dec
       end
     end
 
-    // Stage 2 adds 256 - factor, precomputed here so that it is one add
+    // Stage 2 adds 256 - factor, which we precompute here to leave it one add.
     assign step_down[b] = StepW'(PRESCALE_ONE) - StepW'(factor);
   end
 
