@@ -1,9 +1,7 @@
 // Latency controller. Every T0 strobe from the sequencer is queued with its
 // release cycle, and every decision from the pipeline is queued beside it.
-// When a release cycle comes, the head decision is used if it carries the
-// expected crossing ID and no flag, and the default decision goes out
-// otherwise. The decision word and the first monitoring beat leave together,
-// exactly L cycles after T0, and the other two beats follow.
+// When a release cycle comes, we send the head decision if it carries the
+// expected crossing ID and no flag, and the default decision otherwise.
 module ashl_lat
   import ashl_pkg::*;
 #(
@@ -26,8 +24,7 @@ module ashl_lat
 
   // A slot waits from T0 to T0 + L - 1, so at most 16 slots wait at L = 176
   // with one T0 every 11 cycles. A queued decision always has its slot
-  // waiting, so the decision queue needs no more. Both depths are rounded up
-  // to a power of two for the queue pointers.
+  // waiting, so the decision queue needs no more entries than the slot queue.
   localparam int unsigned SlotsWaiting = (LATENCY_MAX + SLOT_LEN - 2) / SLOT_LEN;
   localparam int unsigned SlotDepth = 2 ** $clog2(SlotsWaiting);
   localparam int unsigned DecDepth = SlotDepth;
@@ -51,7 +48,7 @@ module ashl_lat
     logic [NUM_CLASSES-1:0][OUT_W-1:0]   out;
   } decision_t;
 
-  // Cycle count for release times
+  // Cycle count
   logic [CountW-1:0] now_q;
 
   always_ff @(posedge clk_i) begin
@@ -69,8 +66,8 @@ module ashl_lat
   logic  slot_pop;
   logic  slot_empty;
 
-  // The result is registered once more before the port, so a slot is due one
-  // cycle ahead of T0 + L.
+  // A slot is due one cycle ahead of T0 + L because the result is registered
+  // once more before the port.
   assign slot_in.xid = seq.xid[ID_W-1:0];
   assign slot_in.due = now_q + CountW'(csr.cfg.latency) - CountW'(1);
   assign slot_push   = seq.t0;
@@ -122,7 +119,7 @@ module ashl_lat
       .empty_o(dec_empty)
   );
 
-  // Match against the next slot due
+  // Match
   logic [ID_W-1:0] id_behind;
   logic            matched;
   logic            stale;
@@ -130,8 +127,8 @@ module ashl_lat
   assign id_behind = slot_head.xid - dec_head.xid;
   assign matched   = !slot_empty && !dec_empty && (id_behind == '0);
 
-  // A head decision for an older crossing can never match, so it is dropped
-  // one per cycle whether or not a slot is due.
+  // A head decision for an older crossing can never match, so we drop it, one
+  // per cycle, whether or not a slot is due.
   assign stale     = !slot_empty && !dec_empty && (id_behind != '0) && !id_behind[ID_W-1];
   assign dec_pop   = (slot_pop && matched) || stale;
 
@@ -226,7 +223,7 @@ module ashl_lat
     end
   end
 
-  // Released crossing for the monitor, taken from the port registers in T0 + L
+  // Released crossing for the monitor
   assign rel.valid     = dec_valid_o;
   assign rel.word      = dec_word_o;
   assign rel.gen       = mon_data_o[32+:GEN_W];

@@ -1,4 +1,4 @@
-// Small flop FIFO with the head readable in the cycle after its push
+// Small flop FIFO
 module ashl_lat_fifo #(
     parameter int unsigned DEPTH = 16,
     parameter int unsigned WIDTH = 32
