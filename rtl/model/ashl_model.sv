@@ -1,8 +1,7 @@
 // Model store. We serve the model window one request at a time, add the SECDED
 // code to every load and send it over the load bus to the shadow bank, and read
 // the shadow bank back at the fixed bus latency. An armed swap flips the active
-// bank at the slot whose sequencer ID matches, then the old bank drains. The
-// drain is two slots longer in the cascade build, whose pipeline is longer.
+// bank at the slot whose sequencer ID matches, and then the old bank drains.
 module ashl_model
   import ashl_pkg::*;
 #(
@@ -17,6 +16,7 @@ module ashl_model
 );
 
   localparam int unsigned WaitW = $clog2(LOAD_RD_LAT + 1);
+  // The cascade pipeline is longer, so its drain takes two slots more.
   localparam int unsigned DrainCycles = CASCADE ? DRAIN_CYCLES_CASC : DRAIN_CYCLES;
   localparam int unsigned DrainW = $clog2(DrainCycles);
   localparam int unsigned HiW = PAIR_W - ITEM_W;
@@ -141,7 +141,7 @@ module ashl_model
       .check_o(check_word)
   );
 
-  // Narrow items keep their upper bits zero, so the upper flip mask only reaches pairs
+  // Narrow items keep their upper bits zero, so the upper flip mask only reaches pairs.
   assign inject_data = {item_pair ? inject_hi_q : {HiW{1'b0}}, inject_lo_q};
 
   // Request decode
@@ -262,7 +262,7 @@ module ashl_model
           end
         end
 
-        // Read-back lands exactly LOAD_RD_LAT cycles after the strobe
+        // Read-back after LOAD_RD_LAT cycles
         StLoadRead: begin
           wait_q <= wait_q - 1'b1;
           if (wait_q == '0) begin
@@ -352,7 +352,7 @@ module ashl_model
         shadow_refused_q <= 1'b1;
       end
 
-      // A matching slot has already been given the new bank, so it wins over a disarm
+      // A matching slot has already been given the new bank, so it wins over a disarm.
       if (csr.soft_reset) begin
         if (armed_q) cancelled_q <= 1'b1;
         if (draining_q) done_q <= 1'b1;
@@ -374,7 +374,7 @@ module ashl_model
     end
   end
 
-  // The tag is combinational so the matching slot gets the new bank as it starts
+  // The tag is combinational so that the matching slot gets the new bank as it starts.
   assign bank.tag = active_q ^ slot_match;
   assign bank.active = active_q;
 
