@@ -1,7 +1,7 @@
 // Register block. We serve one AXI4-Lite transaction at a time and hold the
 // configuration, the staged trigger menu, the error counters and the interrupt
-// state. Model window accesses (0x0040 to 0x0060) and the bank bits of STATUS
-// are fetched from the model store over the request port.
+// state. Model window accesses and the bank bits of STATUS come from the model
+// store over the request port.
 module ashl_regs
   import ashl_pkg::*;
 #(
@@ -248,7 +248,7 @@ module ashl_regs
     ar_addr_q <= ar_addr_d;
   end
 
-  // Intrinsic latency, which the wait point lengthens in the cascade build
+  // Intrinsic latency
   assign lmin = CASCADE ? LAT_W'(L_MIN_CASC_BASE) + LAT_W'(cfg_q.casc_wait) : LAT_W'(L_MIN);
 
   // Write decode
@@ -387,9 +387,9 @@ module ashl_regs
   assign mreq.addr  = model_addr_q;
   assign mreq.wdata = model_wdata_q;
 
-  // Monitor page requests leave in the execute cycle, so a monitor register
-  // takes a write at the end of that cycle like a local one. The answer comes
-  // back a cycle or more later.
+  // Monitor page requests
+  // A request leaves in the execute cycle, so a monitor register takes a write
+  // at the end of that cycle like a local one. The answer comes later.
   assign rreq.req   = (state_q == StWrite && wr_mon) || (state_q == StRead && rd_mon);
   assign rreq.we    = state_q == StWrite;
   assign rreq.addr  = (state_q == StWrite) ? aw_addr_q : ar_addr_q;
