@@ -1,9 +1,7 @@
 // Monitor. We watch the crossings as they are released and keep rate counts
 // and a spy buffer of the newest records, and the playback injector can stand
-// in for the link inputs at the receiver. Register requests forwarded by the
-// register block are split into the rate, spy and playback pages, and every
-// answer is registered here, so the register block sees it a cycle or more
-// after its request.
+// in for the link inputs at the receiver. Register requests from the register
+// block are split into the rate, spy and playback pages.
 module ashl_mon
   import ashl_pkg::*;
 #(
@@ -55,8 +53,8 @@ module ashl_mon
   assign play_req.addr = req.addr;
   assign play_req.wdata = req.wdata;
 
-  // Answers, registered once. A page that flags err without ack is answered
-  // as refused all the same.
+  // Answers, registered once
+  // A page that flags err without ack is answered as refused all the same.
   logic                  answer;
   logic                  refuse;
   logic [AXI_DATA_W-1:0] answer_data;

@@ -1,9 +1,8 @@
-// Playback injector. It holds an image of 8 frames per lane and, once armed at a
+// Playback injector. It holds an image of frames per lane and, once armed at a
 // crossing ID, plays one frame per slot into the receiver in place of the
-// links, word 0 at M + R - K. We decide each frame four cycles ahead of its
-// word 0 from the sequencer's slot phase, read all 16 lanes' images in
-// lockstep, rewrite the crossing ID and the CRC, and switch the receiver's
-// input with a registered select, so the path from the ports gains no cycle.
+// links. We decide each frame a few cycles ahead from the sequencer's slot
+// phase, read the images of all lanes in lockstep and rewrite the crossing ID
+// and the CRC.
 module ashl_mon_play
   import ashl_pkg::*;
 (
@@ -180,7 +179,7 @@ module ashl_mon_play
   assign do_stop  = write_ok && is_ctrl && req_stop;
   assign do_load  = write_ok && is_data_hi;
 
-  // Answer one cycle after the request
+  // Answer
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ack_q   <= 1'b0;
@@ -227,9 +226,9 @@ module ashl_mon_play
     end
   end
 
-  // The image write lands one cycle after its request, which nothing can
-  // observe because the image is write-only and playback is off until a later
-  // request arms it.
+  // Image write
+  // The write lands a cycle after its request. Nothing can observe that because
+  // the image is write-only and playback stays off until a later request arms it.
   logic load_q;
   logic [LANE_IDX_W-1:0] load_lane_q;
   logic [ADDR_W-1:0] load_addr_q;
@@ -251,7 +250,8 @@ module ashl_mon_play
     end
   end
 
-  // Schedule. Word 0 of crossing x leaves at S + R - K - 1, where S is the
+  // Schedule
+  // Word 0 of crossing x leaves at S + R - K - 1, where S is the
   // slot start of x (marker cycle + 1), so its decision falls
   // D = R - K + 10 - LEAD cycles after the slot start of x - 1. We split D into
   // the phase and the number of later slots with a compare chain.
@@ -342,7 +342,7 @@ module ashl_mon_play
     end
   end
 
-  // Issue: one image word per cycle, all lanes at the same address
+  // Image issue, all lanes at one address
   logic issue_q;
   logic [WORD_IDX_W-1:0] issue_word_q;
   logic [ADDR_W-1:0] issue_addr_q;
@@ -456,8 +456,9 @@ module ashl_mon_play
     );
   end
 
-  // Receiver input. The select is a flop and gated by both resets, so the
-  // ports keep their own timing and nothing is played or ended while in reset.
+  // Receiver input
+  // The select is a flop gated by both resets, so the path from the ports gains
+  // no cycle and nothing is played or ended while in reset.
   logic play_sel;
 
   assign play_sel = out_sel_q && rst_ni && dp_rst_ni;

@@ -1,5 +1,4 @@
-// One lane of the playback injector: its image memory, the crossing-ID
-// rewrite of word 0 and the CRC of the played frame, inserted into word 10.
+// One lane of the playback injector
 module ashl_mon_play_lane
   import ashl_pkg::*;
 #(

@@ -1,10 +1,7 @@
 // Rate counters. Every released crossing counts towards an interval of
 // RATE_INTERVAL crossings, an unflagged one in the candidate and fired counts
-// of each trigger bit and of accept, a flagged one in FLAGGED alone. The
-// crossing that completes an interval is added, the counts move to the
-// snapshot registers, the live counts restart and RATE_DONE is raised, all in
-// its release cycle. A RATE_INTERVAL write or a soft reset starts a new
-// interval. Register reads return the snapshots a cycle later.
+// and a flagged one in FLAGGED alone. In the release cycle of the crossing that
+// completes an interval, the counts move to the snapshot registers and restart.
 module ashl_mon_rate
   import ashl_pkg::*;
 (
@@ -22,8 +19,8 @@ module ashl_mon_rate
   localparam int unsigned Flagged = 2 * NUM_TRIG + 2;
   localparam int unsigned StatusW = 16;
 
-  // Count k is PRE[k/2] for even k below 16 and POST[k/2] for odd k, in
-  // register order, then the accept and flagged counts.
+  // Counts in register order, PRE and POST of each trigger bit, then accept
+  // and flagged
   logic [NumCounts-1:0][RATE_W-1:0] live_q;
   logic [NumCounts-1:0][RATE_W-1:0] live_base;
   logic [NumCounts-1:0][RATE_W-1:0] live_next;

@@ -1,11 +1,9 @@
-// Spy buffer. While armed or triggered we record every released crossing,
-// and after the trigger crossing and SPY_POST more the buffer freezes. The
-// features arrive 60 to 170 cycles before the rest of their record, so every
-// crossing's beats go into a ring of two halves per crossing-ID nibble. The
-// half toggles from one crossing of a nibble to the next, and while frozen it
-// is the half the frozen record does not hold, so crossings in flight across
-// a freeze or a new arm keep their features. Records are kept by nibble too,
-// which works because recorded crossings are consecutive slots.
+// Spy buffer. While armed or triggered we record every released crossing, and
+// the buffer freezes after the trigger crossing and SPY_POST more. The features
+// arrive long before the rest of their record, so every crossing's beats go
+// into a ring of two halves per crossing-ID nibble, and the half toggles from
+// one crossing of a nibble to the next. While frozen, the ring writes the half
+// the frozen record does not hold, so crossings in flight keep their features.
 module ashl_mon_spy
   import ashl_pkg::*;
 (
@@ -37,29 +35,34 @@ module ashl_mon_spy
     SpyFrozen    = 2'd3
   } spy_state_e;
 
-  spy_state_e state_q, state_d;
+  spy_state_e                state_q;
+  spy_state_e                state_d;
 
-  logic [NUM_TRIG-1:0] mask_q;
-  logic                on_error_q;
-  logic                on_match_q;
-  logic [   XID_W-1:0] match_xid_q;
-  logic [   PostW-1:0] post_q;
-  logic [   WordW-1:0] word_q;
-  logic [ RecordW-1:0] record_q;
-  logic force_q, force_d;
-  logic [PostW-1:0] remaining_q, remaining_d;
-  logic [CountW-1:0] count_q, count_d;
-  logic [XID_W-1:0] newest_q, newest_d;
-  logic running_q;
+  logic       [NUM_TRIG-1:0] mask_q;
+  logic                      on_error_q;
+  logic                      on_match_q;
+  logic       [   XID_W-1:0] match_xid_q;
+  logic       [   PostW-1:0] post_q;
+  logic       [   WordW-1:0] word_q;
+  logic       [ RecordW-1:0] record_q;
+  logic                      force_q;
+  logic                      force_d;
+  logic       [   PostW-1:0] remaining_q;
+  logic       [   PostW-1:0] remaining_d;
+  logic       [  CountW-1:0] count_q;
+  logic       [  CountW-1:0] count_d;
+  logic       [   XID_W-1:0] newest_q;
+  logic       [   XID_W-1:0] newest_d;
+  logic                      running_q;
 
   // Register writes
-  logic ctrl_write;
-  logic ctrl_refused;
-  logic trig_write;
-  logic post_write;
-  logic addr_write;
-  logic addr_refused;
-  logic setup_locked;
+  logic                      ctrl_write;
+  logic                      ctrl_refused;
+  logic                      trig_write;
+  logic                      post_write;
+  logic                      addr_write;
+  logic                      addr_refused;
+  logic                      setup_locked;
 
   assign setup_locked = state_q == SpyArmed || state_q == SpyTriggered;
   assign ctrl_refused = (req.wdata[CtrlArm] && req.wdata[CtrlForce])
@@ -205,6 +208,8 @@ module ashl_mon_spy
   end
 
   // Feature ring halves
+  // Records are kept by crossing-ID nibble too, which works because recorded
+  // crossings are consecutive slots.
   logic [SPY_RECORDS-1:0] feat_half_q;
   logic [SPY_RECORDS-1:0] record_half_q;
   logic [    NibbleW-1:0] feat_nibble;
@@ -242,8 +247,9 @@ module ashl_mon_spy
     end
   end
 
-  // Indirect read window. A read waits out the cycles of a feature write, at
-  // most the two beats of one crossing.
+  // Indirect read window
+  // A read waits out the cycles of a feature write, at most the two beats of
+  // one crossing.
   logic               data_read;
   logic               data_ok;
   logic               read_pending_q;
@@ -345,8 +351,9 @@ module ashl_mon_spy
     endcase
   end
 
-  // Answers: register reads and every write a cycle after the request, data
-  // reads a cycle after their RAM read
+  // Answers
+  // Register reads and all writes are answered a cycle after the request, and
+  // data reads a cycle after their RAM read.
   logic                  reg_answer_q;
   logic                  reg_err_q;
   logic [AXI_DATA_W-1:0] reg_rdata_q;

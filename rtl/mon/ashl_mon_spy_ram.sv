@@ -1,6 +1,4 @@
-// Spy buffer memories: the feature ring, 32 crossings of two 512-bit beats in
-// eight 64-bit macros side by side, and the 16 record tails in flip-flops.
-// Reads return one 32-bit word a cycle after the request.
+// Spy buffer memories
 module ashl_mon_spy_ram
   import ashl_pkg::*;
 #(
@@ -31,7 +29,7 @@ module ashl_mon_spy_ram
   localparam int unsigned MacroDepth = 128;
   localparam int unsigned TailWords = TailW / AXI_DATA_W + 1;
 
-  // Feature ring
+  // Feature ring, macros side by side
   logic [Macros-1:0][LANE_W-1:0] macro_rdata;
   logic [Macros-1:0]             macro_read;
   logic [       2:0]             read_macro;
@@ -54,7 +52,7 @@ module ashl_mon_spy_ram
     );
   end
 
-  // Record tails
+  // Record tails in flops
   logic [TailW-1:0] tail_rdata;
   logic             tail_read;
 
