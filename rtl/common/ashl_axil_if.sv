@@ -8,17 +8,17 @@ interface ashl_axil_if;
   logic                  wvalid;
   logic                  wready;
   logic [AXI_DATA_W-1:0] wdata;
-  logic [3:0]            wstrb;
+  logic [           3:0] wstrb;
   logic                  bvalid;
   logic                  bready;
-  logic [1:0]            bresp;
+  logic [           1:0] bresp;
   logic                  arvalid;
   logic                  arready;
   logic [AXI_ADDR_W-1:0] araddr;
   logic                  rvalid;
   logic                  rready;
   logic [AXI_DATA_W-1:0] rdata;
-  logic [1:0]            rresp;
+  logic [           1:0] rresp;
 
   modport master(
       output awvalid, awaddr, wvalid, wdata, wstrb, bready, arvalid, araddr, rready,

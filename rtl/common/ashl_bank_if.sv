@@ -1,4 +1,4 @@
-// Slot starts from the sequencer and the bank tag for each
+// Slot starts and bank tags from the sequencer and the model store
 interface ashl_bank_if;
   import ashl_pkg::*;
 

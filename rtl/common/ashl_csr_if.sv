@@ -3,38 +3,38 @@ interface ashl_csr_if;
   import ashl_pkg::*;
 
   // Register block
-  cfg_t                             cfg;
-  trig_cfg_t [NUM_TRIG-1:0]         menu;
-  logic                             menu_commit;
-  logic                             soft_reset;
+  cfg_t                      cfg;
+  trig_cfg_t [ NUM_TRIG-1:0] menu;
+  logic                      menu_commit;
+  logic                      soft_reset;
 
-  // Link receiver, one-cycle strobes except the levels
-  logic [NUM_LANES-1:0]             lane_crc;
-  logic [NUM_LANES-1:0]             lane_length;
-  logic [NUM_LANES-1:0]             lane_timing;
-  logic [NUM_LANES-1:0]             lane_xid;
-  logic                             marker_error;
-  logic                             lock_lost;
-  logic                             seq_locked_evt;
-  logic                             seq_locked;
-  logic [NUM_LANES-1:0]             lane_locked;
+  // Link receiver
+  logic      [NUM_LANES-1:0] lane_crc;
+  logic      [NUM_LANES-1:0] lane_length;
+  logic      [NUM_LANES-1:0] lane_timing;
+  logic      [NUM_LANES-1:0] lane_xid;
+  logic                      marker_error;
+  logic                      lock_lost;
+  logic                      seq_locked_evt;
+  logic                      seq_locked;
+  logic      [NUM_LANES-1:0] lane_locked;
 
   // Decision unit
-  logic                             menu_pending;
-  logic [XID_W-1:0]                 menu_first_xid;
+  logic                      menu_pending;
+  logic      [    XID_W-1:0] menu_first_xid;
 
-  // Latency controller, one strobe per released crossing at most
-  logic                             link_flagged;
-  logic                             model_sbe;
-  logic                             model_dbe;
-  logic                             missing;
-  logic                             xform_flagged;
-  logic                             cascade_error;
+  // Latency controller strobes
+  logic                      link_flagged;
+  logic                      model_sbe;
+  logic                      model_dbe;
+  logic                      missing;
+  logic                      xform_flagged;
+  logic                      cascade_error;
 
-  // Monitor, one-cycle strobes
-  logic                             rate_done;
-  logic                             spy_frozen;
-  logic                             pb_done;
+  // Monitor
+  logic                      rate_done;
+  logic                      spy_frozen;
+  logic                      pb_done;
 
   modport regs(
       output cfg, menu, menu_commit, soft_reset,

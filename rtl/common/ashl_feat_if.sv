@@ -1,11 +1,11 @@
-// Feature beats, two consecutive beats of 32 features per crossing
+// Feature beats
 interface ashl_feat_if;
   import ashl_pkg::*;
 
-  logic                                valid;
-  logic                                beat;
-  xing_ctx_t                           ctx;
-  logic [FEAT_UNITS-1:0][FEAT_W-1:0]   feature;
+  logic                                   valid;
+  logic                                   beat;
+  xing_ctx_t                              ctx;
+  logic      [FEAT_UNITS-1:0][FEAT_W-1:0] feature;
 
   modport src(output valid, beat, ctx, feature);
   modport snk(input valid, beat, ctx, feature);

@@ -1,4 +1,4 @@
-// Register block to model store: the model window and swap registers
+// Model window and swap requests from the register block
 interface ashl_mreq_if;
   import ashl_pkg::*;
 
@@ -10,7 +10,7 @@ interface ashl_mreq_if;
   logic                  err;
   logic [AXI_DATA_W-1:0] rdata;
 
-  // Status the register block shows in STATUS and ERR_STICKY
+  // Swap status
   logic                  swap_armed;
   logic                  swap_draining;
   logic                  swap_done;

@@ -87,7 +87,7 @@ package ashl_pkg;
   localparam int unsigned FLAG_MISSING = 5;
   localparam int unsigned FLAG_XFORM = 6;
 
-  // Latency budget, cycles per unit and from T0
+  // Latency budget
   localparam int unsigned LAT_RX = 3;
   localparam int unsigned LAT_SORT = 4;
   localparam int unsigned LAT_FEAT = 5;
@@ -258,7 +258,8 @@ package ashl_pkg;
     logic [QUAL_W-1:0]       quality;
   } obj_t;
 
-  // Context that travels with every crossing; flags are final on the last beat
+  // Context that travels with every crossing
+  // The flags are final only on the last beat.
   typedef struct packed {
     logic [XID_W-1:0]  xid;
     logic              bank;
@@ -266,7 +267,7 @@ package ashl_pkg;
     logic              sbe;
   } xing_ctx_t;
 
-  // Partial-score word of one crossing, as assembled from its three beats
+  // Partial-score word of one crossing
   typedef struct packed {
     logic [XID_W-1:0]                   xid;
     logic [FLAG_W-1:0]                  flags;

@@ -1,4 +1,4 @@
-// One-port RAM wrapper: flip-flops up to FLOP_LIMIT bits, platform macros above
+// One-port RAM in flops or a macro
 module ashl_ram_sp #(
     parameter  int unsigned DEPTH      = 16,
     parameter  int unsigned WIDTH      = 32,
@@ -37,7 +37,7 @@ module ashl_ram_sp #(
     assign macro_wdata = MACRO_W'(wdata_i);
     assign rdata_o = macro_rdata[WIDTH-1:0];
 
-    // Only the shapes below exist on the platform; anything else stops elaboration
+    // Only the shapes below exist as macros, and any other shape stops elaboration.
     if (DEPTH <= 128 && WIDTH <= MACRO_W) begin : g_128x64
       fakeram7_128x64 u_macro (
           .clk    (clk_i),

@@ -1,4 +1,4 @@
-// Register page request from the register block to a unit that owns registers
+// Register page request to a unit that owns registers
 interface ashl_rreq_if;
   import ashl_pkg::*;
 

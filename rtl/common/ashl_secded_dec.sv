@@ -1,4 +1,4 @@
-// SECDED decoder for model items, corrects one flipped bit and flags two
+// SECDED decoder for model items
 module ashl_secded_dec #(
     parameter int unsigned DATA_W = 32
 ) (

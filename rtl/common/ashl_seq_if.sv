@@ -1,4 +1,4 @@
-// Timing from the sequencer: T0 of every slot's crossing, and the slot itself
+// T0 and slot timing from the sequencer
 interface ashl_seq_if;
   import ashl_pkg::*;
 
