@@ -1,4 +1,4 @@
-// Feature broadcast checks: beat pairs, crossing spacing and one write per file entry
+// Assertions for the feature broadcast
 module ashl_bcast_chk
   import ashl_pkg::*;
 #(
@@ -39,7 +39,7 @@ module ashl_bcast_chk
       file_copy
   ));
 
-  // Every entry of the file is written by exactly one of the two beats
+  // One write per file entry
   for (genvar e = 0; e < ENGINES; e++) begin : g_entries
     a_entries_once :
     assert property (@(posedge clk_i) disable iff (!dp_rst_ni)

@@ -1,4 +1,4 @@
-// Assertions for the partial-score port and the alignment buffer of the cascade build
+// Assertions for the partial scores of the cascade build
 module ashl_casc_chk
   import ashl_pkg::*;
 (
@@ -38,7 +38,7 @@ module ashl_casc_chk
   assign slot_new = head_xid_i[SlotW-1:0];
   assign slot_due = next_xid_i[SlotW-1:0];
 
-  // Port: nothing in reset, beats 0, 1 and 2 back to back, beat 0 at T0 + 37
+  // Partial-score port
   a_out_quiet_after_reset :
   assert property (@(posedge clk_i) !dp_rst_ni |=> !out_valid_i);
 
@@ -73,7 +73,7 @@ module ashl_casc_chk
       out_valid_i |-> out_data_i[CASC_BEAT_LSB-1:2*XSUM_W] == '0
       && (beat != 2'd0 || out_data_i[2*XSUM_W-1:CASC_GEN_LSB+GEN_W] == '0));
 
-  // Deadlines exactly 2 + W cycles after the own sums, none before the lock
+  // Deadlines
   logic [HistLen-1:0] own_history;
 
   always_ff @(posedge clk_i) begin
@@ -95,9 +95,7 @@ module ashl_casc_chk
   a_empty_after_reset :
   assert property (@(posedge clk_i) !dp_rst_ni |=> held_i == '0 && !take_valid_i);
 
-  // Buffer: a write never overwrites another crossing's word, every held word
-  // sits in its own entry within the next four deadlines, and its entry is
-  // empty once the deadline has passed.
+  // Alignment buffer entries
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
       keep_i && !bypass_i && held_i[slot_new] |-> entry_i[slot_new].xid == head_xid_i);
@@ -121,7 +119,7 @@ module ashl_casc_chk
       slot_due
   )]);
 
-  // Every kept word is consumed once or dropped once, by replacement or reset
+  // Kept words taken or dropped once
   int unsigned kept_count;
   int unsigned done_count;
 

@@ -36,7 +36,7 @@ module ashl_feat_chk
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
       sorted_valid_i |-> sorted_bank_i == ahead_bank_i);
 
-  // Beat 0 four cycles after the sorted crossing, beat 1 right behind it
+  // Beat timing
   a_beat0_after_sorted :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) $past(
       sorted_valid_i, LAT_FEAT - 1
@@ -62,7 +62,7 @@ module ashl_feat_chk
       feat_valid_i && !feat_beat_i
   ));
 
-  // Both beats belong to one crossing, and beat 1 keeps every flag of beat 0
+  // Beat contexts
   a_same_crossing :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
       feat_valid_i && feat_beat_i |-> feat_ctx_i.xid == $past(

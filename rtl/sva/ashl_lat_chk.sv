@@ -76,13 +76,10 @@ module ashl_lat_chk
   a_dec_empty_flag :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) dec_empty_i == (dec_count == 0));
 
-  // Queued decisions never run ahead of their slots. The decision unit
-  // carries the sequencer's ID through a fixed pipeline, so a decision pushed
-  // in cycle c belongs to the T0 of cycle c - PushAt (later in the cascade
-  // build, where the push is W + 2 cycles later). An entry is thus either the
-  // due slot's, or older and dropped at the head as stale, which leaves the
-  // entries behind it untouched. A newer ID would hold the head back and
-  // release every crossing behind it as missing, and this is what we rule out.
+  // Queued decisions never run ahead of their slots
+  // A decision pushed in cycle c belongs to the T0 of cycle c - PushAt, or
+  // later in the cascade build. A newer ID would hold the head back and
+  // release every crossing behind it as missing, so that is what we rule out.
   localparam int unsigned PushAt = L_MIN - LAT_LAT;
 
   logic             ref_valid;
@@ -105,9 +102,9 @@ module ashl_lat_chk
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
       dec_push_i |-> ref_valid && (push_ahead == '0 || push_ahead[XID_W-1]));
 
-  // A slot whose own decision has arrived is released with it. We keep the
-  // ID of the last decision pushed for each low ID nibble, which is unique
-  // among the at most 16 slots waiting.
+  // A slot whose own decision has arrived is released with it
+  // We keep the ID of the last decision pushed for each low ID nibble, which
+  // is unique among the slots waiting.
   logic [SLOT_DEPTH-1:0]            decided;
   logic [SLOT_DEPTH-1:0][XID_W-1:0] decided_xid;
 

@@ -1,4 +1,4 @@
-// Load bus and bank swap checks for the model store
+// Assertions for the model store
 module ashl_model_chk
   import ashl_pkg::*;
 (
@@ -52,8 +52,7 @@ module ashl_model_chk
       bank.slot_start && bank.tag != bank.active |=> bank.active == $past(
       bank.tag
   ) && mreq.swap_draining);
-  // The swap happens at the armed crossing and nowhere else, and otherwise the
-  // active bank moves only by SWAP_CTRL.NOW
+  // Swap only at the armed crossing or by SWAP_CTRL.NOW
   logic armed_slot;
 
   assign armed_slot = mreq.swap_armed && !soft_reset_i && bank.slot_start

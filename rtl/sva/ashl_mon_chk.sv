@@ -1,4 +1,4 @@
-// Register page handshakes of the monitor
+// Assertions for the monitor's register pages
 module ashl_mon_chk
   import ashl_pkg::*;
 (
@@ -42,7 +42,7 @@ module ashl_mon_chk
     end
   end
 
-  // One request at a time, answered exactly once and a cycle or more later
+  // Request handshake
   a_one_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req.req |-> !open_q);
 
@@ -55,7 +55,7 @@ module ashl_mon_chk
   a_err_with_ack :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req.err |-> req.ack);
 
-  // At most one page asked, each answered once, in its request cycle at the earliest
+  // Page handshakes
   a_one_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(page_req));
 

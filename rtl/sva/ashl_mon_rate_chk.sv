@@ -1,4 +1,4 @@
-// Rate counter bounds
+// Assertions for the rate counters
 module ashl_mon_rate_chk
   import ashl_pkg::*;
 #(
@@ -15,7 +15,7 @@ module ashl_mon_rate_chk
     input logic                          soft_reset_start_i
 );
 
-  // The interval position stays below N, and no count runs ahead of it
+  // Interval position and counts
   a_elapsed_below_interval :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       interval_i != '0 |-> elapsed_i < interval_i);

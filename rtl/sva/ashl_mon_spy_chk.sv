@@ -1,4 +1,4 @@
-// Spy buffer state, record count and RAM port checks
+// Assertions for the spy buffer
 module ashl_mon_spy_chk
   import ashl_pkg::*;
 (
@@ -30,7 +30,7 @@ module ashl_mon_spy_chk
   localparam logic [1:0] Triggered = 2'd2;
   localparam logic [1:0] Frozen = 2'd3;
 
-  // One-port memories: a read never meets a write, and reads only while frozen
+  // One-port memories
   a_read_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> !feat_write_i && !tail_write_i);
 
@@ -126,8 +126,7 @@ module ashl_mon_spy_chk
       ctrl_cmd_i
   ) |-> state_i == Frozen);
 
-  // A frozen record is never written, and its position and count stay until
-  // a control write
+  // Frozen record
   logic [SPY_RECORDS-1:0] in_record;
 
   always_comb begin

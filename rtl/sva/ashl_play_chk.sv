@@ -98,9 +98,9 @@ module ashl_play_chk
   a_armed_or_running :
   assert property (@(posedge clk_i) disable iff (any_reset) !(armed_i && out_sel_i));
 
-  // Nothing is played in reset. We check the select rather than compare the
-  // ports, because the links change on the clock edge and a combinational
-  // compare would race with them.
+  // Nothing played in reset
+  // We check the select rather than the ports, because the links change on
+  // the clock edge and a combinational compare would race with them.
   a_reset_no_play :
   assert property (@(posedge clk_i) any_reset |-> !play_sel_i && !done_i);
 

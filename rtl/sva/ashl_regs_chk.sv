@@ -1,4 +1,4 @@
-// AXI4-Lite and model request checks for the register block
+// Assertions for the register block
 module ashl_regs_chk
   import ashl_pkg::*;
 (
@@ -83,8 +83,7 @@ module ashl_regs_chk
   a_aw_after_w :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_open && !aw_open |-> axi.awready);
 
-  // Refusals answer SLVERR: a partial strobe, and every access the block or
-  // a page refuses
+  // SLVERR for partial strobes and refused accesses
   logic [3:0] strb_open;
 
   always_ff @(posedge clk_i) begin

@@ -131,8 +131,9 @@ module ashl_rx_chk
   a_lane_events_at_eof :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) lane_event |-> beat_eof_i);
 
-  // Elastic buffers. We keep a shadow of every entry with the crossing base
-  // that wrote it, which the design itself does not store.
+  // Elastic buffers
+  // We keep a shadow of every entry with the crossing base that wrote it,
+  // which the design itself does not store.
   logic [DEPTH-1:0] held_q[NUM_LANES];
   logic [PTR_W-1:0] owner_q[NUM_LANES][DEPTH];
   logic [PTR_W-1:0] rd_ptr;

@@ -59,12 +59,12 @@ module ashl_score_chk
     ) |-> score_ctx_i.sbe);
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // The wait point only moves the cascade build.
+    // Wait point, cascade build only
     logic unused_wait;
     assign unused_wait = ^wait_i;
     /* verilator lint_on UNUSEDSIGNAL */
   end else begin : g_cascade
-    // The partner add moves the scores to 4 + W cycles after the standalone
+    // The partner add moves the scores 4 + W cycles later than the standalone
     // stage, and flags may only be added to the crossing's own.
     localparam int unsigned HistLen = LAT_SCORE + 4 + CASC_WAIT_MAX;
 

@@ -56,7 +56,7 @@ module ashl_sort_chk
       obj_word_i
   ) + 1'b1);
 
-  // Output exactly four cycles after the last word, and never otherwise
+  // Output timing
   a_valid_after_eof :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) $past(
       obj_valid_i && obj_eof_i, 4

@@ -1,4 +1,4 @@
-// Tree engine checks: file copies, tree issue and sum timing
+// Assertions for the tree engines
 module ashl_tree_chk
   import ashl_pkg::*;
 #(
@@ -26,7 +26,7 @@ module ashl_tree_chk
 
   localparam logic [TREE_SLOT_W-1:0] LAST_SLOT = TREE_SLOT_W'(TREES_PER_ENGINE - 1);
 
-  // Issue to sum: 11 slots, decode, six levels, leaf pick and the add
+  // Issue to sum, the slots, decode, levels, leaf pick and add
   localparam int unsigned ENGINE_LAT = TREES_PER_ENGINE + TREE_DEPTH + 3;
 
   // One tree per cycle, slots in order

@@ -19,7 +19,7 @@ module ashl_xform_chk
     input logic      [CHECK_W-1:0] rcheck
 );
 
-  // Input history; a long $past is slow in simulation
+  // Input history, kept here because a long $past is slow in simulation
   logic [LAT_XFORM:1] valid_hist;
   logic [ST_NORM:1] bank_hist;
   xing_ctx_t ctx_hist[LAT_XFORM+1];
