@@ -1,5 +1,4 @@
-// Ashland-BDT cascade top: flat ports around the core, with the partial-score
-// ports and no decision unit
+// Ashland-BDT cascade top
 module ashl_bdt_cascade_top
   import ashl_pkg::*;
 (
@@ -43,7 +42,7 @@ module ashl_bdt_cascade_top
 
   ashl_axil_if axi ();
 
-  // Protection bits carry nothing for this block
+  // AXI protection bits
   logic unused_prot;
   assign unused_prot = ^{s_axi_awprot, s_axi_arprot};
 

@@ -1,7 +1,8 @@
 // Ashland-BDT datapath and control, shared by the standalone and cascade tops.
-// Units are chained by strobes on a fixed schedule counted from each crossing's
-// T0, so nothing here can stall. The register block owns the soft datapath
-// reset; banked model storage and the load bus stay on the hardware reset.
+// The units are chained by strobes on a fixed schedule counted from each
+// crossing's T0, so nothing here can stall. The register block owns the soft
+// datapath reset, and the banked model storage and the load bus stay on the
+// hardware reset.
 module ashl_bdt_core
   import ashl_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// Ashland-BDT standalone top: flat ports around the core
+// Ashland-BDT standalone top
 module ashl_bdt_top
   import ashl_pkg::*;
 (
@@ -39,7 +39,7 @@ module ashl_bdt_top
 
   ashl_axil_if axi ();
 
-  // Protection bits carry nothing for this block
+  // AXI protection bits
   logic unused_prot;
   assign unused_prot = ^{s_axi_awprot, s_axi_arprot};
 

@@ -1,5 +1,4 @@
-// Result words of the cascade build: the transform's output goes to the latency
-// controller as a decision with no trigger bit, and no menu exists to commit.
+// Cascade build's decisions, taken straight from the transform
 module ashl_casc_result
   import ashl_pkg::*;
 (
@@ -21,7 +20,7 @@ module ashl_casc_result
   assign csr.menu_first_xid = '0;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The menu of the register block is refused in this build.
+  // Menu, refused in this build
   logic unused_menu;
   assign unused_menu = ^{csr.cfg, csr.menu, csr.menu_commit};
   /* verilator lint_on UNUSEDSIGNAL */
