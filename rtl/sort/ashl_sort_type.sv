@@ -118,34 +118,34 @@ module ashl_sort_type
   );
 
   // Threshold compare
-  logic a_valid_q;
-  logic a_first_q;
-  logic [LANES_PER_TYPE-1:0][PT_W-1:0] a_pt_q;
-  logic [LANES_PER_TYPE-1:0] a_count_q;
+  logic cut_valid_q;
+  logic cut_first_q;
+  logic [LANES_PER_TYPE-1:0][PT_W-1:0] cut_pt_q;
+  logic [LANES_PER_TYPE-1:0] cut_count_q;
 
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
-      a_valid_q <= 1'b0;
+      cut_valid_q <= 1'b0;
     end else begin
-      a_valid_q <= beat_valid_i;
+      cut_valid_q <= beat_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (beat_valid_i) begin
-      a_first_q <= beat_first_i;
+      cut_first_q <= beat_first_i;
       for (int unsigned k = 0; k < LANES_PER_TYPE; k++) begin
-        a_pt_q[k]    <= (obj_i[k].valid && obj_i[k].pt > sum_thresh_i) ? obj_i[k].pt : '0;
-        a_count_q[k] <= obj_i[k].valid && obj_i[k].pt > count_thresh_i;
+        cut_pt_q[k]    <= (obj_i[k].valid && obj_i[k].pt > sum_thresh_i) ? obj_i[k].pt : '0;
+        cut_count_q[k] <= obj_i[k].valid && obj_i[k].pt > count_thresh_i;
       end
     end
   end
 
   // Word partial sums
-  logic b_valid_q;
-  logic b_first_q;
-  logic [PartSumW-1:0] b_sum_q;
-  logic [PartCountW-1:0] b_count_q;
+  logic word_valid_q;
+  logic word_first_q;
+  logic [PartSumW-1:0] word_sum_q;
+  logic [PartCountW-1:0] word_count_q;
   logic [PartSumW-1:0] part_sum;
   logic [PartCountW-1:0] part_count;
 
@@ -153,24 +153,24 @@ module ashl_sort_type
     part_sum   = '0;
     part_count = '0;
     for (int unsigned k = 0; k < LANES_PER_TYPE; k++) begin
-      part_sum   = part_sum + PartSumW'(a_pt_q[k]);
-      part_count = part_count + PartCountW'(a_count_q[k]);
+      part_sum   = part_sum + PartSumW'(cut_pt_q[k]);
+      part_count = part_count + PartCountW'(cut_count_q[k]);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
-      b_valid_q <= 1'b0;
+      word_valid_q <= 1'b0;
     end else begin
-      b_valid_q <= a_valid_q;
+      word_valid_q <= cut_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (a_valid_q) begin
-      b_first_q <= a_first_q;
-      b_sum_q   <= part_sum;
-      b_count_q <= part_count;
+    if (cut_valid_q) begin
+      word_first_q <= cut_first_q;
+      word_sum_q   <= part_sum;
+      word_count_q <= part_count;
     end
   end
 
@@ -178,11 +178,11 @@ module ashl_sort_type
   logic [  SUM_W-1:0] sum_q;
   logic [COUNT_W-1:0] count_q;
 
-  assign sum_o   = (b_first_q ? '0 : sum_q) + SUM_W'(b_sum_q);
-  assign count_o = (b_first_q ? '0 : count_q) + COUNT_W'(b_count_q);
+  assign sum_o   = (word_first_q ? '0 : sum_q) + SUM_W'(word_sum_q);
+  assign count_o = (word_first_q ? '0 : count_q) + COUNT_W'(word_count_q);
 
   always_ff @(posedge clk_i) begin
-    if (b_valid_q) begin
+    if (word_valid_q) begin
       sum_q   <= sum_o;
       count_q <= count_o;
     end
