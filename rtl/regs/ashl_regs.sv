@@ -80,15 +80,23 @@ module ashl_regs
     return value;
   endfunction
 
-  state_e state_q, state_d;
+  state_e state_q;
+  state_e state_d;
 
-  logic aw_have_q, aw_have_d;
-  logic w_have_q, w_have_d;
-  logic ar_have_q, ar_have_d;
-  logic [AXI_ADDR_W-1:0] aw_addr_q, aw_addr_d;
-  logic [AXI_DATA_W-1:0] w_data_q, w_data_d;
-  logic [3:0] w_strb_q, w_strb_d;
-  logic [AXI_ADDR_W-1:0] ar_addr_q, ar_addr_d;
+  logic aw_have_q;
+  logic aw_have_d;
+  logic w_have_q;
+  logic w_have_d;
+  logic ar_have_q;
+  logic ar_have_d;
+  logic [AXI_ADDR_W-1:0] aw_addr_q;
+  logic [AXI_ADDR_W-1:0] aw_addr_d;
+  logic [AXI_DATA_W-1:0] w_data_q;
+  logic [AXI_DATA_W-1:0] w_data_d;
+  logic [3:0] w_strb_q;
+  logic [3:0] w_strb_d;
+  logic [AXI_ADDR_W-1:0] ar_addr_q;
+  logic [AXI_ADDR_W-1:0] ar_addr_d;
 
   logic awready_q;
   logic wready_q;
