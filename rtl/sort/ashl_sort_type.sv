@@ -1,8 +1,7 @@
-// Top-8 selection, pT sum and count for one object type.
-// Even and odd words feed two running top-8 lists, so each list has two cycles
-// per update (compare, then place) and the loop closes at one merge level.
-// The last word is held one cycle and merged with both lists in one wide rank
-// merge. Sum and count run on the same beats through a three-stage pipeline.
+// Top-8 selection, pT sum and count of one object type. Even and odd words
+// feed two running lists, which gives each list two cycles per update, and the
+// last word is merged with both lists in one wide merge. The sum and count run
+// on the same beats in a short pipeline of their own.
 module ashl_sort_type
   import ashl_pkg::*;
 (
@@ -37,7 +36,7 @@ module ashl_sort_type
     assign slot[k] = SLOT_IDX_W'(word_i) * SLOT_IDX_W'(LANES_PER_TYPE) + SLOT_IDX_W'(k);
   end
 
-  // Running lists, even words and odd words
+  // Running lists
   obj_t [1:0][TOP_N-1:0] list_obj_q;
   logic [1:0][TOP_N-1:0][SLOT_IDX_W-1:0] list_slot_q;
   obj_t [1:0][TOP_N-1:0] merged_obj;
@@ -78,7 +77,7 @@ module ashl_sort_type
     end
   end
 
-  // Last word, held for the final merge
+  // Last word
   logic tail_valid_q;
   obj_t [LANES_PER_TYPE-1:0] tail_obj_q;
   logic [LANES_PER_TYPE-1:0][SLOT_IDX_W-1:0] tail_slot_q;
@@ -98,9 +97,10 @@ module ashl_sort_type
     end
   end
 
-  // Final merge. The lists are read live in both of its cycles. The next
-  // crossing writes the even list no earlier than the end of the placement
-  // cycle and the odd list one cycle later, so back-to-back crossings are safe.
+  // Final merge
+  // The lists are read live in both cycles of the merge. This is safe for
+  // back-to-back crossings because the next crossing writes the even list at
+  // the end of the placement cycle at the earliest, and the odd list later.
   logic [TOP_N-1:0][SLOT_IDX_W-1:0] final_slot;
 
   ashl_sort_merge #(
@@ -118,34 +118,34 @@ module ashl_sort_type
   );
 
   // Threshold compare
-  logic a_valid_q;
-  logic a_first_q;
-  logic [LANES_PER_TYPE-1:0][PT_W-1:0] a_pt_q;
-  logic [LANES_PER_TYPE-1:0] a_count_q;
+  logic cut_valid_q;
+  logic cut_first_q;
+  logic [LANES_PER_TYPE-1:0][PT_W-1:0] cut_pt_q;
+  logic [LANES_PER_TYPE-1:0] cut_count_q;
 
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
-      a_valid_q <= 1'b0;
+      cut_valid_q <= 1'b0;
     end else begin
-      a_valid_q <= beat_valid_i;
+      cut_valid_q <= beat_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (beat_valid_i) begin
-      a_first_q <= beat_first_i;
+      cut_first_q <= beat_first_i;
       for (int unsigned k = 0; k < LANES_PER_TYPE; k++) begin
-        a_pt_q[k]    <= (obj_i[k].valid && obj_i[k].pt > sum_thresh_i) ? obj_i[k].pt : '0;
-        a_count_q[k] <= obj_i[k].valid && obj_i[k].pt > count_thresh_i;
+        cut_pt_q[k]    <= (obj_i[k].valid && obj_i[k].pt > sum_thresh_i) ? obj_i[k].pt : '0;
+        cut_count_q[k] <= obj_i[k].valid && obj_i[k].pt > count_thresh_i;
       end
     end
   end
 
   // Word partial sums
-  logic b_valid_q;
-  logic b_first_q;
-  logic [PartSumW-1:0] b_sum_q;
-  logic [PartCountW-1:0] b_count_q;
+  logic word_valid_q;
+  logic word_first_q;
+  logic [PartSumW-1:0] word_sum_q;
+  logic [PartCountW-1:0] word_count_q;
   logic [PartSumW-1:0] part_sum;
   logic [PartCountW-1:0] part_count;
 
@@ -153,42 +153,42 @@ module ashl_sort_type
     part_sum   = '0;
     part_count = '0;
     for (int unsigned k = 0; k < LANES_PER_TYPE; k++) begin
-      part_sum   = part_sum + PartSumW'(a_pt_q[k]);
-      part_count = part_count + PartCountW'(a_count_q[k]);
+      part_sum   = part_sum + PartSumW'(cut_pt_q[k]);
+      part_count = part_count + PartCountW'(cut_count_q[k]);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
-      b_valid_q <= 1'b0;
+      word_valid_q <= 1'b0;
     end else begin
-      b_valid_q <= a_valid_q;
+      word_valid_q <= cut_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (a_valid_q) begin
-      b_first_q <= a_first_q;
-      b_sum_q   <= part_sum;
-      b_count_q <= part_count;
+    if (cut_valid_q) begin
+      word_first_q <= cut_first_q;
+      word_sum_q   <= part_sum;
+      word_count_q <= part_count;
     end
   end
 
-  // Accumulate over the crossing, the last beat's total goes straight out
+  // Crossing totals
   logic [  SUM_W-1:0] sum_q;
   logic [COUNT_W-1:0] count_q;
 
-  assign sum_o   = (b_first_q ? '0 : sum_q) + SUM_W'(b_sum_q);
-  assign count_o = (b_first_q ? '0 : count_q) + COUNT_W'(b_count_q);
+  assign sum_o   = (word_first_q ? '0 : sum_q) + SUM_W'(word_sum_q);
+  assign count_o = (word_first_q ? '0 : count_q) + COUNT_W'(word_count_q);
 
   always_ff @(posedge clk_i) begin
-    if (b_valid_q) begin
+    if (word_valid_q) begin
       sum_q   <= sum_o;
       count_q <= count_o;
     end
   end
 
-  // Slots leave with the ranks only to close the merge loop
+  // Slots are only needed inside the merge loop
   logic unused_final_slot;
   assign unused_final_slot = ^final_slot;
 
