@@ -466,7 +466,7 @@ module ashl_regs
     relock_d = 1'b0;
     if (write_hit(REG_CTRL)) begin
       soft_reset_d = w_data_q[0];
-      relock_d = w_data_q[1];
+      relock_d = w_data_q[1] && !soft_reset_q;
     end
   end
 
