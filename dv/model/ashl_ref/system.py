@@ -726,8 +726,7 @@ class Block:
                 return self.refuse()
             self.armed = True
             self.armed_xid = xid
-            return OKAY
-        raise ModelError("SWAP_CTRL write without ARM or NOW")
+        return OKAY
 
     def arm_slot_xids(self):
         """Sequencer IDs of the slots that can take an arm performed now (A + 1). The
