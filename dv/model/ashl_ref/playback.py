@@ -198,7 +198,7 @@ class Playback:
         if start and stop:
             return block.refuse()
         if not start and not stop:
-            raise model_error("PB_CTRL write without START or STOP")
+            return OKAY
         if start:
             if self.busy(now) or block.soft_reset:
                 return block.refuse()
