@@ -137,9 +137,7 @@ class Monitor:
         self.records = self.records[-RECORDS:]
 
         if self.state == ARMED:
-            if self.force_from is not None and self.force_from == now:
-                refuse_case(f"FORCE takes effect in the release cycle {now} of slot {crossing.slot}")
-            forced = self.force_from is not None and self.force_from < now
+            forced = self.force_from is not None and self.force_from <= now
             causes = (int((word & regmap.field(self.trig, "SPY_TRIG_MASK")) != 0)
                       | int(bool(self.trig & regmap.SPY_TRIG_ERROR and crossing.flags != 0)) << 1
                       | int(self.matches(crossing)) << 2
@@ -158,7 +156,7 @@ class Monitor:
 
     def hits(self, crossing, now):
         word = crossing.word[0]
-        forced = self.force_from is not None and self.force_from < now
+        forced = self.force_from is not None and self.force_from <= now
         return ((word & regmap.field(self.trig, "SPY_TRIG_MASK")) != 0
                 or (self.trig & regmap.SPY_TRIG_ERROR and crossing.flags != 0)
                 or self.matches(crossing)
