@@ -591,7 +591,7 @@ class Block:
     def relock(self, when, data):
         """One cycle of soft reset in cycle when + 1, so a marker from when + 2 on locks."""
         if self.soft_reset or data & regmap.CTRL_SOFT_RESET_MASK:
-            raise ModelError("RELOCK while SOFT_RESET is set")
+            raise ModelError("RELOCK in a write that changes SOFT_RESET")
         self.enter_soft_reset(when)
         self.soft_reset = 0
         self.lock_from = when + 2
@@ -608,6 +608,8 @@ class Block:
         if self.monitor.owns(addr):
             return self.monitor.write(addr, data)
         if addr == CTRL:
+            if data & regmap.CTRL_RELOCK_MASK and self.soft_reset and data & regmap.CTRL_SOFT_RESET_MASK:
+                return OKAY
             if data & regmap.CTRL_RELOCK_MASK:
                 self.relock(self.now, data)
             elif data & regmap.CTRL_SOFT_RESET_MASK and not self.soft_reset:
