@@ -541,8 +541,13 @@ class Block:
         """A reset whose first cycle is first lets the outputs due in that cycle
         leave, with their counts and events, and discards every crossing due later."""
         self.reset_first = first
-        if not hard and any(e[2] == "irq" and e[0] > first for e in self.events):
-            raise ModelError(f"reset at {first} meets a pending interrupt event")
+        if not hard:
+            # Only a LOCK_LOST, due in T0 + 3 of a crossing discarded here, can still be pending
+            late = [e for e in self.events if e[2] == "irq" and e[0] > first]
+            if any(e[3] != IRQ_LOCK_LOST for e in late):
+                raise ModelError(f"reset at {first} meets a pending interrupt event")
+            self.events = [e for e in self.events if e not in late]
+            heapq.heapify(self.events)
         for crossing in self.recent:
             self.cut_record(crossing, first)
         for crossing in list(self.in_flight):
