@@ -56,7 +56,8 @@ def sign_sum(value):
 class Word:
     """A partner word as assembled from its three beats."""
 
-    def __init__(self, beat0):
+    def __init__(self, beat0, first=None):
+        self.first = first
         self.xid = beat0 & 0xFFF
         self.flags = (beat0 >> 12) & 0xFF
         self.generation = (beat0 >> 20) & 0xFFFF
@@ -256,7 +257,7 @@ class CascadeBlock(system.Block):
             return
         beat = data >> 62
         if beat == 0:
-            self.assembly = Word(data)
+            self.assembly = Word(data, self.now)
             self.assembly.last = self.now
             return
         word = self.assembly
@@ -280,20 +281,19 @@ class CascadeBlock(system.Block):
             missed.partner = PARTNER_LATE
 
     def complete(self, word):
-        """Keep rule for a word complete in the current cycle."""
+        """Keep rule for a word complete in the current cycle. Crossings the
+        sequencer has not started yet have their deadlines in its schedule too."""
         if not self.locked:
             return
         waiting = sorted((c for c in self.in_flight if not c.discarded and c.deadline >= self.now),
                          key=lambda c: c.deadline)[:KEEP]
-        for crossing in waiting:
-            if crossing.xid == word.xid:
-                if crossing.start >= self.now - 2:
-                    raise system.ModelError(f"word for slot {crossing.slot} completes as its slot starts")
-                self.kept[word.xid] = word
-                return
         ahead = [(self.seq_xid + n) % 4096 for n in range(1, KEEP - len(waiting) + 1)]
-        if word.xid in ahead:
-            raise system.ModelError(f"word for crossing {word.xid:#05x} completes before its slot starts")
+        if word.xid not in [c.xid for c in waiting] + ahead:
+            return
+        if word.first is not None and word.first < self.locked_at:
+            raise system.ModelError(f"word for crossing {word.xid:#05x} starts before the lock "
+                                    f"at {self.locked_at} and completes after it")
+        self.kept[word.xid] = word
 
     def partial_out(self):
         """(cycle, data) of every partial-score beat sent."""
@@ -434,13 +434,12 @@ def selftest(check):
         outcome[xid] = xid in chip.kept
     check("cascade keep rule", outcome == {5: False, 6: True, 9: True, 10: False}, outcome)
 
-    # Right after the lock the crossings not started yet are open
+    # Right after the lock the four include crossings not started yet
     chip.in_flight = chip.in_flight[-1:]
-    chip.kept = {}
-    chip.complete(Word(13))
-    try:
-        chip.complete(Word(11))
-        opened = False
-    except system.ModelError:
-        opened = True
-    check("cascade keep rule after lock", opened and not chip.kept)
+    chip.locked_at = 0
+    outcome = {}
+    for xid in (9, 11, 12, 13):
+        chip.kept = {}
+        chip.complete(Word(xid))
+        outcome[xid] = xid in chip.kept
+    check("cascade keep rule after lock", outcome == {9: True, 11: True, 12: True, 13: False}, outcome)

@@ -275,6 +275,7 @@ class Block:
 
     def datapath_reset(self):
         self.locked = False
+        self.locked_at = None
         self.lock_shift = 0
         self.last_start = 0
         self.lock_from = 0
@@ -347,6 +348,7 @@ class Block:
             if record.marker_kind == MARKER_MISSING:
                 return
             self.locked = True
+            self.locked_at = self.now
             self.lock_shift = record.shift
             self.seq_xid = record.marker_xid
             self.raise_irq(IRQ_SEQ_LOCKED, self.now + 1)
