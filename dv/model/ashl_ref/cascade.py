@@ -303,6 +303,9 @@ class CascadeBlock(system.Block):
                 cycle = crossing.partial_at + n
                 if crossing.cut is not None and cycle >= crossing.cut:
                     continue
+                if crossing.unsettled is not None:
+                    raise system.ModelError(f"slot {crossing.slot} sends partial scores with lane "
+                                            f"{crossing.unsettled} cut by a second frame in its window")
                 beats.append((cycle, data[n]))
         return sorted(beats)
 

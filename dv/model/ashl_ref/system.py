@@ -123,12 +123,13 @@ def window_slot(stream, start, rx_offset):
 
 # Lane receive checks
 
-def lane_results(stream, rx_offset, view=None):
+def lane_results(stream, rx_offset, view=None, unsettled=None):
     """Per slot and lane: the set of failed checks and the in-window words as received.
 
     view(lane, frames) may replace what the receiver sees on a lane. A frame's
     fault is a fault code or, for frames built by the view, a frozenset of
-    check kinds."""
+    check kinds. A slot and lane whose words are not settled go into
+    unsettled, or raise when it is None."""
     count = len(stream)
     kinds = [[set() for _ in range(16)] for _ in range(count)]
     data = [[[0] * 11 for _ in range(16)] for _ in range(count)]
@@ -168,7 +169,10 @@ def lane_results(stream, rx_offset, view=None):
                 if not 0 <= slot < count:
                     continue
                 if kinds[slot][lane] & {-1} and not full:
-                    raise ModelError("two frames in one window, the later one cut")
+                    # Whether the earlier frame's words survive past the cut is not specified
+                    if unsettled is None:
+                        raise ModelError("two frames in one window, the later one cut")
+                    unsettled.add((slot, lane))
                 kinds[slot][lane].add(-1)
                 if not full:
                     kinds[slot][lane].add(KIND_LENGTH)
@@ -210,6 +214,7 @@ class Crossing:
         self.entry = None
         self.word = None
         self.takes_menu = False
+        self.unsettled = None
 
 
 class Block:
@@ -243,7 +248,13 @@ class Block:
 
     def refresh_lanes(self):
         """Receive checks and words as the receiver sees them, playback included."""
-        self.lane_kinds, self.lane_data = lane_results(self.stream, self.rx, self.playback.view)
+        self.unsettled = set()
+        self.lane_kinds, self.lane_data = lane_results(self.stream, self.rx, self.playback.view,
+                                                       self.unsettled)
+        for crossing in getattr(self, "in_flight", []):
+            for slot, lane in self.unsettled:
+                if slot == crossing.slot:
+                    crossing.unsettled = lane
         self.lane_words = np.array(self.lane_data, dtype=np.int64).reshape(len(self.stream), 16, 11)
 
     # Reset state
@@ -390,6 +401,8 @@ class Block:
             if not enable >> lane & 1:
                 continue
             kinds = self.lane_kinds[k][lane]
+            if (k, lane) in self.unsettled:
+                crossing.unsettled = lane
             lane_counts += [(lane, kind) for kind in kinds]
             if kinds:
                 flags |= 1 << FLAG_LINK
@@ -510,6 +523,9 @@ class Block:
             self.in_flight.remove(crossing)
         if crossing.discarded or crossing.released:
             return
+        if crossing.unsettled is not None:
+            raise ModelError(f"slot {crossing.slot} leaves with lane {crossing.unsettled} "
+                             f"cut by a second frame in its window")
         crossing.released = True
         self.count_model_events(crossing)
         if crossing.flags & (1 << FLAG_LINK):
