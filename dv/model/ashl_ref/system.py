@@ -60,6 +60,8 @@ KIND_CRC, KIND_LENGTH, KIND_TIMING, KIND_XID = (
 FAULT_NONE, FAULT_CRC, FAULT_MISSING, FAULT_LATE, FAULT_EARLY, FAULT_XID, FAULT_LENGTH = range(7)
 FAULT_GARBAGE = 7
 MARKER_NORMAL, MARKER_MISSING, MARKER_MISTIMED, MARKER_WRONG_ID = range(4)
+# The testbench sends a mistimed marker in this phase
+MISTIMED_PHASE = 5
 
 # Longest time an operation can take, from its start to the start of the next one
 WRITE_SPAN = 8
@@ -611,13 +613,20 @@ class Block:
         self.monitor.soft_reset(first if any(c.release == first for c in self.in_flight) else None)
         self.datapath_reset()
 
-    def relock(self, when, data):
+    def relock(self, when):
         """One cycle of soft reset in cycle when + 1, so a marker from when + 2 on locks."""
-        if self.soft_reset or data & regmap.CTRL_SOFT_RESET_MASK:
-            raise ModelError("RELOCK in a write that changes SOFT_RESET")
         self.enter_soft_reset(when)
         self.soft_reset = 0
         self.lock_from = when + 2
+
+    def marker_at(self, cycle):
+        for k, record in enumerate(self.stream):
+            marker = slot_marker(k, self.stream)
+            if record.marker_kind == MARKER_MISTIMED:
+                marker += MISTIMED_PHASE
+            if marker == cycle and record.marker_kind != MARKER_MISSING:
+                return True
+        return False
 
     # Host operations
 
@@ -631,13 +640,19 @@ class Block:
         if self.monitor.owns(addr):
             return self.monitor.write(addr, data)
         if addr == CTRL:
-            if data & regmap.CTRL_RELOCK_MASK and self.soft_reset and data & regmap.CTRL_SOFT_RESET_MASK:
-                return OKAY
-            if data & regmap.CTRL_RELOCK_MASK:
-                self.relock(self.now, data)
-            elif data & regmap.CTRL_SOFT_RESET_MASK and not self.soft_reset:
+            relock = data & regmap.CTRL_RELOCK_MASK
+            setting = data & regmap.CTRL_SOFT_RESET_MASK
+            # RELOCK has no effect in soft reset, and next to a setting write it
+            # would only repeat the reset that begins in A + 2
+            if relock and not setting and not self.soft_reset:
+                self.relock(self.now)
+            elif setting and not self.soft_reset:
                 self.enter_soft_reset(self.now)
-            elif not data & regmap.CTRL_SOFT_RESET_MASK and self.soft_reset:
+            elif not setting and self.soft_reset:
+                # Whether a RELOCK in the clearing write sees SOFT_RESET as 1 decides
+                # only whether a marker in A + 2 can lock
+                if relock and any(self.marker_at(cycle) for cycle in range(self.now + 1, self.effect_high + 2)):
+                    raise ModelError("RELOCK in a clearing write with a marker in A + 2")
                 # The clearing write is performed at the end of now, so a
                 # marker in this cycle still finds the datapath in reset
                 self.soft_reset = 0
@@ -885,6 +900,7 @@ class Block:
             if effect_low != effect_high and self.running():
                 self.check_stable(op, effect_low, effect_high)
             self.now = effect_low
+            self.effect_high = effect_high
             before = self.irq_seen
             self.apply(op)
             span = WRITE_SPAN if op.op == "W" else READ_SPAN
