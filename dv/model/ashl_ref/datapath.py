@@ -198,10 +198,7 @@ def transform_items(use):
 
 
 def evaluate(view, lanes, lane_enable, use=None):
-    """Score one crossing with one bank.
-
-    Returns a dict with scores, outputs, xform flag, sbe, dbe and generation.
-    """
+    """Scores, outputs, flags and generation of one crossing through one bank."""
     use = use or Use(view)
     values = features(use, unpack(lanes, lane_enable))
     scores = raw_scores(use, values)

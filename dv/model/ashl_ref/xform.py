@@ -1,18 +1,4 @@
-"""Output transform: Padé coefficients and the bit-exact integer transform.
-
-The polynomial variable is u = t / 8, where t is the score offset from the
-centre in real units. In hardware u is the 18-bit code s with LSB 2**-17,
-so s = t_code * 16 for a score code with LSB 2**-10.
-
-Default shapes:
-
-* logistic: centre 2.5 (code 2560), range 8191 (|x| < 8)
-* exp: centre -2.5 (code -2560), range 8191, evaluated on x = -a in (-8, 0]
-
-Coefficients are signed 20-bit integers with LSB 2**-16 (Q4.16). Numerator
-and denominator of one approximant share a scale factor chosen so that every
-Horner intermediate stays below 7.75 in magnitude over the input range.
-"""
+"""Output transform: Padé coefficients and the bit-exact integer transform."""
 
 import functools
 import math
@@ -28,6 +14,7 @@ COEF_W = 20
 S_W = 18
 OUT_MAX = 0xFFFF
 
+# Default shapes, in score codes
 LOG_CENTRE = 2560
 LOG_RANGE = 8191
 EXP_CENTRE = -2560
@@ -157,11 +144,8 @@ def _horner_peak(coefficients, u_values):
 
 @functools.lru_cache(maxsize=None)
 def pade_coefficients(func, order, centre_code=None, range_code=None, solver=None):
-    """Quantized [order/order] Padé coefficients of 'logistic' or 'exp'.
-
-    Returns (num, den), two lists of 7 signed 20-bit integers (LSB 2**-16),
-    index k multiplying s**k. Entries above degree order are zero.
-    """
+    """Numerator and denominator of the quantized [order/order] approximant,
+    seven coefficients each with LSB 2**-16, zero above the order."""
     if func == "logistic":
         centre_code = LOG_CENTRE if centre_code is None else centre_code
         range_code = LOG_RANGE if range_code is None else range_code
@@ -254,13 +238,8 @@ def decode_items(items):
 
 
 def transform(scores, items):
-    """Apply the output transform to four raw scores.
-
-    scores: four signed 16-bit raw scores. items: the model image as a
-    mapping of item address to data (only the transform items are read).
-    Returns (outputs[4], scores_out[4], xform_flag), where classes at or
-    above the class count read 0 in both lists.
-    """
+    """(outputs, scores, xform flag) of four raw scores, with 0 for the classes
+    at or above the class count."""
     cfg = items if "order" in items else decode_items(items)
     classes = cfg["classes"]
     order = cfg["order"]
@@ -300,11 +279,8 @@ def make_xform_items(order=4, mode=0, classes=1,
                      log_centre=LOG_CENTRE, log_range=LOG_RANGE,
                      exp_centre=EXP_CENTRE, exp_range=EXP_RANGE,
                      coef_order=None):
-    """Model items for the transform (address -> 32-bit data).
-
-    coef_order picks the approximant that is stored (default order); the
-    stored XF_CTRL.order then gates it in hardware.
-    """
+    """Transform items by address. coef_order picks the stored approximant,
+    which XF_CTRL.order then cuts down."""
     coef_order = order if coef_order is None else coef_order
     log_num, log_den = pade_coefficients("logistic", coef_order, log_centre, log_range)
     exp_num, exp_den = pade_coefficients("exp", coef_order, exp_centre, exp_range)
@@ -327,12 +303,8 @@ def logistic_outputs(codes, items):
 
 
 def logistic_error(order=4):
-    """Worst error of the logistic against float64 and the saturation check.
-
-    Returns (max_error, saturated): the largest |out * 2**-16 - sigma(x)|
-    over every score code with |x| < 8, and whether every code beyond the
-    range gives the same output as the range end on its side.
-    """
+    """Largest error against the float64 logistic over |x| < 8, and whether
+    every code beyond the range gives the output of the range end."""
     items = make_xform_items(order=order)
     codes = np.arange(-LOG_RANGE, LOG_RANGE + 1)
     outputs = logistic_outputs(codes, items)
