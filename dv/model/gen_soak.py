@@ -106,7 +106,7 @@ class Plan:
         spec["irq_enable"] = self.pick(("0x7FF", "0x3FFF", hex(self.between(0, 0x3FFF))))
 
     def quiet_gap(self):
-        """Slots a reset keeps from a lane error, because when a lane error counts is not specified."""
+        """Clean slots after lane faults, so a later reset meets no lane count or LOCK_LOST still due."""
         return math.ceil((self.spec["rx_offset"] + 50) / 11) + 1
 
     def random_model(self, generation=None, base=None):
