@@ -60,6 +60,8 @@ KIND_CRC, KIND_LENGTH, KIND_TIMING, KIND_XID = (
 FAULT_NONE, FAULT_CRC, FAULT_MISSING, FAULT_LATE, FAULT_EARLY, FAULT_XID, FAULT_LENGTH = range(7)
 FAULT_GARBAGE = 7
 MARKER_NORMAL, MARKER_MISSING, MARKER_MISTIMED, MARKER_WRONG_ID = range(4)
+# The testbench sends a mistimed marker in this phase
+MISTIMED_PHASE = 5
 
 # Longest time an operation can take, from its start to the start of the next one
 WRITE_SPAN = 8
@@ -123,12 +125,13 @@ def window_slot(stream, start, rx_offset):
 
 # Lane receive checks
 
-def lane_results(stream, rx_offset, view=None):
+def lane_results(stream, rx_offset, view=None, unsettled=None):
     """Per slot and lane: the set of failed checks and the in-window words as received.
 
     view(lane, frames) may replace what the receiver sees on a lane. A frame's
     fault is a fault code or, for frames built by the view, a frozenset of
-    check kinds."""
+    check kinds. A slot and lane whose words are not settled go into
+    unsettled, or raise when it is None."""
     count = len(stream)
     kinds = [[set() for _ in range(16)] for _ in range(count)]
     data = [[[0] * 11 for _ in range(16)] for _ in range(count)]
@@ -168,7 +171,10 @@ def lane_results(stream, rx_offset, view=None):
                 if not 0 <= slot < count:
                     continue
                 if kinds[slot][lane] & {-1} and not full:
-                    raise ModelError("two frames in one window, the later one cut")
+                    # Whether the earlier frame's words survive past the cut is not specified
+                    if unsettled is None:
+                        raise ModelError("two frames in one window, the later one cut")
+                    unsettled.add((slot, lane))
                 kinds[slot][lane].add(-1)
                 if not full:
                     kinds[slot][lane].add(KIND_LENGTH)
@@ -210,6 +216,7 @@ class Crossing:
         self.entry = None
         self.word = None
         self.takes_menu = False
+        self.unsettled = None
 
 
 class Block:
@@ -243,7 +250,13 @@ class Block:
 
     def refresh_lanes(self):
         """Receive checks and words as the receiver sees them, playback included."""
-        self.lane_kinds, self.lane_data = lane_results(self.stream, self.rx, self.playback.view)
+        self.unsettled = set()
+        self.lane_kinds, self.lane_data = lane_results(self.stream, self.rx, self.playback.view,
+                                                       self.unsettled)
+        for crossing in getattr(self, "in_flight", []):
+            for slot, lane in self.unsettled:
+                if slot == crossing.slot:
+                    crossing.unsettled = lane
         self.lane_words = np.array(self.lane_data, dtype=np.int64).reshape(len(self.stream), 16, 11)
 
     # Reset state
@@ -275,6 +288,7 @@ class Block:
 
     def datapath_reset(self):
         self.locked = False
+        self.locked_at = None
         self.lock_shift = 0
         self.last_start = 0
         self.lock_from = 0
@@ -347,6 +361,7 @@ class Block:
             if record.marker_kind == MARKER_MISSING:
                 return
             self.locked = True
+            self.locked_at = self.now
             self.lock_shift = record.shift
             self.seq_xid = record.marker_xid
             self.raise_irq(IRQ_SEQ_LOCKED, self.now + 1)
@@ -388,6 +403,8 @@ class Block:
             if not enable >> lane & 1:
                 continue
             kinds = self.lane_kinds[k][lane]
+            if (k, lane) in self.unsettled:
+                crossing.unsettled = lane
             lane_counts += [(lane, kind) for kind in kinds]
             if kinds:
                 flags |= 1 << FLAG_LINK
@@ -508,6 +525,9 @@ class Block:
             self.in_flight.remove(crossing)
         if crossing.discarded or crossing.released:
             return
+        if crossing.unsettled is not None:
+            raise ModelError(f"slot {crossing.slot} leaves with lane {crossing.unsettled} "
+                             f"cut by a second frame in its window")
         crossing.released = True
         self.count_model_events(crossing)
         if crossing.flags & (1 << FLAG_LINK):
@@ -541,8 +561,13 @@ class Block:
         """A reset whose first cycle is first lets the outputs due in that cycle
         leave, with their counts and events, and discards every crossing due later."""
         self.reset_first = first
-        if not hard and any(e[2] == "irq" and e[0] > first for e in self.events):
-            raise ModelError(f"reset at {first} meets a pending interrupt event")
+        if not hard:
+            # Only a LOCK_LOST, due in T0 + 3 of a crossing discarded here, can still be pending
+            late = [e for e in self.events if e[2] == "irq" and e[0] > first]
+            if any(e[3] != IRQ_LOCK_LOST for e in late):
+                raise ModelError(f"reset at {first} meets a pending interrupt event")
+            self.events = [e for e in self.events if e not in late]
+            heapq.heapify(self.events)
         for crossing in self.recent:
             self.cut_record(crossing, first)
         for crossing in list(self.in_flight):
@@ -588,13 +613,20 @@ class Block:
         self.monitor.soft_reset(first if any(c.release == first for c in self.in_flight) else None)
         self.datapath_reset()
 
-    def relock(self, when, data):
+    def relock(self, when):
         """One cycle of soft reset in cycle when + 1, so a marker from when + 2 on locks."""
-        if self.soft_reset or data & regmap.CTRL_SOFT_RESET_MASK:
-            raise ModelError("RELOCK while SOFT_RESET is set")
         self.enter_soft_reset(when)
         self.soft_reset = 0
         self.lock_from = when + 2
+
+    def marker_at(self, cycle):
+        for k, record in enumerate(self.stream):
+            marker = slot_marker(k, self.stream)
+            if record.marker_kind == MARKER_MISTIMED:
+                marker += MISTIMED_PHASE
+            if marker == cycle and record.marker_kind != MARKER_MISSING:
+                return True
+        return False
 
     # Host operations
 
@@ -608,11 +640,19 @@ class Block:
         if self.monitor.owns(addr):
             return self.monitor.write(addr, data)
         if addr == CTRL:
-            if data & regmap.CTRL_RELOCK_MASK:
-                self.relock(self.now, data)
-            elif data & regmap.CTRL_SOFT_RESET_MASK and not self.soft_reset:
+            relock = data & regmap.CTRL_RELOCK_MASK
+            setting = data & regmap.CTRL_SOFT_RESET_MASK
+            # RELOCK has no effect in soft reset, and next to a setting write it
+            # would only repeat the reset that begins in A + 2
+            if relock and not setting and not self.soft_reset:
+                self.relock(self.now)
+            elif setting and not self.soft_reset:
                 self.enter_soft_reset(self.now)
-            elif not data & regmap.CTRL_SOFT_RESET_MASK and self.soft_reset:
+            elif not setting and self.soft_reset:
+                # Whether a RELOCK in the clearing write sees SOFT_RESET as 1 decides
+                # only whether a marker in A + 2 can lock
+                if relock and any(self.marker_at(cycle) for cycle in range(self.now + 1, self.effect_high + 2)):
+                    raise ModelError("RELOCK in a clearing write with a marker in A + 2")
                 # The clearing write is performed at the end of now, so a
                 # marker in this cycle still finds the datapath in reset
                 self.soft_reset = 0
@@ -726,8 +766,7 @@ class Block:
                 return self.refuse()
             self.armed = True
             self.armed_xid = xid
-            return OKAY
-        raise ModelError("SWAP_CTRL write without ARM or NOW")
+        return OKAY
 
     def arm_slot_xids(self):
         """Sequencer IDs of the slots that can take an arm performed now (A + 1). The
@@ -861,6 +900,7 @@ class Block:
             if effect_low != effect_high and self.running():
                 self.check_stable(op, effect_low, effect_high)
             self.now = effect_low
+            self.effect_high = effect_high
             before = self.irq_seen
             self.apply(op)
             span = WRITE_SPAN if op.op == "W" else READ_SPAN
