@@ -1650,7 +1650,10 @@ every lane starts unlocked, the first crossings after a soft reset are flagged
 ``LOCK`` until the lanes have locked. ``RELOCK`` holds the datapath in soft
 reset for one cycle and then releases it, and has no effect while
 ``SOFT_RESET`` is 1. For a ``RELOCK`` accepted in cycle ``A`` that cycle is
-``A + 2``, and a marker in cycle ``A + 3`` or later locks the sequencer.
+``A + 2``, and a marker in cycle ``A + 3`` or later locks the sequencer. The
+value of ``SOFT_RESET`` before the write decides, so a write of 2 in soft
+reset acts as a clearing write alone, and a marker in ``A + 2`` locks, while a
+write of 3 in normal operation starts a soft reset.
 
 Interrupt events and counts due in the first cycle of a soft reset still
 happen, like the outputs due then. Those due later for crossings or slots

@@ -649,11 +649,8 @@ class Block:
             elif setting and not self.soft_reset:
                 self.enter_soft_reset(self.now)
             elif not setting and self.soft_reset:
-                # Whether a RELOCK in the clearing write sees SOFT_RESET as 1 decides
-                # only whether a marker in A + 2 can lock
-                if relock and any(self.marker_at(cycle) for cycle in range(self.now + 1, self.effect_high + 2)):
-                    raise ModelError("RELOCK in a clearing write with a marker in A + 2")
-                # The clearing write is performed at the end of now, so a
+                # A RELOCK in the clearing write has no effect, so a marker in
+                # A + 2 locks. The write is performed at the end of now, so a
                 # marker in this cycle still finds the datapath in reset
                 self.soft_reset = 0
                 self.lock_from = 0 if self.now is None else self.now + 1
