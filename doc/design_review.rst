@@ -235,3 +235,18 @@ stood, and the specification now carries the fix.
      - Each is specified (zero, refused, refused).
      - ``spy_capture_l176``, ``spy_hard_reset``, ``pb_refusals``
 
+   * - A ``CTRL`` write of 2 in soft reset, clearing ``SOFT_RESET`` and
+       setting ``RELOCK``, held the datapath in reset one more cycle, so a
+       marker in ``A + 2`` did not lock, although ``RELOCK`` has no effect
+       while ``SOFT_RESET`` is 1.
+     - low
+     - The register block ignores ``RELOCK`` when ``SOFT_RESET`` was 1 before
+       the write, and the specification says that the earlier value decides.
+     - ``relock_in_soft_reset``
+   * - The generators refused a ``FORCE`` in a release cycle, a partner word
+       completing early in its slot, ``SWAP_CTRL`` and ``PB_CTRL`` writes
+       without a command bit and ``START`` or ``STOP`` outside phase 1 to 8.
+     - low
+     - Each outcome follows from the specification and is modelled.
+     - ``spy_force_release``, ``casc_partner_lock``, ``swap_ctrl_neither``,
+       ``pb_ctrl_neither``, ``pb_start_phases``
