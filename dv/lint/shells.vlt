@@ -8,3 +8,6 @@ lint_off -rule UNUSEDSIGNAL -file "*ashl_csr_if.sv" -match "Bits of signal are n
 lint_off -rule UNUSEDSIGNAL -file "*_if.sv" -match "Bits of signal are not used: 'ctx'*"
 // The transform slice takes a few constants of the transform package
 lint_off -rule UNUSEDPARAM -file "*ashl_xform_pkg.sv"
+// The load interface forms its request word for the units with item banks,
+// so in the shell of any other unit that word is driven and never read
+lint_off -rule UNUSEDSIGNAL -file "*ashl_load_if.sv" -match "Signal is not used: 'request'*"
