@@ -849,6 +849,15 @@ synthesized count before buffering.
      - 0
      - 23,564 of 23,564
      - ``make pnr`` (``syn/pnr.sh``)
+   * - ``ashl_tree_engine``
+     - 53,530
+     - 12
+     - 41%
+     - +424.6
+     - +17.6
+     - 0
+     - 54,506 of 54,506
+     - ``make pnr`` (``syn/pnr.sh``), fourth run
 
 The model store meets sign-off. Its die is 28.9 um square at the default
 utilization, and its 521 pins fill almost half of the pin slots, so the
@@ -899,8 +908,8 @@ Runs that did not reach the end of the flow:
        global routing, twice, once when the process that started it ended
        and once so that a CI run had the machine. The third, the only layout
        on the machine, passed clock tree synthesis and global routing and was
-       stopped in the second detailed-route pass when the time we had ran
-       out (steps below).
+       stopped in the second detailed-route pass (steps below). The fourth
+       reached the end of the flow and meets sign-off (table above).
    * - ``ashl_xform_slice``
      - 
      - The first run was killed by the kernel in detailed routing (out of
@@ -936,55 +945,75 @@ of +549.9 ps at WC (``4_cts_final.rpt`` of the ``make pnr`` flow).
 The third engine run was the only layout on the machine, with six threads
 (``NUM_CORES=6``), while unit synthesis, testbench builds and for a while a
 CI run shared the other cores. It used the committed configuration and
-constraints unchanged. The table gives its steps.
+constraints unchanged. The table gives its steps, beside those of the fourth
+run, which had the machine to itself as a layout with eight threads
+(``NUM_CORES=8``) and unit testbenches, small builds and equivalence proofs
+beside it.
 
 .. list-table::
    :header-rows: 1
 
    * - step
-     - wall time
+     - third run
+     - fourth run
      - result
    * - synthesis
+     - 3 min
      - 3 min
      - 53,530 cells, 13,010 um2 of instances with the 12 macros
    * - floorplan and macro placement
      - 12 min
-     - die 182.3 um square at 40% utilization, macro placement took 10 min
+     - 11 min
+     - die 182.3 um square at 40% utilization
    * - placement
      - 36 min
+     - 26 min
      -
    * - clock tree synthesis
      - 5 min
+     - 4 min
      - 565 hold endpoints repaired with 755 buffers, +534.6 ps WC setup
    * - global routing
      - 18 min
+     - 19 min
      - no overflow, 20% of the routing resources used (M2 and M3 at 35%),
-       597 mm of wire, +507.5 ps WC setup, no hold violation
+       597 mm of wire, +507.5 ps WC setup, one hold buffer
    * - detailed routing, first pass
      - 40 min
-     - 21,508 violations, 20.2 GB peak
-   * - detailed routing, second pass
+     - 47 min
+     - 21,508 violations, 20.2 GB (third run) and 20.7 GB (fourth run)
+   * - detailed routing, later passes
      - stopped after 4 min
+     - 89 min
+     - 4,481, 3,582, 132, 10, 1 and 0 violations after passes 2 to 7, 23.6 GB
+       peak in the second pass
+   * - fill and final report
      -
+     - 7 min
+     - +424.6 ps WC setup, +17.6 ps BC hold, 25.6 mW at WC
 
-The first detailed-route pass is the one that takes the memory, and at
-20.2 GB it leaves no room on a 24 GB machine for anything larger than a
-unit bench. From the first pass of the other pieces we expect the
-remaining passes to take about as long again, so the engine needs about
-three quiet hours from start to finish. The run does not count as one of
-the two attempts, because it was stopped, not failed. Its figures up to
-global routing are the best ones the engine has.
+The fourth run took 3 hours 27 minutes. Detailed routing is the step that
+takes the memory. Its peak of 23.6 GB (the resident size that
+``/usr/bin/time`` gave for the router) left about 1 GB free on the 24 GB
+machine, so only unit testbenches and lint can run beside it, and larger
+jobs beside it were stopped by hand when free memory fell below 1.2 GB. The
+router's first 10 minutes ran on about two of the eight cores, because the
+kernel's automatic session groups gave every interactive session an equal
+share regardless of ``nice``. Once those groups were switched off
+(``/proc/sys/kernel/sched_autogroup_enabled``), it ran on five to six.
 
 Engine as a hard block
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The engine die is 182.3 um square (33,250 um2) at the default 40%
-utilization. The 12 macros, 6,380 um2 in all, went to the left and right
-edges: the leaf halves and the level 2 and 3 pairs at the left, and the
-level 4 and 5 pairs and one leaf half at the right, each macro against
-the die edge. The flow's pin placer put the 1,478
-signal pins on all four sides, after the cells they drive (490 on the left,
-434 on the bottom, 287 on the top and 267 on the right). Most of them are
+utilization, and the routed engine holds 13,242 um2 of instances (41%). The
+12 macros, 6,380 um2 in all, are placed along the left and right edges. On
+the left, in two columns, stand three of the four leaf halves at the bottom
+and the level 2 and 3 pairs at the top. On the right stand the level 5 pair
+at the bottom and the level 4 pair at the top, with the fourth leaf half
+beside it. The flow's pin placer put the 1,480 pins on all four sides, after the
+cells they drive (490 on the left, 434 on the bottom, 289 on the top and 267
+on the right), in both the third and the fourth run. Most of them are
 the feature file write ports from the broadcast (``file_lane_a_i`` and
 ``file_lane_b_i``, 512 bits each, and 64 write, select and zero controls
 each), which are spread over every side. The load bus, window read-back
