@@ -267,43 +267,33 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
 | score accumulator, standalone, whole | 12,842 | +787.0 | +20.0 | 0 | 0 of 16,997 | `make pnr` |
 | latency controller, whole | 18,205 | +425.4 | +23.8 | 0 | 0 of 17,326 | `make pnr` |
 | score accumulator, cascade, with the cascade score path | 19,599 | +678.5 | +13.9 | 0 | 0 of 23,564 | `make pnr` |
+| tree engine, whole, with its 12 macros (the hard block placed 24 times) | 53,530 | +424.6 | +17.6 | 0 | 0 of 54,506 | `make pnr` |
 
 ## Known issues
 
-- `make pnr` has laid out seven pieces, and all seven meet sign-off: the
+- `make pnr` has laid out eight pieces, and all eight meet sign-off: the
   model store, decision unit, receiver slice, register block, both score
-  accumulator builds and latency controller. The register block was laid out
-  before the identification registers were added, and it and the latency
-  controller before the shell fixes below. The first receiver slice run
-  missed BC hold by 1.3 ps, so the flow now repairs hold to 20 ps above zero
-  before routing, and the second run met it. The tree engine has not
-  finished in three runs. The first stopped in clock tree synthesis and the
-  second was stopped at the end of global routing. The third, alone as a
-  layout on the machine, passed clock tree synthesis (+534.6 ps WC setup) and
-  global routing (+507.5 ps, no overflow, no hold violation), took 20.2 GB
-  and 40 minutes in the first detailed-route pass (21,508 violations to
-  repair), and was stopped in the second pass when the time we had ran out.
-  None of the three failed in the flow. The engine's pins are on all four
-  sides, as the flow placed them, and the floorplan of the 24 copies with
-  the broadcast is planned but not tried. The transform slice was killed by
-  the kernel in detailed routing when the machine ran out of memory. The
-  feature former slice was stopped in detailed routing, and the sorter type
-  and the monitor in their first minutes, when the layout runs were stopped
-  to leave the machine to CI. The broadcast slice has not been laid out.
-  See Implementation, Layout.
-- `make synth` times the stitched tops with a timing model per unit, so paths
+  accumulator builds, latency controller and tree engine. The tree engine
+  met it in its fourth run (3 h 27 min, +424.6 ps WC setup, +17.6 ps BC hold,
+  41% of a 182.3 um square die, 12 macros along its left and right edges),
+  which peaked at 23.6 GB in detailed routing, so nothing larger than a unit
+  testbench fits beside it on a 24 GB machine. Its pins are on all four
+  sides, as the flow placed them, because the one flow configuration gives
+  a piece no pin constraint. The floorplan of the 24 copies with the
+  broadcast in three channels is planned (Implementation, Layout, Engine as
+  a hard block) but not tried. The transform slice, feature former slice,
+  broadcast slice, sorter type and monitor have not been laid out: none of
+  their runs so far failed in the flow, and each was stopped or killed while
+  other layouts, synthesis or CI shared the machine. The figures of the
+  register block, latency controller and decision unit are older than fixes
+  to their shells (see below).
+- `make synth` times a stitched top with a timing model per unit, so paths
   inside units come from the unit runs, and constants tied at the top are not
-  carried into the units. The stitched figures above used the feature former
-  netlist from before its look-ahead definition decode, and their worst path
-  between units (+588.2 ps, sorter into the feature former's definition
-  select) no longer exists. They also used the transform netlist from before
-  the Horner multiply was split into two registered partial products, which
-  moved the transform's worst path from +426.3 ps to +626.0 ps (`make
-  synth-units`). A new pass did not finish on the loaded machine, so the
-  stitched timing of the current RTL, and its hold check (now in the
-  script), have not been read. Its first attempt found that the script passed
-  the glue's black-box settings on to the unit runs and emptied every unit
-  that was not up to date. That is fixed.
+  carried into the units. The stitched figures above are older than the
+  feature former's look-ahead definition decode and the transform's split
+  Horner multiply, which moved the transform's worst path from +426.3 ps to
+  +626.0 ps (`make synth-units`). The stitched timing of the RTL that ships,
+  with its hold check, has not been run. These are timing figures only.
 - The CI time on 8 cores was not measured on the current commit. Two
   `.ci/run` passes ran side by side on clean clones with an empty HOME, one
   held to cores 0 and 1 (`JOBS` 2) on commit 3a5e2f2 and one held to the
@@ -322,9 +312,9 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   two-core pass beside the tree engine layout was stopped when the detailed
   router reached 20 GB.
 - Verilator 5.052 never counts the `if` arm of an `if` whose body is a
-  `return`, even when the arm runs, as a small example shows. The unhit
-  branches in `is_valid_item` of `ashl_model` and `count_next` of `ashl_regs`
-  are of this kind. They stay in the branch figure.
+  `return`, even when the arm runs. The unhit branches in `is_valid_item` of
+  `ashl_model` and `count_next` of `ashl_regs` are of this kind and stay in
+  the branch figure.
 - `make soak` has not run all 200 seeds on the current RTL and generator.
   The last run, on commit 34cb953, was stopped after 70 seeds on a loaded
   machine, all passing. Since then the soak also draws menu accesses and
@@ -332,17 +322,25 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   transforms that raise `XFORM` on flagged crossings, and those draws ran
   only in the seeds named in Reference model and top-level test cases,
   Random soak.
-- The soak draws only what the generator accepts, so it never places a case
-  that the generator refuses. The number of redraws is reported for every seed.
-- A crossing uses a model word with an uncorrectable error as it is stored
-  (interface specification, SECDED), so the error can show in the cascade
-  partial sums, in spy features and in the `XFORM` flag besides `MODEL`. A
-  leaf flag cleared by the error sends the traversal on to the pair below,
-  which must be loaded for the scores to be defined. The generator loads that
-  pair with two leaves whenever a flip clears a flag (`model_dbe_fields`,
-  `casc_pair_dbe_fields` and about three soak seeds in ten). In the
-  standalone top, tree-field errors show only through flags and counters,
-  because a flagged crossing's scores are zero.
+- The generators still refuse a few stimuli whose outcome the specification
+  leaves open, so neither the cases nor the soak place them: a partner word
+  whose beats begin before the sequencer locks and complete after it, a
+  second frame start in one receive window after the first frame was cut
+  (only playback ended by a reset makes one, and that crossing is always
+  discarded), a reset in the cycle in which playback sets `PB_DONE`, a
+  `PB_CTRL` read or a playback write within two cycles of playback starting
+  or ending, and a soft reset while an interrupt event other than
+  `LOCK_LOST` is due. Each is a question of which cycle an event lands in,
+  and the soak reports its redraws per seed.
+- A crossing uses a model word with an uncorrectable error as stored
+  (Ashland-BDT interface specification, SECDED), and is flagged `MODEL`, so
+  the standalone top sends the default decision. In the cascade top the error
+  can show in the partial sums, in spy features and in the `XFORM` flag as
+  well, always with `MODEL` set. A leaf flag cleared by the error sends the
+  traversal on to the pair below, which must be loaded for the scores to be
+  defined. The generator loads that pair whenever a flip clears a flag
+  (`model_dbe_fields`, `casc_pair_dbe_fields` and about three soak seeds in
+  ten).
 - `MISSING` cannot be raised from the ports, so no case isolates it on
   `irq_o`, and its cover points are listed as misses in
   `dv/coverage/cover_misses.txt`. The latency controller proof shows, at its
@@ -356,46 +354,50 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   `L` up to 12, 4-bit crossing IDs), with the slot length, the largest `L`
   and the ID width as parameters whose defaults are the product's. At full
   size its properties are checked by bound assertions in simulation only.
-  The default build was shown equal to the earlier RTL by eqy on the
-  synthesized controller. That a crossing's bank tag stays with it through
-  the pipeline is proved only where the model store attaches it.
+  That a crossing's bank tag stays with it through the pipeline is proved only
+  where the model store attaches it.
 - The receiver's unit testbench checks against a reference written together
   with the unit. The top-level cases, whose model was written from the
   specification alone, check the receiver independently.
-- The broadcast netlist has not been through the reset check or the `smoke`
-  case of `make gate`. Its build of the top grew past 6.5 GB in Verilator
-  before writing any C++ and was stopped to leave memory to a layout run, so
-  its time and memory are not known. `make gate` builds it by default and
-  fails there when the build does not complete. Of the other units, only the
-  decision unit, latency controller, model store, register block and score
-  accumulator have run `smoke` as netlists, and only the cascade score
-  accumulator has run in the cascade testbench. A build of the top with the
-  24 tree engine netlists grew to 9.2 GB in Verilator and was killed, so the
-  engine netlist runs in the tree unit testbench instead, with six engines in
-  the array, where every check of the bench passes. The whole array of 24
-  engine netlists has not been simulated.
-- The flat-port shells through which `make synth-units` and `make pnr` take
-  the latency controller and the register block left inputs undriven: the
-  decision candidate bits of the controller, and the monitor's three
-  interrupt events of the register block. Both shells are fixed, and a lint
-  of every shell now finds no undriven signal, but the synthesis and layout
-  figures of these two pieces predate the fix, so the paths behind those
-  inputs are missing from them.
+- `make gate` has not run since the gate wrappers became one per unit and
+  the sorter, feature former, score accumulator and transform took their
+  model load requests on one port. The wrappers were linted against port lists
+  cut from each synthesis shell, and the decision unit and model store
+  netlists passed the reset check and `smoke` with the new wrappers. The
+  broadcast netlist has not been through the reset check or `smoke`: its
+  build of the top grew past 6.5 GB in Verilator and was stopped to leave
+  memory to a layout run, and `make gate` builds it by default, so the target
+  fails there until it completes. A build of the top with the 24 tree engine
+  netlists grew to 9.2 GB in Verilator, so the engine netlist runs in the tree
+  unit testbench instead, six engines at a time. The score accumulator,
+  sorter and broadcast checkers now stay bound beside their netlists, but
+  have not yet run against one.
+- The synthesis and layout figures of some units are older than changes to
+  their flat-port shells or their RTL. `make lint` now lints every shell, and
+  found that the decision unit's shell had no output for the candidate bits,
+  so the decision unit's figures miss that logic. The latency controller's
+  shell left the candidate inputs undriven and the register block's shell
+  three monitor interrupt events, both fixed, and the register block figures
+  also predate the identification registers and the `RELOCK` fix of the
+  design review. The sorter, feature former, score accumulator and transform
+  figures predate the single load request port. That change was proved equal
+  at the item bank wrappers, the feature former slice and both score
+  accumulator shells, and not at the sorter, feature former and transform
+  shells.
 - Mutants M13 and M48 are waived (reasons in `dv/mutants/waived.tsv`). M48
-  sets the broadcast's file copy bit to 1 in reset, where `ffile.valid` is low,
-  and every reader of the bit qualifies it with `ffile.valid`. An eqy proof over
-  the broadcast and one engine was stopped by the 30-minute limit of
-  `dv/mutants/equiv.sh` while still partitioning.
+  sets the broadcast's file copy bit to 1 in reset, where `ffile.valid` is
+  low, and every reader of the bit qualifies it with `ffile.valid`. An eqy
+  proof over the broadcast and one engine was stopped by the 30-minute limit
+  of `dv/mutants/equiv.sh` while still partitioning.
 - The `top` column of `dv/mutants/mutants.tsv` is measured outside CI by
-  `dv/mutants/top.sh`, and every row of the drawn table has a figure. No
-  top-level case catches the waived M13 and M48 (their reasons in
-  `dv/mutants/waived.tsv` say why no port shows them), nor M29, which its
-  unit testbench kills. M29 sets bits 45:32 of the load word of every 32-bit
-  model item, whose check bits and codeword cover only bits 31:0. With the
-  fault, `model_narrow_readback` reads zeros in `MODEL_RDATA_HI` 13:0 for 41
-  such items of every kind and of every unit that holds one, and all 53
-  standalone cases of that run pass. A unit that stored those bits and
-  dropped them on return could not be told apart at a port. The cascade
-  testbench was not run on M29. M33, M42 and M44 are caught by bound
-  checkers rather than by a port comparison. The two latency controller rows
-  M56 and M57 are planted for the proof and have no top-level figure.
+  `dv/mutants/top.sh`. No top-level case catches the waived M13 and M48, nor
+  M29, which its unit testbench kills. M29 sets bits 45:32 of the load word of
+  every 32-bit model item, which the check bits and codeword do not cover.
+  `model_narrow_readback` reads zeros in `MODEL_RDATA_HI` 13:0 for 41 such
+  items of every kind, and all standalone cases pass with the fault, so a
+  unit that stored those bits and dropped them on return cannot be told apart
+  at a port. M33, M42 and M44 are caught by bound checkers rather than by a
+  port comparison. The proof rows M56 and M57 have no top-level figure.
+- `make -n mutants` is not a dry run. The mutant runner is a recursive make
+  line, so it copies the tree once per row under `build/mutants` even with
+  `-n`.
