@@ -48,7 +48,10 @@ no trigger bits, leaves at `T0 + L` like the decision word.
 
 - There is one clock, `clk_i`, and one clock domain. Every input is sampled
   on the rising edge, every output comes from a flop, and resets are
-  synchronous (`rst_ni`, active low).
+  synchronous (`rst_ni`, active low). The block has no reset synchronizer, so
+  `rst_ni` must come from one in the `clk_i` domain. The testbenches hold it
+  low for 10 cycles at the start of a case and for 11 to 32 cycles in a
+  reset under traffic, and shorter resets have not been run.
 - The RTL instantiates two RAM macros of the ASAP7 platform,
   `fakeram7_128x64` and `fakeram_256x64`, through `ashl_ram_sp`. Their
   simulation models are in `dv/macros`, which lint and simulation add after
@@ -198,6 +201,19 @@ counts one.
 | `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures (outside CI) |
 | `make gate` | unit netlists of `make synth-units` from reset with X in Icarus, the tree unit testbench with six engine netlists, the `smoke` case with netlists in the top-level testbench, and `casc_saturation` with the cascade score accumulator netlist in both chips (outside CI) |
 
+The targets outside CI need more of the machine. These are the times and
+memory we have seen on an 8-core machine with 24 GB, usually shared with
+other runs.
+
+| target | needs | time and memory |
+|---|---|---|
+| `make soak` | both testbenches (built if missing) | 9 min 19 s for 200 seeds at `JOBS=8` (67 CPU-min) |
+| `make synth-units` | `FLOW_HOME` | about 4 hours of yosys in all, 0.6 to 60 minutes a unit, the broadcast the largest at 3.5 GB |
+| `make synth` | the netlists and timing models of `make synth-units` | not measured on the current RTL |
+| `make pnr` | `FLOW_HOME`; one piece at a time, nothing else large beside it | 45 minutes to 4 hours a piece; the tree engine 3 h 27 min and 23.6 GB |
+| `make gate` | Icarus Verilog and the netlists of `make synth-units` | reset checks of a few minutes each (the feature former 37), testbench builds with netlists of 10 to 25 minutes and 2 to 6.5 GB |
+| `make mutant-equiv` | eqy | up to 30 minutes a row, where `dv/mutants/equiv.sh` stops a proof |
+
 ## Measured results
 
 | figure | target | measured | measured by |
@@ -210,18 +226,18 @@ counts one.
 | order-4 logistic error over \|x\| < 8 | within 2^-10 | 1.53e-4 (0.156 of 2^-10), constant outside the range | `make test` (`unit-xform`, model self-test) |
 | scores and trigger bits | bit-exact with the model | bit-exact in every passing case; 528-tree pair sums bit-exact | `make test` (`casc_pair_random`, `casc_pair_trained`) |
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case and of both chips of every cascade case | `make test` |
-| RTL line and branch coverage | at least 90% each | 99.4% of lines (2300 of 2314), 97.9% of branches (703 of 718), merged over the 11 unit benches and 77 top-level cases | `make coverage` |
+| RTL line and branch coverage | at least 90% each | 99.4% of lines (2300 of 2314), 97.9% of branches (703 of 718), merged over the 11 unit benches and 85 top-level cases | `make coverage` |
 | functional cover points | every bin hit or listed | 378 of 383 bins hit, the 5 `MISSING` bins listed as misses with their reason | `make coverage` |
-| formal proofs | every proof decided | 12 proofs pass: 10 full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer, and the latency controller by k-induction at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs), and the latency controller's 24-step bounded check and cover task at that size, in 56 s in the six-core CI pass and 50 s in the two-core pass | `make formal` |
-| random soak | every seed passes | 70 of the 200 seeds (64 standalone, 6 cascade, among them the six of `make soak-ci`), 12,546 crossings, 20 redraws: all 70 passed. The run was stopped after 62 min on the heavily loaded shared machine (standalone seeds at `JOBS=3`, cascade seeds at `JOBS=2`), with five seeds cut in simulation and the rest not run. Commit 34cb953. An earlier run of all 200 seeds, before the spy buffer, rate counter, menu commit and identification changes, drew 198 and passed all 198 (33,120 crossings) | `make soak` (its `dv/tb/run_soak.sh`, standalone and cascade seeds as two runs) |
-| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, all passed, run all six at once (`JOBS=6`) in the six-core CI pass on commit 5adcaca, the longest seed taking 21 s from generation to result; on two cores the seeds took 6 to 16 s each, two at a time | `make soak-ci` (in `make test`) |
+| formal proofs | every proof decided | 12 proofs pass: 10 full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer, and the latency controller by k-induction at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs), and the latency controller's 24-step bounded check and cover task at that size, in 65 s in the 8-core CI pass | `make formal` |
+| random soak | every seed passes | all 200 seeds (150 standalone, 50 cascade), 35,001 crossings, 39 redraws, all passed, in 9 min 19 s at `JOBS=8` with nothing else running, on commit a833d24 (the RTL that ships), the longest seed 88 s (seed 91, cascade) | `make soak` |
+| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed, run all six at once (`JOBS=8`) in the 8-core CI pass on commit a833d24, in 24 s from the first generation to the last result (the longest seed, 39 on the cascade testbench) | `make soak-ci` (in `make test`) |
 | control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 15 unit netlists, the tree engine, the feature former and the cascade builds of the score accumulator, model store, register block and monitor among them; the broadcast netlist (351,952 cells) prepared but not run | `make gate` |
 | `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, with the score accumulator netlist, and with the decision unit, latency controller, model store and register block netlists together; the broadcast build stopped at 6.5 GB in Verilator while a layout routed; the other units not run | `make gate` |
 | tree unit testbench with the engine netlist | every check passes | pass with six engine netlists in the array, 858 checks passed and 0 failed; builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` |
 | cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats; `casc_pair_random` also passes on the same build | `make gate` |
 | mutants | every one killed, at most two waived | 52 rows (27 control, 25 data), among them the two rows planted for the latency controller proof: 47 killed, 3 proved equivalent (`make mutant-equiv`), 2 waived | `make mutants` |
 | mutants, top-level column | measured outside CI | all 50 drawn rows measured (M36 again after the spy buffer fix): 44 killed by a top-level case, none catches the waived M13 and M48 or M29; 3 rows equivalent; the proof rows M56 and M57 not run at the top level | `dv/mutants/top.sh` |
-| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | held to 6 cores on a clean clone with an empty HOME, beside a 2-core pass: 33.9 min (`make lint` and `make elab` 3.9, `make test` 14.7, `make coverage` 0.03, `make formal` 0.9, `make mutants` 14.2; 159 CPU-min). Held to 2 cores: 56 min through lint, elab, test, coverage and formal, mutants not finished, about 96 min expected. The earlier 8-core figure on a quiet machine, before eight of the cases and the latency controller proof were added, was 23.8 min | `.ci/run` (see known issues) |
+| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 30.6 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit a833d24 (`make lint` and `make elab` 3.6, `make test` 14.6, `make coverage` 0.05, `make formal` 1.1, `make mutants` 11.3; 188 CPU-min). Held to 2 cores: not measured on this commit, about 100 minutes expected (see known issues) | `.ci/run` |
 
 Worst setup slack of every unit alone after synthesis, at the slow corner
 (WC) and 2273 ps, without wires and with every port given a fifth of the
@@ -247,7 +263,7 @@ These are not sign-off figures.
 | `ashl_bdt_cascade_top`, stitched, earlier feature former | 2,391,601 | +588.2 between units | `make synth TOP=ashl_bdt_cascade_top` |
 
 Layout goes piece by piece (`make pnr`, outside CI), because the whole
-block does not fit one run on the machine we share. Units under about
+block does not fit one run on a machine with 24 GB. Units under about
 40,000 cells go whole, the tree engine goes whole as the hard block it will
 be at the top, and the receiver, sorter, feature former, broadcast and
 transform go as one slice of their repeated part (one lane with the
@@ -294,34 +310,19 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   Horner multiply, which moved the transform's worst path from +426.3 ps to
   +626.0 ps (`make synth-units`). The stitched timing of the RTL that ships,
   with its hold check, has not been run. These are timing figures only.
-- The CI time on 8 cores was not measured on the current commit. Two
-  `.ci/run` passes ran side by side on clean clones with an empty HOME, one
-  held to cores 0 and 1 (`JOBS` 2) on commit 3a5e2f2 and one held to the
-  other six cores on commit 5adcaca, which adds `casc_flagged_xform`,
-  `model_narrow_readback` and documents. The six-core pass passed in 33.9
-  minutes: `make lint` and `make elab` 3.9 (7.1 CPU-min), `make test` 14.7
-  (79.8 CPU-min), `make coverage` 0.03, `make formal` 0.9, `make mutants`
-  14.2 (70.0 CPU-min, 47 killed, 5 waived or equivalent). The two-core pass
-  took 5.2 minutes for lint and elab, 49.6 for `make test` (86.6 CPU-min),
-  0.04 for coverage and 0.8 for formal, all passing, and was in
-  `make mutants` when the time we had ran out. From the 70 CPU-min of the
-  mutants on six cores and the 36.2 minutes that 63 CPU-min took on two
-  cores before, we expect about 40 minutes for that stage, so about 96
-  minutes in all, inside the 120-minute limit of a 2-core machine but not
-  far inside it. That figure is an estimate, not a measurement. An earlier
-  two-core pass beside the tree engine layout was stopped when the detailed
-  router reached 20 GB.
+- The CI time held to 2 cores has not been measured on the current commit.
+  An earlier pass held to cores 0 and 1 (`JOBS` 2), on commit 3a5e2f2, took
+  5.2 minutes for lint and elab, 49.6 for `make test` (86.6 CPU-min), 0.04 for
+  coverage and 0.8 for formal, all passing, and was stopped in `make mutants`.
+  The 8-core pass of the current commit used 188 CPU-min in all, 100 of them
+  in `make test` and 79 in `make mutants`, after eight new cases and the lint
+  of the synthesis shells were added. From those figures we expect about 100
+  minutes on 2 cores, inside the 120-minute limit but not well inside it, and
+  that figure is an estimate, not a measurement.
 - Verilator 5.052 never counts the `if` arm of an `if` whose body is a
   `return`, even when the arm runs. The unhit branches in `is_valid_item` of
   `ashl_model` and `count_next` of `ashl_regs` are of this kind and stay in
   the branch figure.
-- `make soak` has not run all 200 seeds on the current RTL and generator.
-  The last run, on commit 34cb953, was stopped after 70 seeds on a loaded
-  machine, all passing. Since then the soak also draws menu accesses and
-  resets around a commit, double-bit errors on any field, and cascade
-  transforms that raise `XFORM` on flagged crossings, and those draws ran
-  only in the seeds named in Reference model and top-level test cases,
-  Random soak.
 - The generators still refuse a few stimuli whose outcome the specification
   leaves open, so neither the cases nor the soak place them: a partner word
   whose beats begin before the sequencer locks and complete after it, a
