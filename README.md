@@ -254,8 +254,8 @@ These are not sign-off figures.
 | score accumulator, standalone | 13,084 | +1107.2 | `make synth-units` |
 | score accumulator, cascade | 19,714 | +1022.6 | `make synth-units` |
 | transform | 171,747 | +626.0 | `make synth-units` |
-| decision unit | 6,452 | +1130.2 | `make synth-units` |
-| latency controller | 18,641 | +1253.3 | `make synth-units` |
+| decision unit | 6,452 | +1130.2 (predates the shell fix in the known issues) | `make synth-units` |
+| latency controller | 18,641 | +1253.3 (predates the shell fix in the known issues) | `make synth-units` |
 | model store, standalone / cascade | 2,053 / 2,110 | +1052.5 / +1025.1 | `make synth-units` |
 | register block, standalone / cascade | 11,332 / 9,872 | +1361.8 / +1446.9 (the standalone figure predates the identification registers, and both predate the shell fix in the known issues) | `make synth-units` |
 | monitor, standalone / cascade | 33,252 / 27,648 | +792.7 / +991.5 (the standalone figure predates the spy buffer fix) | `make synth-units` |
@@ -277,11 +277,11 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
 | piece | cells | WC setup slack (ps) | BC hold slack (ps) | router violations | unrouted nets | measured by |
 |---|---|---|---|---|---|---|
 | model store, whole | 2,067 | +750.7 | +49.6 | 0 | 0 of 3,125 | `make pnr` |
-| decision unit, whole | 6,352 | +707.7 | +3.3 | 0 | 0 of 7,442 | `make pnr` |
+| decision unit, whole, before the shell fix | 6,352 | +707.7 | +3.3 | 0 | 0 of 7,442 | `make pnr` |
 | receiver slice (sequencer and one lane) | 4,860 | +852.2 | +17.3 | 0 | 0 of 4,977 | `make pnr` |
 | register block, whole, before the identification registers | 11,244 | +984.4 | +10.6 | 0 | 0 of 11,747 | `make pnr` |
 | score accumulator, standalone, whole | 12,842 | +787.0 | +20.0 | 0 | 0 of 16,997 | `make pnr` |
-| latency controller, whole | 18,205 | +425.4 | +23.8 | 0 | 0 of 17,326 | `make pnr` |
+| latency controller, whole, before the shell fix | 18,205 | +425.4 | +23.8 | 0 | 0 of 17,326 | `make pnr` |
 | score accumulator, cascade, with the cascade score path | 19,599 | +678.5 | +13.9 | 0 | 0 of 23,564 | `make pnr` |
 | tree engine, whole, with its 12 macros (the hard block placed 24 times) | 53,530 | +424.6 | +17.6 | 0 | 0 of 54,506 | `make pnr` |
 
