@@ -995,8 +995,9 @@ beside it.
 The fourth run took 3 hours 27 minutes. Detailed routing is the step that
 takes the memory. Its peak of 23.6 GB (the resident size that
 ``/usr/bin/time`` gave for the router) left about 1 GB free on the 24 GB
-machine, so only unit testbenches and lint can run beside it, and larger
-jobs beside it were stopped by hand when free memory fell below 1.2 GB. The
+machine, so only unit testbenches can run beside it, and larger
+jobs beside it were stopped by a watch script (not part of the
+repository) whenever free memory fell below 1.2 GB. The
 router's first 10 minutes ran on about two of the eight cores, because the
 kernel's automatic session groups gave every interactive session an equal
 share regardless of ``nice``. Once those groups were switched off
