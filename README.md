@@ -46,31 +46,146 @@ no trigger bits, leaves at `T0 + L` like the decision word.
 
 ## Integration
 
-- There is one clock, `clk_i`, and one clock domain. Every input is sampled
-  on the rising edge, every output comes from a flop, and resets are
-  synchronous (`rst_ni`, active low). The block has no reset synchronizer, so
-  `rst_ni` must come from one in the `clk_i` domain. The testbenches hold it
-  low for 10 cycles at the start of a case and for 11 to 32 cycles in a
-  reset under traffic, and shorter resets have not been run.
-- The RTL instantiates two RAM macros of the ASAP7 platform,
-  `fakeram7_128x64` and `fakeram_256x64`, through `ashl_ram_sp`. Their
-  simulation models are in `dv/macros`, which lint and simulation add after
-  a top's file list, and `syn/config.mk` adds their LEF and Liberty files to
-  the flow. The cascade list includes the standalone one, so a tool must be
-  given the top's name.
-- The model banks are not reset. After a hardware reset `CTRL.SOFT_RESET`
-  is 1 and the datapath waits. Software writes `RX_OFFSET` and `LATENCY`
-  (and `CASCADE_CFG` in the cascade top), loads a model into the shadow
-  bank, makes it active with `SWAP_CTRL.NOW`, writes and commits the trigger
-  menu (standalone top), and then clears `SOFT_RESET`. The sequencer locks
-  at the next marker, and crossings are flagged `LOCK` until every enabled
-  lane has sent `LOCK_CFG.GOOD` good frames. The top-level testbench sets
-  the block up in this order.
-- `L` runs from the intrinsic latency `L_MIN` to 176 and is written only in
-  soft reset. `L_MIN` is 76 in the standalone top and `78 + W` in the
-  cascade top, and the `LMIN` register reads it back. At `L` of 80 or less
-  every frame's last word is within 88 cycles of its decision.
-- Software uses the C register header `sw/ashl_bdt_regs.h`.
+### Ports
+
+Both tops have flat ports. The table sums them up, and the full port tables
+with their reset values are in the Ashland-BDT interface specification,
+Clock, reset and ports.
+
+| port | dir | width | use |
+|---|---|---|---|
+| `clk_i` | in | 1 | core clock, 440 MHz |
+| `rst_ni` | in | 1 | hardware reset, synchronous, active low |
+| `link_data_i` | in | 16 x 64 | link words, lane `n` in bits `64n+63:64n` |
+| `link_valid_i`, `link_sof_i` | in | 16 each | word valid and frame start, one bit per lane |
+| `marker_i`, `marker_xid_i` | in | 1, 12 | crossing marker strobe and its crossing ID |
+| `veto_i` | in | 4 | external vetoes (standalone top only) |
+| `dec_valid_o`, `dec_word_o` | out | 1, 32 | one decision word per crossing at `T0 + L` (the result word in the cascade top) |
+| `mon_valid_o`, `mon_sop_o`, `mon_data_o` | out | 1, 1, 64 | three score monitoring beats per crossing from `T0 + L` |
+| `s_axi_*` | | | AXI4-Lite slave, 16-bit address, 32-bit data, protection bits ignored |
+| `irq_o` | out | 1 | level interrupt, active high |
+| `casc_in_valid_i`, `casc_in_data_i` | in | 1, 64 | partner partial-score beats (cascade top only) |
+| `casc_out_valid_o`, `casc_out_data_o` | out | 1, 64 | own partial-score beats at `T0 + 37` to `T0 + 39` (cascade top only) |
+
+### Clock, reset and macros
+
+There is one clock, `clk_i`, and one clock domain. Every input is sampled on
+the rising edge, every output comes from a flop, and resets are synchronous.
+The block has no reset synchronizer, so `rst_ni` must come from one in the
+`clk_i` domain. The testbenches hold it low for 10 cycles at the start of a
+case and for 11 to 32 cycles in a reset under traffic, and shorter resets
+have not been run.
+
+The RTL instantiates two RAM macros of the ASAP7 platform,
+`fakeram7_128x64` and `fakeram_256x64`, through `ashl_ram_sp`. Their
+simulation models are in `dv/macros`, which lint and simulation add after a
+top's file list, and `syn/config.mk` adds their LEF and Liberty files to the
+flow. The cascade list includes the standalone one, so a tool must be given
+the top's name.
+
+### Crossing marker and frame timing
+
+The crossing clock arrives on `marker_i`, a one-cycle strobe every 11 cycles
+with the crossing's ID on `marker_xid_i`. The sequencer locks to the first
+marker after a reset and then runs free, checking each later marker. A
+missing, mistimed or wrong-ID marker flags its crossing `MARKER` and never
+moves the schedule. Only a reset or `CTRL.RELOCK` moves the phase.
+
+The receive offset `R` (`RX_OFFSET`, 8 to 63) places the frames against the
+marker. For a marker in cycle `M`, word 0 of every enabled lane must arrive
+in cycles `M + R - 8` to `M + R`, so `R` is set to the delay of the latest
+lane and lanes up to 8 cycles earlier are absorbed. For example, links whose
+word 0 arrives 3 to 9 cycles after the marker work with `R` from 9 to 11.
+The crossing's reference cycle is `T0 = M + R + 10`, the last cycle in which
+its frames can end, and its decision leaves in cycle `T0 + L`.
+
+`L` (`LATENCY`) runs from the intrinsic latency `L_MIN` to 176. `L_MIN` is 76
+in the standalone top and `78 + W` in the cascade top, and the `LMIN`
+register reads it back. At `L` of 80 or less every frame's last word is
+within 88 cycles of its decision.
+
+### Bring-up
+
+A hardware reset leaves `CTRL.SOFT_RESET` at 1, so the datapath waits, and
+the model banks are not reset. We bring the standalone top up with the
+steps below, and the top-level testbench makes the same writes in the same
+order.
+
+1. Read `ID` (`0x4153_4244`), `VERSION` (`0x0000_0100`, release 1.0),
+   `CONFIG` (`0x1040_8B18`, or `0x1040_9B18` in the cascade top) and `LMIN`.
+2. Write `RX_OFFSET`, `LATENCY`, `LOCK_CFG`, `LANE_ENABLE`,
+   `DEFAULT_DECISION` and `IRQ_ENABLE`. `RX_OFFSET` and `LATENCY` are taken
+   only in soft reset.
+3. Load the model into the shadow bank, as described below. After a hardware
+   reset bank 0 is active, so the load goes to bank 1.
+4. Write `0x8000_0000` (`NOW`) to `SWAP_CTRL`, which makes bank 1 active.
+5. Write `TRIG_CTRL`, `TRIG_THRESH` and `TRIG_PRESCALE` of every trigger bit
+   in use, then 1 to `MENU_COMMIT`. The commit stays pending until the first
+   crossing takes it.
+6. Write 0 to `CTRL`. The sequencer locks at the next marker, `STATUS` bit 0
+   reads 1 and `SEQ_LOCKED` is raised.
+
+The cascade top has no menu and no `DEFAULT_DECISION`, so it skips step 5
+and that register. It writes `CASCADE_CFG` with the wait at 0, then
+`LATENCY`, then `CASCADE_CFG` with the wait `W`, because a `LATENCY` below
+`78 + W` is refused and so is a wait that would put `LMIN` above `LATENCY`.
+
+The first decision leaves at `T0 + L` of the crossing whose marker locked the
+sequencer. Every lane starts unlocked, so the first crossings get the default
+decision with the `LOCK` flag until every enabled lane has sent
+`LOCK_CFG.GOOD` good frames in a row. With the reset value of 4 and clean
+links, the fourth crossing is the first one scored by the model (the `smoke`
+case shows this), and `LANE_LOCKED` then reads `0xFFFF`.
+
+### Loading and swapping a model
+
+Loads reach only the shadow bank, through an indirect window. Software
+writes the item address to `MODEL_ADDR`, the upper 14 bits of a 46-bit node
+pair to `MODEL_WDATA_HI`, and then the lower 32 bits to `MODEL_DATA`. The
+block adds the SECDED code, stores the item and increments `MODEL_ADDR`, so a
+run of consecutive items needs one address write. The write response comes
+only after the item is stored. The items and their addresses are listed in
+the specification (Model store) and in the register header.
+
+While the block runs, a new model is loaded into the shadow bank and swapped
+in at a crossing boundary. Software writes `SWAP_CTRL` with `ARM` (bit 30)
+and a crossing ID 4 to 2047 crossings ahead of the current one in bits 11:0.
+That crossing and every later one use the new bank, and no crossing mixes
+banks. The old bank then drains for 13 slots (15 in the cascade top), after
+which `SWAP_STATUS.DRAINING` clears and `SWAP_DONE` is raised. A
+`MODEL_DATA` write while a swap is armed or draining is refused, disarms the
+swap and sets `ERR_STICKY.SHADOW_WRITE`, so a partly loaded bank never goes
+live. Bit 9 of the decision word gives the bank that scored the crossing, and
+the first monitoring beat carries that bank's `GENERATION` item.
+`GEN_ACTIVE` reads the `GENERATION` item of the active bank.
+
+### Interrupt
+
+`irq_o` is high while any bit of `IRQ_STATUS & IRQ_ENABLE` is set, and reset
+leaves `IRQ_ENABLE` at 0. Each source sets its status bit, which stays set
+until software writes 1 to it. The counters (`LANE_ERR`, `MARKER_ERRORS`,
+`SBE_COUNT`, `DBE_COUNT` and the others) and the flags in each decision word
+tell which crossing and lane an error hit.
+
+| bit | source | raised when |
+|---|---|---|
+| 0 | `LINK_ERROR` | a crossing is flagged `LINK` (a lane check failed) |
+| 1 | `LOCK_LOST` | a locked lane became unlocked |
+| 2 | `MARKER_ERROR` | a marker was missing, mistimed or had another ID |
+| 3 | `MODEL_SBE` | a crossing used a model word with a corrected error |
+| 4 | `MODEL_DBE` | a crossing used a model word with an uncorrectable error |
+| 5 | `SWAP_DONE` | the drain after a swap ended |
+| 6 | `MISSING` | a crossing was released without its decision |
+| 7 | `CASCADE_ERROR` | a crossing was flagged `CASCADE` (cascade top) |
+| 8 | `REFUSED` | an AXI access was answered SLVERR |
+| 9 | `XFORM` | a transform division had an operand out of range |
+| 10 | `SEQ_LOCKED` | the sequencer locked to a marker |
+| 11 | `RATE_DONE` | a rate counter interval ended (standalone top) |
+| 12 | `SPY_FROZEN` | the spy buffer froze |
+| 13 | `PB_DONE` | playback ended |
+
+Software uses the C register header `sw/ashl_bdt_regs.h`, which names every
+register, field and model item address.
 
 ## Features
 
@@ -137,25 +252,25 @@ The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`,
 SymbiYosys with Yices 2.7, Python 3.11 with NumPy and SciPy, GNU make, g++
 and ccache. The targets outside CI also need the OpenROAD flow scripts with
 the ASAP7 platform (`FLOW_HOME`), eqy (`make mutant-equiv`) and Icarus
-Verilog 13 (`make gate`). `.ci/run` installs NumPy and SciPy with pip, and
-ccache with apt-get when it is missing, so it needs the package registries
-and, for apt-get, root.
+Verilog 13 (`make gate`).
 
-The test command is
+CI calls `.ci/run`, which installs NumPy and SciPy with pip, and ccache with
+apt-get when it is missing, so it needs the package registries and, for
+apt-get, root. It then runs the test command:
 
 ```
 make ci
 ```
 
-It runs `make lint` and `make elab` side by side, then `make test`,
+`make ci` runs `make lint` and `make elab` side by side, then `make test`,
 `make coverage`, `make formal` and `make mutants`, and prints the time of
-each stage. `.ci/run` installs NumPy, SciPy and ccache and then calls it.
+each stage.
 
 The simulation builds write their C++ with Verilator and compile it in a
 sub-make through ccache, so every build shares the job limit of the calling
-make and one cache in `build/ccache`. `JOBS` (the number of cores by default)
-also sets how many cases run at once. Give the test targets `-j`, or they
-compile one file at a time:
+make and one cache in `build/ccache` (or `CCACHE_DIR` when it is set).
+`JOBS` (the number of cores by default) also sets how many cases run at once.
+Give the test targets `-j`, or they compile one file at a time:
 
 ```
 make -j8 test
@@ -209,35 +324,36 @@ other runs.
 |---|---|---|
 | `make soak` | both testbenches (built if missing) | 9 min 19 s for 200 seeds at `JOBS=8` (67 CPU-min) |
 | `make synth-units` | `FLOW_HOME` | about 4 hours of yosys in all, 0.6 to 60 minutes a unit, the broadcast the largest at 3.5 GB |
-| `make synth` | the netlists and timing models of `make synth-units` | not measured on the current RTL |
-| `make pnr` | `FLOW_HOME`; one piece at a time, nothing else large beside it | 45 minutes to 4 hours a piece; the tree engine 3 h 27 min and 23.6 GB |
-| `make gate` | Icarus Verilog and the netlists of `make synth-units` | reset checks of a few minutes each (the feature former 37), testbench builds with netlists of 10 to 25 minutes and 2 to 6.5 GB |
+| `make synth` | `FLOW_HOME`, and the unit netlists and timing models of `make synth-units`, which it makes first where they are missing or older than the RTL | the stitch itself not timed on the current RTL, and up to the 4 hours of `make synth-units` from a clean clone |
+| `make pnr` | `FLOW_HOME`, and one piece at a time with nothing else large beside it | 45 minutes to 4 hours a piece, the tree engine 3 h 27 min and 23.6 GB |
+| `make gate` | Icarus Verilog, `FLOW_HOME` and the netlists of `make synth-units` | reset checks of a few minutes each (the feature former 37), testbench builds with netlists of 10 to 25 minutes and 2 to 6.5 GB |
 | `make mutant-equiv` | eqy | up to 30 minutes a row, where `dv/mutants/equiv.sh` stops a proof |
+| `dv/mutants/top.sh` | its own unmutated builds of both testbenches, made first | about 8 (standalone) and 17 minutes (cascade) for those builds with an empty compiler cache at `JOBS=2`, then 1 to 2.5 minutes a row, and 3.5 for a row that recompiles every file |
 
 ## Measured results
 
-| figure | target | measured | measured by |
-|---|---|---|---|
-| intrinsic latency `L_MIN`, standalone | at most 80 | 76 | `make test` (`skew_max`, decisions at exactly `T0 + 76`) |
-| intrinsic latency `L_MIN`, cascade | at most 80 | `78 + W`: 78 at W = 0, 80 at W = 2 | `make test` (`casc_latency_w0`, `casc_latency_w2`) |
-| decision time | `T0 + L` for every crossing | exact for every crossing of every case, at L from 76 to 176 (standalone) and from 78 to 150 (cascade) | `make test` |
-| last word of any lane to decision | at most 88 | 84 at L = 76, 88 at L = 80 (standalone); 86 at L = 78, 88 at L = 80 (cascade) | `make test` (`skew_max`, `long_run`, `casc_latency_w0`, `casc_latency_w2`) |
-| throughput | one decision per crossing | 1.000, 2990 of 2990 crossings in `long_run`; 1.000, 581 of 581 results in `casc_latency_long` | `make test` |
-| order-4 logistic error over \|x\| < 8 | within 2^-10 | 1.53e-4 (0.156 of 2^-10), constant outside the range | `make test` (`unit-xform`, model self-test) |
-| scores and trigger bits | bit-exact with the model | bit-exact in every passing case; 528-tree pair sums bit-exact | `make test` (`casc_pair_random`, `casc_pair_trained`) |
-| `irq_o` | as the model predicts | exact in every cycle of every standalone case and of both chips of every cascade case | `make test` |
-| RTL line and branch coverage | at least 90% each | 99.4% of lines (2300 of 2314), 97.9% of branches (703 of 718), merged over the 11 unit benches and 85 top-level cases | `make coverage` |
-| functional cover points | every bin hit or listed | 378 of 383 bins hit, the 5 `MISSING` bins listed as misses with their reason | `make coverage` |
-| formal proofs | every proof decided | 12 proofs pass: 10 full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer, and the latency controller by k-induction at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs), and the latency controller's 24-step bounded check and cover task at that size, in 65 s in the 8-core CI pass | `make formal` |
-| random soak | every seed passes | all 200 seeds (150 standalone, 50 cascade), 35,001 crossings, 39 redraws, all passed, in 9 min 19 s at `JOBS=8` with nothing else running, on commit a833d24 (the RTL that ships), the longest seed 88 s (seed 91, cascade) | `make soak` |
-| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed, run all six at once (`JOBS=8`) in the 8-core CI pass on commit a833d24, in 24 s from the first generation to the last result (the longest seed, 39 on the cascade testbench) | `make soak-ci` (in `make test`) |
-| control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 15 unit netlists, the tree engine, the feature former and the cascade builds of the score accumulator, model store, register block and monitor among them; the broadcast netlist (351,952 cells) prepared but not run | `make gate` |
-| `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, with the score accumulator netlist, and with the decision unit, latency controller, model store and register block netlists together; the broadcast build stopped at 6.5 GB in Verilator while a layout routed; the other units not run | `make gate` |
-| tree unit testbench with the engine netlist | every check passes | pass with six engine netlists in the array, 858 checks passed and 0 failed; builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` |
-| cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats; `casc_pair_random` also passes on the same build | `make gate` |
-| mutants | every one killed, at most two waived | 52 rows (27 control, 25 data), among them the two rows planted for the latency controller proof: 47 killed, 3 proved equivalent (`make mutant-equiv`), 2 waived | `make mutants` |
-| mutants, top-level column | measured outside CI | all 50 drawn rows measured (M36 again after the spy buffer fix): 44 killed by a top-level case, none catches the waived M13 and M48 or M29; 3 rows equivalent; the proof rows M56 and M57 not run at the top level | `dv/mutants/top.sh` |
-| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 30.6 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit a833d24 (`make lint` and `make elab` 3.6, `make test` 14.6, `make coverage` 0.05, `make formal` 1.1, `make mutants` 11.3; 188 CPU-min). Held to 2 cores: not measured on this commit, about 100 minutes expected (see known issues) | `.ci/run` |
+| figure | target | measured | measured by | result |
+|---|---|---|---|---|
+| intrinsic latency `L_MIN`, standalone | at most 80 | 76 | `make test` (`skew_max`, decisions at exactly `T0 + 76`) | met |
+| intrinsic latency `L_MIN`, cascade | at most 80 | `78 + W`: 78 at W = 0, 80 at W = 2 | `make test` (`casc_latency_w0`, `casc_latency_w2`) | met for W of 2 or less, above 80 for a larger W |
+| decision time | `T0 + L` for every crossing | exact for every crossing of every case, at L from 76 to 176 (standalone) and from 78 to 150 (cascade) | `make test` | met |
+| last word of any lane to decision | at most 88 | 84 at L = 76, 88 at L = 80 (standalone); 86 at L = 78, 88 at L = 80 (cascade) | `make test` (`skew_max`, `long_run`, `casc_latency_w0`, `casc_latency_w2`) | met |
+| throughput | one decision per crossing | 1.000, 2990 of 2990 crossings in `long_run`; 1.000, 581 of 581 results in `casc_latency_long` | `make test` | met |
+| order-4 logistic error over \|x\| < 8 | within 2^-10 | 1.53e-4 (0.156 of 2^-10), constant outside the range | `make test` (`unit-xform`, model self-test) | met |
+| scores and trigger bits | bit-exact with the model | bit-exact in every passing case; 528-tree pair sums bit-exact | `make test` (`casc_pair_random`, `casc_pair_trained`) | met |
+| `irq_o` | as the model predicts | exact in every cycle of every standalone case and of both chips of every cascade case | `make test` | met |
+| RTL line and branch coverage | at least 90% each | 99.4% of lines (2300 of 2314), 97.9% of branches (703 of 718), merged over the 11 unit benches and 85 top-level cases | `make coverage` | met |
+| functional cover points | every bin hit or listed | 378 of 383 bins hit, the 5 `MISSING` bins listed as misses with their reason | `make coverage` | met |
+| formal proofs | every proof decided | 12 proofs pass: 10 full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer, and the latency controller by k-induction at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs), and the latency controller's 24-step bounded check and cover task at that size, in 65 s in the 8-core CI pass | `make formal` | met, the latency controller at reduced size only |
+| random soak | every seed passes | all 200 seeds (150 standalone, 50 cascade), 35,001 crossings, 39 redraws, all passed, in 9 min 19 s at `JOBS=8` with nothing else running, on commit a833d24 (the RTL that ships), the longest seed 88 s (seed 91, cascade) | `make soak` | met |
+| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed, run all six at once (`JOBS=8`) in the 8-core CI pass on commit a833d24, in 24 s from the first generation to the last result (the longest seed, 39 on the cascade testbench) | `make soak-ci` (in `make test`) | met |
+| control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 15 unit netlists, the tree engine, the feature former and the cascade builds of the score accumulator, model store, register block and monitor among them; the broadcast netlist (351,952 cells) prepared but not run | `make gate` | not run in full |
+| `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, with the score accumulator netlist, and with the decision unit, latency controller, model store and register block netlists together; the broadcast build stopped at 6.5 GB in Verilator while a layout routed; the other units not run | `make gate` | not run in full |
+| tree unit testbench with the engine netlist | every check passes | pass with six engine netlists in the array, 858 checks passed and 0 failed; builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` | not run in full (6 of 24 engines) |
+| cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats; `casc_pair_random` also passes on the same build | `make gate` | met |
+| mutants | every one killed, at most two waived | 52 rows (27 control, 25 data), among them the two rows planted for the latency controller proof: 47 killed, 3 proved equivalent (`make mutant-equiv`), 2 waived | `make mutants` | met |
+| mutants, top-level column | measured outside CI | all 50 drawn rows measured (M36 again after the spy buffer fix): 44 killed by a top-level case, none catches the waived M13 and M48 or M29; 3 rows equivalent; the proof rows M56 and M57 not run at the top level | `dv/mutants/top.sh` | not run in full (M56, M57) |
+| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 30.6 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit a833d24 (`make lint` and `make elab` 3.6, `make test` 14.6, `make coverage` 0.05, `make formal` 1.1, `make mutants` 11.3; 188 CPU-min). Held to 2 cores: not measured on this commit, about 100 minutes expected (see known issues) | `.ci/run` | met on 8 cores, not measured on 2 |
 
 Worst setup slack of every unit alone after synthesis, at the slow corner
 (WC) and 2273 ps, without wires and with every port given a fifth of the
