@@ -235,6 +235,20 @@ stood, and the specification now carries the fix.
      - Each is specified (zero, refused, refused).
      - ``spy_capture_l176``, ``spy_hard_reset``, ``pb_refusals``
 
+Later cases
+-----------
+
+The cases below came up after the RTL was written, one in the register block
+and one in the test generators.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 8 32 24
+
+   * - failing case
+     - severity
+     - fix
+     - tests
    * - A ``CTRL`` write of 2 in soft reset, clearing ``SOFT_RESET`` and
        setting ``RELOCK``, held the datapath in reset one more cycle, so a
        marker in ``A + 2`` did not lock, although ``RELOCK`` has no effect
