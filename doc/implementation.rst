@@ -246,7 +246,7 @@ from decoded fields.
 Latency, port timing and the error flags are unchanged. The words are
 decoded one cycle earlier than before, which gives the same result because
 the words of a crossing's bank cannot change while the crossing is in
-flight: loads reach only the shadow bank, and after a swap the old bank is
+flight. Loads reach only the shadow bank, and after a swap the old bank is
 locked until the drain ends. The bound checker asserts that every sorted
 crossing arrives in the cycle and with the bank that the look-ahead
 predicted.
@@ -626,7 +626,7 @@ maps to 5,571 cells in each top.
      - 2,391,601
 
 In that run both tops had a worst setup slack of +588.2 ps between units and no
-negative path. The worst path was the same in both: the bank bit of the
+negative path. The worst path was the same in both. The bank bit of the
 crossing context leaves the sorter's output register (``sorted.ctx[9]``,
 92.2 ps after the clock) and takes the feature former path of the table
 above. It is better than the unit figure because the sorter drives the port

@@ -595,8 +595,9 @@ can fire.
 Default decision
 ~~~~~~~~~~~~~~~~
 
-A crossing with any error flag gets the default decision: trigger bits and
-accept from ``DEFAULT_DECISION``, with its flags and its own crossing ID.
+A crossing with any error flag gets the default decision. Its trigger bits
+and accept are taken from ``DEFAULT_DECISION``, and the decision word carries
+the crossing's own flags and ID.
 
 Decision word
 ~~~~~~~~~~~~~
@@ -1872,9 +1873,9 @@ The wait shifts everything after the score accumulator, so the cascade's
 intrinsic latency is ``L_MIN = 78 + W``, which ``LMIN`` reports. With
 ``W`` at most 2 it stays within 80, the limit under which every frame's last
 word is within 88 cycles of its result word. ``LATENCY`` and ``CASCADE_CFG``
-are path-length registers: both can be written only in soft reset, a
-``LATENCY`` below ``78 + W`` is refused, and a ``CASCADE_CFG`` whose wait
-would make ``LMIN`` exceed ``LATENCY`` is refused.
+are path-length registers. Both can be written only in soft reset, a
+``LATENCY`` below ``78 + W`` is refused, and so is a ``CASCADE_CFG`` whose
+wait would make ``LMIN`` exceed ``LATENCY``.
 
 .. list-table::
    :header-rows: 1

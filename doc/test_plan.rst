@@ -11,7 +11,7 @@ situation was reached and checked. It does not add a check of its own.
 
 Both testbenches share one coverage class (``dv/tb/tb_cover.svh``) with a
 covergroup per feature below. Points seen at the ports are sampled by the port
-monitors: the trigger sink samples each decision or result word that arrives
+monitors. The trigger sink samples each decision or result word that arrives
 in its own cycle, the AXI host samples every SLVERR it receives and every
 reset it performs, and a watcher keeps the link, marker and host activity of
 every cycle for the reset points. Points that the ports do not show (the model
