@@ -39,10 +39,11 @@ design's list.
 | `ashl_bdt_top` | `rtl/ashl_bdt_top.f` | `rtl/ashl_bdt_sva.f` | the standalone block, with `veto_i`, the decision unit, the trigger menu and the rate counters |
 | `ashl_bdt_cascade_top` | `rtl/ashl_bdt_cascade_top.f` | `rtl/ashl_bdt_cascade_sva.f` | one chip of a pair that sums a 528-tree ensemble, with a 64-bit partial-score input and output, no `veto_i` and no decision unit |
 
-The cascade chips exchange their exact class sums at `T0 + 37`, and the chip
-that adds its partner's sums waits until `T0 + 39 + W`, where `W` is the
-programmed wait point. Its result word, with the decision word's layout and
-no trigger bits, leaves at `T0 + L` like the decision word.
+The cascade chips send each other their exact class sums in cycles
+`T0 + 37` to `T0 + 39`, and the chip that adds its partner's sums waits until
+`T0 + 39 + W`, where `W` is the programmed wait point. Its result word, with
+the decision word's layout and no trigger bits, leaves at `T0 + L` like the
+decision word.
 
 ## Integration
 
@@ -185,7 +186,8 @@ tell which crossing and lane an error hit.
 | 13 | `PB_DONE` | playback ended |
 
 Software uses the C register header `sw/ashl_bdt_regs.h`, which names every
-register, field and model item address.
+register and register field, every model item address and item field, and the
+fields of the decision word.
 
 ## Features
 
@@ -222,7 +224,7 @@ register, field and model item address.
 |---|---|---|
 | Ashland-BDT interface specification | [doc/interface.rst](doc/interface.rst) | ports, frames, timing, registers, resets, the cascade variant |
 | Implementation | [doc/implementation.rst](doc/implementation.rst) | synthesis, the layout plan and its pieces, constraints, gate-level checks |
-| Design review | [doc/design_review.rst](doc/design_review.rst) | the cases worked through the plan and the specification, their fixes and the tests that exercise them |
+| Design review | [doc/design_review.rst](doc/design_review.rst) | the cases worked through the plan, the specification and the RTL, their fixes and the tests that exercise them |
 | Ashland-BDT functional coverage plan | [doc/test_plan.rst](doc/test_plan.rst) | the covergroups of the top-level testbenches and the cases that hit them |
 | Reference model and top-level test cases | [dv/README.rst](dv/README.rst) | the reference model, the case files, the formal proofs, coverage, the soak and the mutants |
 
