@@ -453,9 +453,9 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   and the soak reports its redraws per seed.
 - A crossing uses a model word with an uncorrectable error as stored
   (Ashland-BDT interface specification, SECDED), and is flagged `MODEL`, so
-  the standalone top sends the default decision. In the cascade top the error
-  can show in the partial sums, in spy features and in the `XFORM` flag as
-  well, always with `MODEL` set. A leaf flag cleared by the error sends the
+  the standalone top sends the default decision. The stored data can still
+  show in the spy features and the `XFORM` flag of that crossing, and in the
+  cascade top in its partial sums as well, always with `MODEL` set. A leaf flag cleared by the error sends the
   traversal on to the pair below, which must be loaded for the scores to be
   defined. The generator loads that pair whenever a flip clears a flag
   (`model_dbe_fields`, `casc_pair_dbe_fields` and about three soak seeds in
