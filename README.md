@@ -152,13 +152,16 @@ While the block runs, a new model is loaded into the shadow bank and swapped
 in at a crossing boundary. Software writes `SWAP_CTRL` with `ARM` (bit 30)
 and a crossing ID 4 to 2047 crossings ahead of the current one in bits 11:0.
 That crossing and every later one use the new bank, and no crossing mixes
-banks. The old bank then drains for 13 slots (15 in the cascade top), after
-which `SWAP_STATUS.DRAINING` clears and `SWAP_DONE` is raised. A
-`MODEL_DATA` write while a swap is armed or draining is refused, disarms the
-swap and sets `ERR_STICKY.SHADOW_WRITE`, so a partly loaded bank never goes
-live. Bit 9 of the decision word gives the bank that scored the crossing, and
-the first monitoring beat carries that bank's `GENERATION` item.
-`GEN_ACTIVE` reads the `GENERATION` item of the active bank.
+banks. The arm is refused while the sequencer is unlocked or another swap is
+armed or draining. The model store may judge it against the next slot, so an
+ID 5 to 2047 ahead is accepted whichever slot it meets. After the swap the old
+bank drains for 13 slots (15 in the cascade top), and then
+`SWAP_STATUS.DRAINING` clears and `SWAP_DONE` is raised. A `MODEL_DATA` write
+while a swap is armed or draining is refused, disarms the swap and sets
+`ERR_STICKY.SHADOW_WRITE`, so a partly loaded bank never goes live. Bit 9 of
+the decision word gives the bank that scored the crossing, and the first
+monitoring beat carries that bank's `GENERATION` item. `GEN_ACTIVE` reads the
+`GENERATION` item of the active bank.
 
 ### Interrupt
 
