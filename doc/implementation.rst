@@ -1418,10 +1418,10 @@ built into the cascade testbench.
 Not run yet
 -----------
 
-Layout sign-off exists for seven pieces (see Results above). The tree
-engine, the transform slice, the feature former slice, the sorter type and
-the monitor were started and stopped, and the broadcast slice has not been
-run.
+Layout sign-off exists for eight pieces, the tree engine among them (see
+Results above). The transform slice, the feature former slice, the sorter
+type and the monitor were started and stopped, and the broadcast slice has
+not been run.
 
 The flat-port shells through which ``make synth-units`` and ``make pnr`` take
 the latency controller and the register block left inputs undriven. These
