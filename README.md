@@ -358,7 +358,7 @@ other runs.
 | cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats, and `casc_pair_random` passes on the same build | `make gate` | met |
 | mutants | every one killed, at most two waived | 52 rows (27 control, 25 data), among them the two rows planted for the latency controller proof: 47 killed, 3 proved equivalent (`make mutant-equiv`), 2 waived | `make mutants` | met |
 | mutants, top-level column | measured outside CI | all 50 drawn rows measured (M36 again after the spy buffer fix). 44 are killed by a top-level case, 3 are equivalent, and no case catches the waived M13 and M48 or M29. The proof rows M56 and M57 are not run at the top level | `dv/mutants/top.sh` | met for the 50 drawn rows |
-| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 30.6 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit a833d24 (`make lint` and `make elab` 3.6, `make test` 14.6, `make coverage` 0.05, `make formal` 1.1, `make mutants` 11.3, 188 CPU-min in all). Held to 2 cores it has not been measured on this commit, and about 100 minutes are expected (see known issues) | `.ci/run` | met on 8 cores, not measured on 2 |
+| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 30.6 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit a833d24 (`make lint` and `make elab` 3.6, `make test` 14.6, `make coverage` 0.05, `make formal` 1.1, `make mutants` 11.3, 188 CPU-min in all). Held to 2 cores it has not been measured on this commit, and about 100 minutes are expected (see known issues) | `.ci/run` (`make ci`) | met on 8 cores, not measured on 2 |
 
 Worst setup slack of every unit alone after synthesis, at the slow corner
 (WC) and 2273 ps, without wires and with every port given a fifth of the
