@@ -94,9 +94,10 @@ moves the schedule. Only a reset or `CTRL.RELOCK` moves the phase.
 
 The receive offset `R` (`RX_OFFSET`, 8 to 63) places the frames against the
 marker. For a marker in cycle `M`, word 0 of every enabled lane must arrive
-in cycles `M + R - 8` to `M + R`, so `R` is set to the delay of the latest
-lane and lanes up to 8 cycles earlier are absorbed. For example, links whose
-word 0 arrives 3 to 9 cycles after the marker work with `R` from 9 to 11.
+in cycles `M + R - 8` to `M + R`. So `R` must be at least the word-0 delay
+of the latest lane and at most 8 more than that of the earliest. For example,
+links whose word 0 arrives 3 to 9 cycles after the marker work with `R` from
+9 to 11.
 The crossing's reference cycle is `T0 = M + R + 10`, the last cycle in which
 its frames can end, and its decision leaves in cycle `T0 + L`.
 
