@@ -301,6 +301,12 @@ unit and case targets (`make unit-NAME`, `make top-tests`, `make top-case-NAME`,
 do not stop on a failure, and `make test` fails when any of those lines
 counts one.
 
+The short targets need nothing beyond the tools above. On a fresh clone at
+`-j2`, with a compiler cache that other trees had filled and a machine
+loaded by other runs, `make lint` took 3.6 minutes, `make elab` 4.7,
+`make model-selftest` 18 s, and a unit testbench from 6 s (`secded`) to
+8 minutes (`lat`).
+
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers, and Verilator `-Wall` on every synthesis shell and layout slice alone |
