@@ -304,8 +304,9 @@ counts one.
 The short targets need nothing beyond the tools above. On a fresh clone at
 `-j2`, with a compiler cache that other trees had filled and a machine
 loaded by other runs, `make lint` took 3.6 minutes, `make elab` 4.7,
-`make model-selftest` 18 s, and a unit testbench from 6 s (`secded`) to
-8 minutes (`lat`).
+`make model-selftest` 18 s, a unit testbench from 6 s (`secded`) to
+8 minutes (`lat`), `make tb-build` 5.1 minutes and `dv/tb/run_case.sh smoke`
+5 s.
 
 | target | what it does |
 |---|---|
