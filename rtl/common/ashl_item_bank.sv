@@ -56,7 +56,7 @@ module ashl_item_bank
     wcheck_q <= request_i.wcheck;
   end
 
-  // Items are one word, so the upper half of a pair carries nothing here
+  // Items are one word, so the upper half of a pair carries nothing here.
   logic unused_wdata;
   assign unused_wdata = ^request_i.wdata[PAIR_W-1:ITEM_W];
 

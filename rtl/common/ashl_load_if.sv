@@ -2,33 +2,35 @@
 interface ashl_load_if;
   import ashl_pkg::*;
 
-  // Write or read strobe, item address and data, bank is always the shadow
-  logic                   wr_valid;
-  logic                   rd_valid;
-  logic                   bank;
-  logic [ITEM_ADDR_W-1:0] addr;
-  logic [PAIR_W-1:0]      wdata;
-  logic [CHECK_W-1:0]     wcheck;
+  // Request, always to the shadow bank
+  logic                        wr_valid;
+  logic                        rd_valid;
+  logic                        bank;
+  logic      [ITEM_ADDR_W-1:0] addr;
+  logic      [     PAIR_W-1:0] wdata;
+  logic      [    CHECK_W-1:0] wcheck;
 
   // Request as one word, as the units with item banks see it
-  load_req_t              request;
+  load_req_t                   request;
 
   assign request = '{wr_valid, rd_valid, bank, addr, wdata, wcheck};
 
-  // Read-back, valid LOAD_RD_LAT cycles after rd_valid, zero from units not addressed
-  logic [PAIR_W-1:0]      rdata_sort;
-  logic [CHECK_W-1:0]     rcheck_sort;
-  logic [PAIR_W-1:0]      rdata_feat;
-  logic [CHECK_W-1:0]     rcheck_feat;
-  logic [PAIR_W-1:0]      rdata_tree;
-  logic [CHECK_W-1:0]     rcheck_tree;
-  logic [PAIR_W-1:0]      rdata_score;
-  logic [CHECK_W-1:0]     rcheck_score;
-  logic [PAIR_W-1:0]      rdata_xform;
-  logic [CHECK_W-1:0]     rcheck_xform;
+  // Read-back of each unit
+  // A unit answers LOAD_RD_LAT cycles after rd_valid and drives zero when it is
+  // not addressed.
+  logic [ PAIR_W-1:0] rdata_sort;
+  logic [CHECK_W-1:0] rcheck_sort;
+  logic [ PAIR_W-1:0] rdata_feat;
+  logic [CHECK_W-1:0] rcheck_feat;
+  logic [ PAIR_W-1:0] rdata_tree;
+  logic [CHECK_W-1:0] rcheck_tree;
+  logic [ PAIR_W-1:0] rdata_score;
+  logic [CHECK_W-1:0] rcheck_score;
+  logic [ PAIR_W-1:0] rdata_xform;
+  logic [CHECK_W-1:0] rcheck_xform;
 
   // Corrected generation item of the active bank
-  logic [GEN_W-1:0]       gen_active;
+  logic [  GEN_W-1:0] gen_active;
 
   modport store(
       output wr_valid, rd_valid, bank, addr, wdata, wcheck,

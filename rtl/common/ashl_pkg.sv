@@ -338,7 +338,6 @@ package ashl_pkg;
     logic [3:0]             casc_wait;
   } cfg_t;
 
-
   // Hamming position of a SECDED data bit, skipping the powers of two
   function automatic int unsigned secded_position(int unsigned index);
     int unsigned count;

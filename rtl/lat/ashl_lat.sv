@@ -156,6 +156,7 @@ module ashl_lat
     candidate = dec_head.candidate;
     score  = dec_head.score;
     out    = dec_head.out;
+
     if (!matched) begin
       flags = FLAG_W'(1 << FLAG_MISSING);
       bank  = 1'b0;

@@ -251,10 +251,10 @@ module ashl_mon_play
   end
 
   // Schedule
-  // Word 0 of crossing x leaves at S + R - K - 1, where S is the
-  // slot start of x (marker cycle + 1), so its decision falls
-  // D = R - K + 10 - LEAD cycles after the slot start of x - 1. We split D into
-  // the phase and the number of later slots with a compare chain.
+  // Word 0 of crossing x leaves at S + R - K - 1, where S is the slot start of
+  // x (marker cycle + 1), so its decision falls D = R - K + 10 - LEAD cycles
+  // after the slot start of x - 1. We split D into the phase and the number of
+  // later slots with a compare chain.
   logic [DELAY_W-1:0] offset_eff;
   logic [DELAY_W-1:0] skew_eff;
   logic [DELAY_W-1:0] delay;

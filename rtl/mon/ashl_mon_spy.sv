@@ -321,6 +321,7 @@ module ashl_mon_spy
     known     = 1'b1;
     refused   = 1'b0;
     read_data = '0;
+
     unique case (req.addr)
       REG_SPY_CTRL: begin
         read_data[1:0] = state_q;
@@ -376,6 +377,7 @@ module ashl_mon_spy
     req.ack   = (reg_answer_q && !reg_err_q) || answer_q;
     req.err   = reg_answer_q && reg_err_q;
     req.rdata = reg_rdata_q;
+
     if (answer_q) begin
       req.rdata = read_valid_q ? ram_rdata : '0;
       if (read_last_q) req.rdata[AXI_DATA_W-1] = read_valid_q;

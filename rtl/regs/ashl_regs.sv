@@ -55,7 +55,8 @@ module ashl_regs
   } state_e;
 
   // Address classes
-  /* verilator lint_off UNUSEDSIGNAL */  // a class is decided by the page bits alone
+  // Most classes are decided by the page bits alone.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic is_model_addr(logic [AXI_ADDR_W-1:0] addr);
     return addr >= REG_MODEL_ADDR && addr <= REG_GEN_ACTIVE && addr[1:0] == 2'b00;
   endfunction
@@ -199,6 +200,7 @@ module ashl_regs
           ar_have_d = 1'b1;
           ar_addr_d = axi.araddr;
         end
+
         if (aw_have_d && w_have_d) state_d = StWrite;
         else if (aw_have_d || w_have_d) state_d = StCollect;
         else if (ar_have_d) state_d = StRead;
@@ -219,7 +221,7 @@ module ashl_regs
         if (mreq.ack) state_d = model_we_q ? StWriteResp : StReadResp;
       end
       StWriteResp: begin
-        // A read accepted together with the write waits here until B is taken
+        // A read accepted together with the write waits here until B is taken.
         if (axi.bready) state_d = ar_have_q ? StRead : StIdle;
       end
       StReadResp: begin
@@ -264,6 +266,7 @@ module ashl_regs
     wr_refuse = 1'b0;
     wr_model  = 1'b0;
     wr_mon    = 1'b0;
+
     if (w_strb_q != 4'hF) begin
       wr_refuse = 1'b1;
     end else if (is_model_addr(aw_addr_q)) begin
@@ -310,6 +313,7 @@ module ashl_regs
     rd_model  = 1'b0;
     rd_mon    = 1'b0;
     rd_data   = '0;
+
     if (is_model_addr(ar_addr_q) || ar_addr_q == REG_STATUS) begin
       rd_model = 1'b1;
     end else if (is_mon_addr(ar_addr_q)) begin

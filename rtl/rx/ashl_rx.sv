@@ -137,6 +137,7 @@ module ashl_rx
     flags = '0;
     flags[FLAG_MARKER] = rd_marker;
     flags[FLAG_LOCK] = |lane_unlocked;
+
     for (int unsigned n = 0; n < NUM_LANES; n++) begin
       flags[FLAG_LINK] = flags[FLAG_LINK] || lane_error[n] != '0;
       for (int unsigned k = 0; k < NUM_LANE_ERR_KINDS; k++) begin

@@ -55,7 +55,7 @@ module ashl_score_items
 
   assign load.gen_active = gen_active_q;
 
-  // The generation is the low GEN_W bits of its item
+  // The generation is the low GEN_W bits of its item.
   logic unused_gen;
   assign unused_gen = ^gen_item[ITEM_W-1:GEN_W];
 

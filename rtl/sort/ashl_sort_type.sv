@@ -188,7 +188,7 @@ module ashl_sort_type
     end
   end
 
-  // Slots are only needed inside the merge loop
+  // Slots are only needed inside the merge loop.
   logic unused_final_slot;
   assign unused_final_slot = ^final_slot;
 

@@ -52,6 +52,7 @@ module ashl_model_chk
       bank.slot_start && bank.tag != bank.active |=> bank.active == $past(
       bank.tag
   ) && mreq.swap_draining);
+
   // Swap only at the armed crossing or by SWAP_CTRL.NOW
   logic armed_slot;
 

@@ -154,8 +154,9 @@ module ashl_tree_engine
     end
   end
 
-  // Root read at issue, level 1 a cycle later so that its pair is corrected
-  // in the cycle of the root compare
+  // Root and level 1 reads
+  // Level 1 is read a cycle after the root, so that its pair is corrected in
+  // the cycle of the root compare.
   item_word_t                   root_word;
   pair_word_t                   l1_word;
   logic                         decode_valid;

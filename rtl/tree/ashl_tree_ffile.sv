@@ -13,8 +13,8 @@ module ashl_tree_ffile
     output logic [      FEAT_W-1:0]             file_o       [2][NUM_FEATURES]
 );
 
-  // One register per entry and copy, with constant indices, so that
-  // elaboration of the 24 engines does not build a write decoder per bit
+  // We keep one register per entry and copy with constant indices, so that
+  // elaborating the 24 engines does not build a write decoder per bit.
   for (genvar c = 0; c < 2; c++) begin : g_copy
     for (genvar i = 0; i < NUM_FEATURES; i++) begin : g_entry
       always_ff @(posedge clk_i) begin

@@ -22,7 +22,7 @@ module ashl_xform
   localparam logic [DIV_W-1:0] UnitDen = DIV_W'(1) << OUT_W;
 
   xf_model_t [1:0] model;
-  // Coefficients are picked per stage, never from the entry bank
+  // Coefficients are picked per stage and never from the entry bank.
   /* verilator lint_off UNUSEDSIGNAL */
   xf_model_t entry;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -1,9 +1,9 @@
-// Banked transform items: two banks of SECDED codewords in flops, written and
+// Banked transform items, held as SECDED codewords in flops and written and
 // read back over the load bus. Every cycle both banks are decoded into
 // registers, already gated by their own order and mode, so the datapath only
-// picks a bank per stage. The sbe and dbe bits cover the items a crossing of
-// that bank uses: XF_CTRL, the shape of its mode and the coefficients up to
-// its order.
+// picks a bank per stage. The sbe and dbe bits of a bank cover only the items
+// that its crossings use (XF_CTRL, the shape of the mode and the coefficients
+// up to the order).
 module ashl_xform_items
   import ashl_pkg::*;
   import ashl_xform_pkg::*;
@@ -104,7 +104,7 @@ module ashl_xform_items
     end
   end
 
-  // Decoded settings are data and follow the codewords every cycle
+  // Decoded settings are data and follow the codewords every cycle.
   always_ff @(posedge clk_i) begin
     model_q <= model_d;
   end

@@ -21,7 +21,7 @@ module ashl_xform_mac
 
   logic signed [ PART_LOW_W-1:0] part_low_q;
   logic signed [PART_HIGH_W-1:0] part_high_q;
-  // The low product bits and the rounding bit never reach the result
+  // The low product bits and the rounding bit never reach the result.
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [     PROD_W-1:0] product;
   logic signed [    TOTAL_W-1:0] total;
