@@ -14,19 +14,7 @@
     end
   endfunction
 
-  // Reference SECDED encoder, from the code definition
-  function automatic logic [CHECK_W-1:0] secded_check(logic [ITEM_W-1:0] data);
-    logic [CHECK_W-1:0] check = '0;
-    int unsigned position = 3;
-    for (int unsigned i = 0; i < ITEM_W; i++) begin
-      while ((position & (position - 1)) == 0) position++;
-      for (int j = 0; j < 6; j++) if (((position >> j) & 1) != 0) check[j] ^= data[i];
-      check[6] ^= data[i];
-      position++;
-    end
-    for (int j = 0; j < 6; j++) check[6] ^= check[j];
-    return check;
-  endfunction
+  `include "tb_secded_ref.svh"
 
   // Bits to flip in a codeword for 0, 1 or 2 errors, always two draws
   function automatic logic [WORD_CW_W-1:0] error_flip(int unsigned bits);

@@ -56,7 +56,6 @@ module tb_regs;
       .load  (load)
   );
 
-  // ---------------------------------------------------------------------------
   // Stand-ins for the rest of the core
 
   // Event strobes
@@ -83,8 +82,8 @@ module tb_regs;
   assign csr.spy_frozen = mon_pulse[1];
   assign csr.pb_done = mon_pulse[2];
 
-  // Monitor page: one register at SPY_TRIG, every other access refused, and
-  // the answer after a chosen number of cycles
+  // Monitor page with one register at SPY_TRIG, every other access refused,
+  // and the answer after a chosen number of cycles
   logic [AXI_DATA_W-1:0] mon_reg = '0;
   int unsigned mon_delay = 1;
   int unsigned mon_requests = 0;
@@ -250,21 +249,9 @@ module tb_regs;
 
   assign load.gen_active = gen_active;
 
-  // ---------------------------------------------------------------------------
   // Checking helpers
 
-  function automatic logic [CHECK_W-1:0] secded(logic [PAIR_W-1:0] data, int unsigned width);
-    logic [CHECK_W-1:0] check = '0;
-    int unsigned position = 3;
-    for (int unsigned i = 0; i < width; i++) begin
-      while ((position & (position - 1)) == 0) position++;
-      for (int j = 0; j < 6; j++) if (((position >> j) & 1) != 0) check[j] ^= data[i];
-      position++;
-    end
-    for (int unsigned i = 0; i < width; i++) check[6] ^= data[i];
-    for (int j = 0; j < 6; j++) check[6] ^= check[j];
-    return check;
-  endfunction
+  `include "tb_secded_ref.svh"
 
   task automatic expect_equal(logic [63:0] actual, logic [63:0] expected, string what);
     if (actual === expected) begin
@@ -310,7 +297,6 @@ module tb_regs;
     repeat (count) @(negedge clk);
   endtask
 
-  // ---------------------------------------------------------------------------
   // Tests
 
   task automatic test_first_cycle_after_reset();
@@ -546,12 +532,12 @@ module tb_regs;
     expect_read(REG_CASCADE_ERRORS, 32'd5);
     expect_read(REG_MARKER_ERRORS, 32'd6);
 
-    // Read meets increment: old value returned, increment kept
+    // A read in the cycle of an increment returns the old value and keeps the increment
     exec_pulse[EvSbe] = 1'b1;
     expect_read(REG_SBE_COUNT, 32'd3);
     expect_read(REG_SBE_COUNT, 32'd4);
 
-    // Clear meets increment: counter becomes 1
+    // A clear in the cycle of an increment leaves 1
     exec_pulse[EvDbe] = 1'b1;
     write(REG_DBE_COUNT, 32'hDEAD);
     expect_read(REG_DBE_COUNT, 32'd1);
@@ -604,7 +590,7 @@ module tb_regs;
     write(REG_CASCADE_CFG, 32'h0);
     write(REG_LATENCY, 32'd80);
 
-    // Running: refused, values kept
+    // Refused while running, values kept
     write(REG_CTRL, 32'h0);
     expect_equal(dp_rst_n, 1'b1, "datapath released");
     expect_equal(csr.soft_reset, 1'b0, "csr soft reset released");
@@ -726,35 +712,36 @@ module tb_regs;
     write(REG_MODEL_ADDR, 32'h0000_0005);
     write(REG_MODEL_WDATA_HI, 32'h0000_3FFF);
     write(REG_MODEL_DATA, 32'hCAFE_F00D);
-    expect_stored(1'b1, 16'h0005, {14'h0, 32'hCAFE_F00D}, secded({14'h0, 32'hCAFE_F00D}, 32),
+    expect_stored(1'b1, 16'h0005, {14'h0, 32'hCAFE_F00D}, secded_check({14'h0, 32'hCAFE_F00D}, 32),
                   "narrow item stored in shadow bank");
     expect_read(REG_MODEL_ADDR, 32'h0000_0006);
     write(REG_MODEL_DATA, 32'h0000_0011);
-    expect_stored(1'b1, 16'h0006, 46'h11, secded(46'h11, 32), "auto-increment write");
+    expect_stored(1'b1, 16'h0006, 46'h11, secded_check(46'h11, 32), "auto-increment write");
 
     // Pair item on every level of one engine
     pair = 46'h2ABC_1234_5678;
     pair_addr = engine_item(3, ENG_L2 + 11'd5);
     load_item(pair_addr, pair);
-    expect_stored(1'b1, pair_addr, pair, secded(pair, PAIR_W), "level 2 pair");
+    expect_stored(1'b1, pair_addr, pair, secded_check(pair, PAIR_W), "level 2 pair");
     load_item(engine_item(23, ENG_L5 + 11'd175), ~pair);
-    expect_stored(1'b1, engine_item(23, ENG_L5 + 11'd175), ~pair, secded(~pair, PAIR_W),
+    expect_stored(1'b1, engine_item(23, ENG_L5 + 11'd175), ~pair, secded_check(~pair, PAIR_W),
                   "last level 5 pair");
     load_item(engine_item(0, ENG_L1), pair);
-    expect_stored(1'b1, engine_item(0, ENG_L1), pair, secded(pair, PAIR_W), "first level 1 pair");
+    expect_stored(1'b1, engine_item(0, ENG_L1), pair, secded_check(pair, PAIR_W),
+                  "first level 1 pair");
     load_item(engine_item(7, ENG_LEAF + 11'd351), pair);
-    expect_stored(1'b1, engine_item(7, ENG_LEAF + 11'd351), {14'h0, pair[31:0]}, secded(
+    expect_stored(1'b1, engine_item(7, ENG_LEAF + 11'd351), {14'h0, pair[31:0]}, secded_check(
                   {14'h0, pair[31:0]}, 32), "leaf pair is narrow");
 
     // Read-back returns the stored codeword
     write(REG_MODEL_ADDR, 32'(pair_addr));
     expect_read(REG_MODEL_DATA, 32'h1234_5678);
-    expect_read(REG_MODEL_RDATA_HI, {9'h0, secded(pair, PAIR_W), 2'b00, 14'h2ABC});
+    expect_read(REG_MODEL_RDATA_HI, {9'h0, secded_check(pair, PAIR_W), 2'b00, 14'h2ABC});
     expect_read(REG_MODEL_ADDR, 32'(pair_addr) + 1);
     write(REG_MODEL_ADDR, 32'h0000_0005);
     expect_read(REG_MODEL_DATA, 32'hCAFE_F00D);
     expect_read(REG_MODEL_DATA, 32'h0000_0011);
-    expect_read(REG_MODEL_RDATA_HI, {9'h0, secded(46'h11, 32), 16'h0});
+    expect_read(REG_MODEL_RDATA_HI, {9'h0, secded_check(46'h11, 32), 16'h0});
 
     // Addresses outside the item table are refused and change nothing
     writes_before = load_writes;
@@ -785,13 +772,13 @@ module tb_regs;
     foreach (good_items[i]) begin
       write(REG_MODEL_ADDR, 32'(good_items[i]));
       write(REG_MODEL_DATA, 32'(good_items[i]));
-      expect_stored(1'b1, good_items[i], 46'(good_items[i]), secded(46'(good_items[i]), 32),
+      expect_stored(1'b1, good_items[i], 46'(good_items[i]), secded_check(46'(good_items[i]), 32),
                     $sformatf("item 0x%04h accepted", good_items[i]));
     end
     write(REG_IRQ_STATUS, 32'h7FF);
 
     // Generation of the active bank, bank 0 loaded behind the testbench's back
-    store[{1'b0, ITEM_GENERATION}] = {secded(46'h77, 32), 46'h77};
+    store[{1'b0, ITEM_GENERATION}] = {secded_check(46'h77, 32), 46'h77};
     expect_read(REG_GEN_ACTIVE, 32'h77);
   endtask
 
@@ -806,21 +793,21 @@ module tb_regs;
     expect_read(REG_MODEL_INJECT_LO, 32'h8000_0008);
     expect_read(REG_MODEL_INJECT_HI, 32'h0044_2001);
     load_item(addr, pair);
-    expect_stored(1'b1, addr, pair ^ {14'h2001, 32'h8000_0008}, secded(pair, PAIR_W) ^ 7'h44,
+    expect_stored(1'b1, addr, pair ^ {14'h2001, 32'h8000_0008}, secded_check(pair, PAIR_W) ^ 7'h44,
                   "injected pair");
     expect_read(REG_MODEL_INJECT_LO, 32'h0);
     expect_read(REG_MODEL_INJECT_HI, 32'h0);
 
     // Masks cleared, the next write is clean
     load_item(addr + 1, pair);
-    expect_stored(1'b1, addr + 1, pair, secded(pair, PAIR_W), "write after injection");
+    expect_stored(1'b1, addr + 1, pair, secded_check(pair, PAIR_W), "write after injection");
 
     // Narrow items take the low mask and the check mask
     write(REG_MODEL_INJECT_LO, 32'h0000_0003);
     write(REG_MODEL_INJECT_HI, 32'h0001_3FFF);
     load_item(16'h0084, {14'h0, 32'h0000_1000});
-    expect_stored(1'b1, 16'h0084, {14'h0, 32'h0000_1003}, secded({14'h0, 32'h1000}, 32) ^ 7'h01,
-                  "injected narrow item");
+    expect_stored(1'b1, 16'h0084, {14'h0, 32'h0000_1003}, secded_check({14'h0, 32'h1000}, 32
+                  ) ^ 7'h01, "injected narrow item");
 
     // A refused write leaves the masks armed
     write(REG_MODEL_INJECT_LO, 32'h0000_0100);
@@ -828,7 +815,7 @@ module tb_regs;
     write(REG_MODEL_DATA, 32'h0, SlvErr);
     expect_read(REG_MODEL_INJECT_LO, 32'h0000_0100);
     load_item(16'h0085, 46'h0);
-    expect_stored(1'b1, 16'h0085, 46'h100, secded(46'h0, 32), "mask kept over refused write");
+    expect_stored(1'b1, 16'h0085, 46'h100, secded_check(46'h0, 32), "mask kept over refused write");
     write(REG_ERR_STICKY, 32'h7);
     write(REG_IRQ_STATUS, 32'h7FF);
   endtask
@@ -897,7 +884,7 @@ module tb_regs;
     expect_read(REG_SWAP_STATUS, {4'h0, xid, 16'h0006});
     expect_read(REG_STATUS, 32'h19);
 
-    // Draining: model data refused both ways
+    // Model data refused both ways while draining
     write(REG_MODEL_ADDR, 32'h0000_0005);
     expect_read(REG_MODEL_DATA, 32'h0, SlvErr);
     write(REG_MODEL_DATA, 32'h1, SlvErr);
@@ -919,7 +906,8 @@ module tb_regs;
 
     // Loads now reach bank 0
     load_item(16'h0040, 46'h1234);
-    expect_stored(1'b0, 16'h0040, 46'h1234, secded(46'h1234, 32), "load after swap to bank 0");
+    expect_stored(1'b0, 16'h0040, 46'h1234, secded_check(46'h1234, 32),
+                  "load after swap to bank 0");
 
     // NOW is refused while running
     write(REG_SWAP_CTRL, 32'h8000_0000, SlvErr);
@@ -935,7 +923,7 @@ module tb_regs;
     write(REG_ERR_STICKY, 32'h7);
     write(REG_IRQ_STATUS, 32'h7FF);
 
-    // NOW in soft reset; refused with ARM set too
+    // NOW refused in soft reset, also with ARM set
     write(REG_SWAP_CTRL, 32'hC000_0000, SlvErr);
     write(REG_SWAP_CTRL, 32'h8000_0000);
     expect_read(REG_SWAP_STATUS, {4'h0, xid, 16'h0000});
@@ -973,13 +961,13 @@ module tb_regs;
       end
     join
     release csr.soft_reset;
-    expect_stored(shadow, 16'h0050, 46'h0BAD_CAFE, secded(46'h0BAD_CAFE, 32),
+    expect_stored(shadow, 16'h0050, 46'h0BAD_CAFE, secded_check(46'h0BAD_CAFE, 32),
                   "load across soft reset");
     write(REG_CTRL, 32'h1);
   endtask
 
-  // Monitor pages: forwarded in the execute cycle, written at its end,
-  // answered whenever the monitor is ready, refusals counted as usual
+  // Monitor pages, forwarded in the execute cycle, written at its end and
+  // answered whenever the monitor is ready, with refusals counted as usual
   task automatic test_monitor_page();
     int unsigned requests;
     requests = mon_requests;
@@ -1032,7 +1020,6 @@ module tb_regs;
 
   logic [1:0] resp_unused;
 
-  // ---------------------------------------------------------------------------
 
   initial begin
     axi_idle();

@@ -54,19 +54,7 @@ module tb_secded;
       .dbe_o  (dbe_46)
   );
 
-  // Reference check bits, written straight from the code definition
-  function automatic logic [6:0] model_check(logic [45:0] data, int unsigned width);
-    logic [6:0] check = '0;
-    int unsigned position = 3;
-    for (int unsigned i = 0; i < width; i++) begin
-      while ((position & (position - 1)) == 0) position++;
-      for (int j = 0; j < 6; j++) if (((position >> j) & 1) != 0) check[j] ^= data[i];
-      position++;
-    end
-    for (int unsigned i = 0; i < width; i++) check[6] ^= data[i];
-    for (int j = 0; j < 6; j++) check[6] ^= check[j];
-    return check;
-  endfunction
+  `include "tb_secded_ref.svh"
 
   task automatic expect_true(bit condition, string what);
     if (condition) passed++;
@@ -80,7 +68,7 @@ module tb_secded;
     logic [38:0] flip;
     data_32 = data;
     #1;
-    expect_true(check_32 == model_check(46'(data), 32), $sformatf("enc32 %h", data));
+    expect_true(check_32 == secded_check(46'(data), 32), $sformatf("enc32 %h", data));
 
     rx_data_32  = data;
     rx_check_32 = check_32;
@@ -108,7 +96,7 @@ module tb_secded;
     logic [52:0] flip;
     data_46 = data;
     #1;
-    expect_true(check_46 == model_check(data, 46), $sformatf("enc46 %h", data));
+    expect_true(check_46 == secded_check(data, 46), $sformatf("enc46 %h", data));
 
     rx_data_46  = data;
     rx_check_46 = check_46;
