@@ -76,54 +76,14 @@ module tb_play;
     end
   endfunction
 
-  // Deterministic random numbers (xorshift64*)
-  bit [63:0] rng_state;
+  `include "tb_link_ref.svh"
 
-  function automatic bit [63:0] rnd64();
-    rng_state ^= rng_state >> 12;
-    rng_state ^= rng_state << 25;
-    rng_state ^= rng_state >> 27;
-    return rng_state * 64'h2545_F491_4F6C_DD1D;
-  endfunction
-
-  function automatic int rnd(int limit);
-    return int'(rnd64() % 64'(limit));
-  endfunction
-
-  function automatic int rnd_range(int low, int high);
-    return low + rnd(high - low + 1);
-  endfunction
-
-  // Reference CRC, one bit at a time, most significant bit first. Class
-  // methods keep Verilator from unrolling these loops at every call.
-  class crc_ref;
-    static function bit [15:0] update(bit [15:0] crc, bit [63:0] data, int width);
-      for (int i = width - 1; i >= 0; i--) begin
-        bit feedback;
-        feedback = crc[15] ^ data[i];
-        crc = {crc[14:0], 1'b0};
-        if (feedback) crc ^= 16'h1021;
-      end
-      return crc;
-    endfunction
-
-    static function bit [15:0] frame(bit [63:0] words[FRAME_WORDS]);
-      bit [15:0] crc;
-      crc = 16'hFFFF;
-      for (int w = 0; w < FRAME_WORDS; w++) begin
-        bit [63:0] word;
-        word = words[w];
-        if (w == FRAME_WORDS - 1) word[63:48] = '0;
-        crc = update(crc, word, 64);
-      end
-      return crc;
-    endfunction
-  endclass
+xorshift rng = new(0);
 
   // Reference state
   int cycle = 0;
 
-  // Sequencer: slot n of an epoch has its marker in cycle lock_cycle + 11 n
+  // Sequencer, with the marker of slot n of an epoch in cycle lock_cycle + 11 n
   bit seq_locked;
   int lock_cycle;
   bit [XID_W-1:0] lock_xid;
@@ -157,7 +117,7 @@ module tb_play;
   int rx_offset;
 
   // Playback: frames from cycle play_first, crossing play_xid first, play_total
-  // crossings (NEVER when open-ended); a reset clears play_on
+  // crossings (NEVER when open-ended). A reset clears play_on.
   bit play_on;
   int play_first;
   bit [XID_W-1:0] play_xid;
@@ -243,7 +203,7 @@ module tb_play;
     for (int n = 0; n < NUM_LANES; n++) begin
       bit [63:0] words[FRAME_WORDS];
       for (int w = 0; w < FRAME_WORDS; w++) begin
-        words[w] = rnd64();
+        words[w] = rng.rnd64();
         words[w][63:48] = {4'(n), 12'h000};
         if (w == 0) words[w][59:48] = xid;
       end
@@ -259,9 +219,9 @@ module tb_play;
     case (ext_mode)
       EXT_NOISE: begin
         for (int n = 0; n < NUM_LANES; n++) begin
-          ext_data[n*LANE_W+:LANE_W] = rnd64();
-          ext_valid[n] = rnd(4) != 0;
-          ext_sof[n] = rnd(6) == 0;
+          ext_data[n*LANE_W+:LANE_W] = rng.rnd64();
+          ext_valid[n] = rng.rnd(4) != 0;
+          ext_sof[n] = rng.rnd(6) == 0;
         end
       end
       EXT_FRAMES: begin
@@ -289,7 +249,7 @@ module tb_play;
 
   function automatic void drive_marker();
     marker = 1'b0;
-    marker_xid = XID_W'(rnd(4096));
+    marker_xid = XID_W'(rng.rnd(4096));
     if (marker_on && cycle >= marker_base && (cycle - marker_base) % SLOT_CYCLES == 0) begin
       marker = 1'b1;
       marker_xid = marker_xid0 + XID_W'((cycle - marker_base) / SLOT_CYCLES);
@@ -524,7 +484,7 @@ module tb_play;
     endcase
   endfunction
 
-  // One cycle: drive at the falling edge, compare once the inputs settle. Test
+  // One cycle, driven at the falling edge and compared once the inputs settle. Test
   // code sets the inputs of the next cycle and waits for cycle_done.
   bit   rst_n_set;
   bit   dp_rst_n_set;
@@ -605,7 +565,7 @@ module tb_play;
   task automatic load_random_image();
     for (int n = 0; n < NUM_LANES; n++) begin
       bit [63:0] words[$];
-      for (int w = 0; w < IMAGE_WORDS; w++) words.push_back(rnd64());
+      for (int w = 0; w < IMAGE_WORDS; w++) words.push_back(rng.rnd64());
       load_lane(n, 0, words);
     end
   endtask
@@ -621,8 +581,8 @@ module tb_play;
     idle(2);
     dp_rst_n_set = 1'b1;
     marker_on = 1'b1;
-    marker_base = cycle + rnd(SLOT_CYCLES);
-    marker_xid0 = XID_W'(rnd(4096));
+    marker_base = cycle + rng.rnd(SLOT_CYCLES);
+    marker_xid0 = XID_W'(rng.rnd(4096));
     idle(SLOT_CYCLES + 2);
   endtask
 
@@ -675,7 +635,7 @@ module tb_play;
     check(crc == 16'h29B1, $sformatf("CRC check value %h, want 29B1", crc));
   endtask
 
-  // Frames aligned with the external lanes: the receiver sees no error at all
+  // Frames aligned with the external lanes, so the receiver sees no error at all
   task automatic test_aligned();
     bit [XID_W-1:0] start;
     relock(20, EXT_FRAMES, 3);
@@ -714,7 +674,7 @@ module tb_play;
       bit [63:0] words[FRAME_WORDS];
       bit [63:0] queue[$];
       for (int w = 0; w < FRAME_WORDS; w++) begin
-        words[w] = rnd64();
+        words[w] = rng.rnd64();
         words[w][63:48] = {4'(n), 12'h000};
       end
       words[0][59:48] = (n == 2) ? start + 12'd1 : start;
@@ -765,7 +725,7 @@ module tb_play;
           "cut: CRC or XID errors");
   endtask
 
-  // Continuous playback, ended by STOP; refusals around it
+  // Continuous playback ended by STOP, and the refusals around it
   task automatic test_stop();
     bit [XID_W-1:0] start;
     relock(8, EXT_NOISE, 0);
@@ -860,21 +820,22 @@ module tb_play;
 
   // Random episodes: configuration, loads, a start, maybe a stop or a reset
   task automatic test_random(int seed, int episodes);
-    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
+    rng.rng_state = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
     for (int e = 0; e < episodes; e++) begin
       int choice;
       int finish;
-      relock(rnd_range(8, 63), rnd(3) == 0 ? EXT_IDLE : EXT_NOISE, 0);
-      for (int i = rnd(6); i > 0; i--) begin
+      relock(rng.rnd_range(8, 63), rng.rnd(3) == 0 ? EXT_IDLE : EXT_NOISE, 0);
+      for (int i = rng.rnd(6); i > 0; i--) begin
         bit [63:0] words[$];
         int count;
-        count = rnd_range(1, 12);
-        for (int w = 0; w < count; w++) words.push_back(rnd64());
-        load_lane(rnd(NUM_LANES), rnd(IMAGE_WORDS + 8), words);
+        count = rng.rnd_range(1, 12);
+        for (int w = 0; w < count; w++) words.push_back(rng.rnd64());
+        load_lane(rng.rnd(NUM_LANES), rng.rnd(IMAGE_WORDS + 8), words);
       end
-      write_cfg(rnd(16), rnd(16), rnd(3) == 0, (rnd(3) == 0) ? 0 : rnd_range(1, 6));
-      for (int i = rnd(4); i > 0; i--) begin
-        case (rnd(
+      write_cfg(rng.rnd(16), rng.rnd(16), rng.rnd(3) == 0, (rng.rnd(3) == 0) ? 0 : rng.rnd_range(
+                1, 6));
+      for (int i = rng.rnd(4); i > 0; i--) begin
+        case (rng.rnd(
             4
         ))
           0: read(REG_PB_CFG, "PB_CFG");
@@ -883,40 +844,41 @@ module tb_play;
           default: read(REG_PB_CTRL, "PB_CTRL");
         endcase
       end
-      choice = rnd(10);
-      if (choice == 0) start_at(current_slot() + XID_W'(rnd_range(2040, 2050)));
-      else if (choice == 1) start_at(current_slot() + XID_W'(rnd(5)));
-      else start_at(current_slot() + XID_W'(rnd_range(4, 12)));
+      choice = rng.rnd(10);
+      if (choice == 0) start_at(current_slot() + XID_W'(rng.rnd_range(2040, 2050)));
+      else if (choice == 1) start_at(current_slot() + XID_W'(rng.rnd(5)));
+      else start_at(current_slot() + XID_W'(rng.rnd_range(4, 12)));
       if (!play_on) continue;
 
       // Requests while armed and running
-      finish = play_first + rnd(6 * SLOT_CYCLES);
+      finish = play_first + rng.rnd(6 * SLOT_CYCLES);
       while (cycle < finish) begin
-        case (rnd(
+        case (rng.rnd(
             6
         ))
           0: read(REG_PB_CTRL, "PB_CTRL");
           1: write_cfg(1, 1, 1'b0, 1);
-          2: stop_at(current_slot() + XID_W'(rnd_range(3, 9)));
-          3: start_at(current_slot() + XID_W'(rnd_range(4, 9)));
-          default: idle(rnd_range(1, 8));
+          2: stop_at(current_slot() + XID_W'(rng.rnd_range(3, 9)));
+          3: start_at(current_slot() + XID_W'(rng.rnd_range(4, 9)));
+          default: idle(rng.rnd_range(1, 8));
         endcase
       end
-      if (play_total == NEVER && rnd(3) != 0) stop_at(current_slot() + XID_W'(rnd_range(4, 9)));
-      if (play_total == NEVER || rnd(5) == 0) begin
-        idle(rnd(3 * SLOT_CYCLES));
+      if (play_total == NEVER && rng.rnd(3) != 0)
+        stop_at(current_slot() + XID_W'(rng.rnd_range(4, 9)));
+      if (play_total == NEVER || rng.rnd(5) == 0) begin
+        idle(rng.rnd(3 * SLOT_CYCLES));
         dp_rst_n_set = 1'b0;
         idle(1);
         dp_rst_n_set = 1'b1;
       end else begin
-        wait_until(play_last_cycle() + rnd(3));
+        wait_until(play_last_cycle() + rng.rnd(3));
       end
       read(REG_PB_CTRL, "PB_CTRL at the end");
     end
   endtask
 
   initial begin
-    rng_state = 64'h2545_F491_4F6C_DD1D;
+    rng.rng_state = 64'h2545_F491_4F6C_DD1D;
     rst_n = 1'b0;
     dp_rst_n = 1'b0;
     rst_n_set = 1'b0;

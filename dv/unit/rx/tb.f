@@ -1,4 +1,5 @@
 rtl/common/ashl_pkg.sv
++incdir+dv/unit/common
 rtl/common/ashl_csr_if.sv
 rtl/common/ashl_bank_if.sv
 rtl/common/ashl_seq_if.sv

@@ -95,7 +95,9 @@ module tb_rx;
     MK_EXTRA
   } marker_fault_e;
 
-  class rx_bench;
+  `include "tb_link_ref.svh"
+
+  class rx_bench extends xorshift;
     int m0;
     int m1;
     int m2;
@@ -112,31 +114,6 @@ module tb_rx;
         failed++;
         $display("FAIL: %s", what);
       end
-    endfunction
-
-    // Deterministic random numbers (xorshift64*)
-    bit [63:0] rng_state = 64'h2545_F491_4F6C_DD1D;
-
-    function bit [63:0] rnd64();
-      rng_state ^= rng_state >> 12;
-      rng_state ^= rng_state << 25;
-      rng_state ^= rng_state >> 27;
-      return rng_state * 64'h2545_F491_4F6C_DD1D;
-    endfunction
-
-    function int rnd(int limit);
-      return int'(rnd64() % 64'(limit));
-    endfunction
-
-    // Reference CRC, one bit at a time
-    function bit [15:0] crc_bits(bit [15:0] crc, bit [63:0] data, int width);
-      for (int i = width - 1; i >= 0; i--) begin
-        bit feedback;
-        feedback = crc[15] ^ data[i];
-        crc = {crc[14:0], 1'b0};
-        if (feedback) crc ^= 16'h1021;
-      end
-      return crc;
     endfunction
 
     // Stimulus, one entry per cycle
@@ -215,14 +192,10 @@ module tb_rx;
 
     function void put_frame(int lane, int start, bit [XID_W-1:0] xid);
       bit [LANE_W-1:0] words[FRAME_WORDS];
-      bit [15:0] crc;
-      crc = CRC_INIT;
       for (int j = 0; j < FRAME_WORDS; j++) begin
         words[j] = {4'(lane), (j == 0) ? xid : 12'h000, random_object()};
-        if (j == FRAME_WORDS - 1) words[j][63:48] = '0;
-        crc = crc_bits(crc, words[j], 64);
       end
-      words[FRAME_WORDS-1][63:48] = crc;
+      words[FRAME_WORDS-1][63:48] = crc_ref::frame(words);
       for (int j = 0; j < FRAME_WORDS; j++) put_word(start + j, lane, words[j], j == 0);
     endfunction
 
@@ -400,7 +373,7 @@ module tb_rx;
                 bit [63:0] word;
                 word = st_data[s+j][n];
                 if (j == FRAME_WORDS - 1) word[63:48] = '0;
-                crc = crc_bits(crc, word, 64);
+                crc = crc_ref::update(crc, word, 64);
               end
               if (crc != st_data[s+FRAME_WORDS-1][n][63:48]) kind_crc[n] = 1'b1;
             end
@@ -969,7 +942,7 @@ module tb_rx;
     string check_text;
     check_text = "123456789";
     crc = CRC_INIT;
-    for (int i = 0; i < check_text.len(); i++) crc = bench.crc_bits(crc, 64'(check_text[i]), 8);
+    for (int i = 0; i < check_text.len(); i++) crc = crc_ref::update(crc, 64'(check_text[i]), 8);
     bench.check(crc == 16'h29B1, $sformatf("crc: check value %h", crc));
 
     errors = 0;
@@ -979,7 +952,7 @@ module tb_rx;
       if (i % 7 == 0) crc_unit_data = '0;
       if (i % 11 == 0) crc_unit_data = '1;
       #1;
-      if (crc_unit_out != bench.crc_bits(crc_unit_in, crc_unit_data, 64)) errors++;
+      if (crc_unit_out != crc_ref::update(crc_unit_in, crc_unit_data, 64)) errors++;
     end
     bench.check(errors == 0, $sformatf("crc: %0d of 2000 words differ", errors));
   endtask
