@@ -6,20 +6,14 @@ module tb_feat;
   localparam int unsigned RandomCrossings = 200;
   localparam int unsigned NumItems = 2 * NUM_FEATURES;
 
-  logic clk = 1'b0;
-  logic rst_ni = 1'b0;
-  logic dp_rst_ni = 1'b0;
-  int unsigned cycle = 0;
-
-  always #5 clk = !clk;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
   ashl_obj_if obj_bus ();
   ashl_sorted_if sorted_bus ();
   ashl_load_if load_bus ();
   ashl_feat_if feat_bus ();
 
+  `include "tb_datapath_bench.svh"
+
+  // Unit under test
   ashl_feat u_dut (
       .clk_i    (clk),
       .rst_ni   (rst_ni),
@@ -178,8 +172,8 @@ module tb_feat;
     return FEAT_W'(v);
   endfunction
 
-  // Sorter stand-in: the crossing leaves LAT_SORT cycles after its last word
-  // on the receiver bus, and a datapath reset drops what is inside
+  // Sorter stand-in. A crossing leaves LAT_SORT cycles after its last word on
+  // the receiver bus, and a datapath reset drops what is inside.
   typedef struct {
     int unsigned due;
     crossing_t   x;
@@ -356,18 +350,9 @@ module tb_feat;
 
   initial begin
     void'($urandom(Seed));
-    obj_bus.valid = 1'b0;
-    obj_bus.sof = 1'b0;
-    obj_bus.eof = 1'b0;
-    obj_bus.word = '0;
-    obj_bus.ctx = '0;
-    obj_bus.obj = '0;
-    sorted_bus.sum = '0;
+    sorted_bus.sum   = '0;
     sorted_bus.count = '0;
-    repeat (4) @(negedge clk);
-    rst_ni = 1'b1;
-    repeat (2) @(negedge clk);
-    dp_rst_ni = 1'b1;
+    start_bench();
 
     // Directed definitions and their read-back
     directed_defs(1'b0, 0);

@@ -5,19 +5,13 @@ module tb_sort;
   localparam int unsigned Seed = 32'h50f7_0001;
   localparam int unsigned RandomCrossings = 300;
 
-  logic clk = 1'b0;
-  logic rst_ni = 1'b0;
-  logic dp_rst_ni = 1'b0;
-  int unsigned cycle = 0;
-
-  always #5 clk = !clk;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
   ashl_obj_if obj_bus ();
   ashl_load_if load_bus ();
   ashl_sorted_if sorted_bus ();
 
+  `include "tb_datapath_bench.svh"
+
+  // Unit under test
   ashl_sort u_dut (
       .clk_i    (clk),
       .rst_ni   (rst_ni),
@@ -282,16 +276,7 @@ module tb_sort;
 
   initial begin
     void'($urandom(Seed));
-    obj_bus.valid = 1'b0;
-    obj_bus.sof   = 1'b0;
-    obj_bus.eof   = 1'b0;
-    obj_bus.word  = '0;
-    obj_bus.ctx   = '0;
-    obj_bus.obj   = '0;
-    repeat (4) @(negedge clk);
-    rst_ni = 1'b1;
-    repeat (2) @(negedge clk);
-    dp_rst_ni = 1'b1;
+    start_bench();
 
     // Threshold items and their read-back
     random_thresholds();
