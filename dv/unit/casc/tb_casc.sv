@@ -1,4 +1,4 @@
-// Cascade part of the score accumulator against a reference written from the specification
+// Cascade part of the score accumulator against a reference model
 module tb_casc;
   import ashl_pkg::*;
 
@@ -314,8 +314,8 @@ module tb_casc;
     end
   endfunction
 
-  // Own crossings of the slots since the lock: sums at T0 + 35 and T0 + 37,
-  // partial-score beats at T0 + 37 to T0 + 39
+  // Own crossings of the slots since the lock, with sums at T0 + 35 and
+  // T0 + 37 and partial-score beats at T0 + 37 to T0 + 39
   function automatic void plan_crossing(int k);
     own_t own = own_of(k);
     int t0 = lock_cycle + SLOT_CYCLES * k + rx_offset + 10;
@@ -519,7 +519,7 @@ module tb_casc;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    // Directed: a partner d cycles away is on time exactly when d <= W
+    // A partner d cycles away is on time exactly when d <= W
     for (int w = 0; w <= int'(CASC_WAIT_MAX); w += 5) begin
       for (int d = w - 1; d <= w + 1; d++) begin
         if (d < 0) continue;
@@ -538,7 +538,7 @@ module tb_casc;
       end
     end
 
-    // Directed: the partner flagged or with another generation, and IGNORE
+    // Partner flagged or with another generation, and IGNORE
     p_bad_gen = 30;
     p_flag = 30;
     run(60, 0, 2, 2, 1'b0);

@@ -1,4 +1,4 @@
-// Registers of the cascade build, driven over AXI4-Lite and checked against the specification
+// Registers of the cascade build, driven over AXI4-Lite
 module tb_casc_regs
   import ashl_pkg::*;
 (
@@ -111,7 +111,7 @@ module tb_casc_regs
     expect_read(REG_LMIN, 32'd78);
     expect_read(REG_LATENCY, 32'd80);
 
-    // Path-length registers in soft reset: LMIN follows the wait point
+    // LMIN follows the wait point in soft reset
     write(REG_CASCADE_CFG, 32'h21, Okay);
     expect_read(REG_CASCADE_CFG, 32'h21);
     expect_read(REG_LMIN, 32'd80);

@@ -1,4 +1,4 @@
-// Decision unit and latency controller against a reference written from the specification
+// Decision unit and latency controller against a reference model
 module tb_lat;
   import ashl_pkg::*;
 
@@ -162,7 +162,7 @@ module tb_lat;
     csr.menu = staged;
   endfunction
 
-  // Reference decision, following the trigger rule of the specification
+  // Reference decision by the trigger rule
   function automatic release_t expect_release(xing_t x, logic [NUM_VETO-1:0] v, bit decided);
     release_t r;
     logic [NUM_TRIG-1:0] trig;
@@ -170,7 +170,7 @@ module tb_lat;
     logic accept;
     bit clean;
     bit matched;
-    trig  = '0;
+    trig = '0;
     candidate = '0;
     clean = (x.ctx.flags == '0);
     if (decided) begin
@@ -197,10 +197,10 @@ module tb_lat;
         end
       end
     end
-    accept   = |trig;
-    matched  = decided && (x.ctx.xid == x.xid);
+    accept = |trig;
+    matched = decided && (x.ctx.xid == x.xid);
     r.serial = serial;
-    r.beat   = '0;
+    r.beat = '0;
     r.events = '0;
     r.candidate = '0;
     if (!matched) begin
@@ -282,15 +282,17 @@ module tb_lat;
       check(mon_valid === 1'b1 && mon_sop === 1'b1 && mon_data === r.beat[0], $sformatf(
             "monitoring beat 0: %h, expected %h", mon_data, r.beat[0]));
       check(events === r.events, $sformatf("events %b, expected %b", events, r.events));
-      check(released_bus.valid === 1'b1 && released_bus.word === r.word
+      check(
+          released_bus.valid === 1'b1 && released_bus.word === r.word
             && released_bus.gen === r.beat[0][32+:GEN_W]
             && released_bus.candidate === r.candidate
-            && released_bus.score === r.beat[1] && released_bus.out === r.beat[2], $sformatf(
-            "released crossing: valid %b candidates %b, expected %b",
-            released_bus.valid,
-            released_bus.candidate,
-            r.candidate
-            ));
+            && released_bus.score === r.beat[1] && released_bus.out === r.beat[2],
+          $sformatf(
+          "released crossing: valid %b candidates %b, expected %b",
+          released_bus.valid,
+          released_bus.candidate,
+          r.candidate
+          ));
       if (r.word[12+FLAG_MISSING]) begin
         released[$sformatf("L=%0d missing", latency)]++;
       end else if (r.word[19:12] != '0) begin

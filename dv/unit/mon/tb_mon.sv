@@ -1,4 +1,4 @@
-// Spy buffer and rate counters against a reference written from the specification
+// Spy buffer and rate counters against a reference model
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
 module tb_mon;
@@ -76,19 +76,18 @@ module tb_mon;
     end
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Crossing source: one slot every 11 cycles, features at T0 + 12 and 13,
-  // release at T0 + L
+  // Crossing source, one slot every 11 cycles with features at T0 + 12 and 13
+  // and the release at T0 + L
 
-  bit               seq_on;
-  int               driven_cycle;
-  int               seq_next;
-  logic [XID_W-1:0] seq_xid;
-  int               latency;
-  int               p_flag;
-  xing_t            rel_at      [int];
-  beat_t            feat_at     [int];
-  int               driven;
+  bit                seq_on;
+  int                driven_cycle;
+  int                seq_next;
+  logic  [XID_W-1:0] seq_xid;
+  int                latency;
+  int                p_flag;
+  xing_t             rel_at       [int];
+  beat_t             feat_at      [int];
+  int                driven;
 
   function automatic xing_t new_crossing(logic [XID_W-1:0] xid);
     xing_t x;
@@ -157,7 +156,6 @@ module tb_mon;
     end
   endfunction
 
-  // ---------------------------------------------------------------------------
   // Reference model
 
   localparam int Idle = 0;
@@ -166,42 +164,42 @@ module tb_mon;
   localparam int Frozen = 3;
 
   // Spy buffer
-  int          m_state;
-  bit          m_force;
-  int          m_remaining;
-  int          m_count;
-  logic [11:0] m_newest;
-  logic [ 7:0] m_mask;
-  bit          m_on_error;
-  bit          m_on_match;
-  logic [11:0] m_match_xid;
-  int          m_post;
-  int          m_word;
-  int          m_record;
-  xing_t       m_records   [$];
-  logic [15:0] m_feature   [int][NUM_FEATURES];
-  bit          m_running;
-  logic [ 2:0] m_command;
+  int             m_state;
+  bit             m_force;
+  int             m_remaining;
+  int             m_count;
+  logic    [11:0] m_newest;
+  logic    [ 7:0] m_mask;
+  bit             m_on_error;
+  bit             m_on_match;
+  logic    [11:0] m_match_xid;
+  int             m_post;
+  int             m_word;
+  int             m_record;
+  xing_t          m_records          [        $];
+  logic    [15:0] m_feature          [int]       [NUM_FEATURES];
+  bit             m_running;
+  logic    [ 2:0] m_command;
 
   // Rate counters
-  int          r_interval;
-  int          r_elapsed;
-  int          r_live      [NumCounts];
-  int          r_snap      [NumCounts];
-  int          r_status;
+  int             r_interval;
+  int             r_elapsed;
+  int             r_live             [NumCounts];
+  int             r_snap             [NumCounts];
+  int             r_status;
 
-  answer_t     spy_expect  [$];
-  answer_t     rate_expect [$];
+  answer_t        spy_expect         [        $];
+  answer_t        rate_expect        [        $];
 
   // Coverage
-  int          freezes;
-  int          record_words;
-  int          stale_reads;
-  int          intervals;
-  int          long_frozen_rearms;
-  int          frozen_since;
-  int          freeze_edges[4];
-  int          done_cycles [$];
+  int             freezes;
+  int             record_words;
+  int             stale_reads;
+  int             intervals;
+  int             long_frozen_rearms;
+  int             frozen_since;
+  int             freeze_edges       [        4];
+  int             done_cycles        [        $];
 
   function automatic void model_reset();
     m_state = Idle;
@@ -217,11 +215,11 @@ module tb_mon;
     m_word = 0;
     m_record = 0;
     m_records.delete();
-    m_running = 0;
-    m_command = '0;
+    m_running  = 0;
+    m_command  = '0;
     r_interval = 0;
-    r_elapsed = 0;
-    r_status = 0;
+    r_elapsed  = 0;
+    r_status   = 0;
     foreach (r_live[k]) r_live[k] = 0;
     foreach (r_snap[k]) r_snap[k] = 0;
     spy_expect.delete();
@@ -263,7 +261,7 @@ module tb_mon;
       REG_SPY_STATUS: a.data = {11'h0, 5'(m_count), 4'h0, m_newest};
       REG_SPY_ADDR: begin
         a.data = {20'h0, 4'(m_record), 2'b00, 6'(m_word)};
-        a.err = we && wdata[5:0] > 37;
+        a.err  = we && wdata[5:0] > 37;
       end
       REG_SPY_DATA: begin
         if (!we) begin
@@ -319,7 +317,7 @@ module tb_mon;
         || (m_on_match && x.xid == m_match_xid) || m_force;
     m_records.push_back(x);
     if (m_records.size() > 16) void'(m_records.pop_front());
-    m_count = m_records.size();
+    m_count  = m_records.size();
     m_newest = x.xid;
     if (m_state == Armed && hit) begin
       m_force = 0;
@@ -339,8 +337,8 @@ module tb_mon;
     return 0;
   endfunction
 
-  // One cycle of the reference: a SPY_CTRL command from the cycle before and
-  // the release, then a register write, then the start of a soft reset
+  // One cycle of the reference, in this order: a SPY_CTRL command from the
+  // cycle before and the release, a register write, the start of a soft reset
   function automatic void model_cycle();
     bit expect_frozen;
     bit expect_done;
@@ -383,11 +381,11 @@ module tb_mon;
       if (pre_state == Frozen && cyc - frozen_since > 40 * SLOT_CYCLES) long_frozen_rearms++;
       m_state = Armed;
       m_records.delete();
-      m_count = 0;
+      m_count  = 0;
       m_newest = '0;
-      m_force = 0;
+      m_force  = 0;
       if (rel.valid && spy_record(released)) expect_frozen = 1;
-      if (discarded_freeze) freeze_edges[m_state == Armed ? 0 : 3]++;
+      if (discarded_freeze) freeze_edges[m_state==Armed?0 : 3]++;
     end
     if (m_command == 3'b100) m_state = Idle;
     m_command = '0;
@@ -424,10 +422,10 @@ module tb_mon;
       end
     end
 
-    check(frozen === expect_frozen, $sformatf("SPY_FROZEN strobe %b, expected %b", frozen,
-                                              expect_frozen));
-    check(rate_done === expect_done, $sformatf("RATE_DONE strobe %b, expected %b", rate_done,
-                                               expect_done));
+    check(frozen === expect_frozen, $sformatf(
+          "SPY_FROZEN strobe %b, expected %b", frozen, expect_frozen));
+    check(rate_done === expect_done, $sformatf(
+          "RATE_DONE strobe %b, expected %b", rate_done, expect_done));
     if (expect_frozen) begin
       freezes++;
       frozen_since = cyc;
@@ -452,7 +450,7 @@ module tb_mon;
         end
         REG_SPY_ADDR: begin
           if (d[5:0] <= 37) begin
-            m_word = d[5:0];
+            m_word   = d[5:0];
             m_record = d[11:8];
           end
         end
@@ -462,7 +460,7 @@ module tb_mon;
     if (spy_req.req && !spy_req.we && spy_req.addr == REG_SPY_DATA && pre_state == Frozen
         && m_word <= 37) begin
       if (m_word == 37) begin
-        m_word = 0;
+        m_word   = 0;
         m_record = (m_record + 1) % 16;
       end else begin
         m_word++;
@@ -470,7 +468,7 @@ module tb_mon;
     end
     if (rate_req.req && rate_req.we && rate_req.addr == REG_RATE_INTERVAL) begin
       r_interval = rate_req.wdata[23:0];
-      r_elapsed = 0;
+      r_elapsed  = 0;
       foreach (r_live[k]) r_live[k] = 0;
     end
 
@@ -478,7 +476,7 @@ module tb_mon;
     if (m_running && !dp_rst_n && (m_state == Armed || m_state == Triggered)) m_state = Idle;
     if (m_state == Idle) begin
       m_records.delete();
-      m_count = 0;
+      m_count  = 0;
       m_newest = '0;
     end
     if (m_state != Armed) m_force = 0;
@@ -512,7 +510,6 @@ module tb_mon;
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Host accesses, one at a time
 
   task automatic step();
@@ -528,8 +525,8 @@ module tb_mon;
     end
   endtask
 
-  task automatic access(bit spy, bit we, logic [15:0] addr, logic [31:0] wdata,
-                        output logic [31:0] rdata, output logic err);
+  task automatic access (bit spy, bit we, logic [15:0] addr, logic [31:0] wdata,
+                         output logic [31:0] rdata, output logic err);
     int waited;
     step();
     if (spy) begin
@@ -550,7 +547,8 @@ module tb_mon;
       rate_req.req = 1'b0;
       waited++;
       #0;
-    end while (!(spy ? (spy_req.ack || spy_req.err) : (rate_req.ack || rate_req.err)) && waited < 20);
+    end while (!(spy ? (spy_req.ack || spy_req.err) : (rate_req.ack || rate_req.err)) &&
+               waited < 20);
     check(waited < 20, $sformatf("answer to %h within 20 cycles", addr));
     rdata = spy ? spy_req.rdata : rate_req.rdata;
     err   = spy ? spy_req.err : rate_req.err;
@@ -559,24 +557,24 @@ module tb_mon;
   task automatic spy_write(logic [15:0] addr, logic [31:0] data);
     logic [31:0] rdata;
     logic err;
-    access(1, 1, addr, data, rdata, err);
+    access (1, 1, addr, data, rdata, err);
   endtask
 
   task automatic spy_read(logic [15:0] addr, output logic [31:0] data);
     logic err;
-    access(1, 0, addr, '0, data, err);
+    access (1, 0, addr, '0, data, err);
   endtask
 
   task automatic rate_write(logic [15:0] addr, logic [31:0] data);
     logic [31:0] rdata;
     logic err;
-    access(0, 1, addr, data, rdata, err);
+    access (0, 1, addr, data, rdata, err);
   endtask
 
   task automatic rate_read(logic [15:0] addr);
     logic [31:0] rdata;
     logic err;
-    access(0, 0, addr, '0, rdata, err);
+    access (0, 0, addr, '0, rdata, err);
   endtask
 
   // Read every word of every record, starting at a random record
@@ -601,15 +599,17 @@ module tb_mon;
     rel_at.delete();
     feat_at.delete();
     run_cycles(1);
-    latency = new_latency;
+    latency  = new_latency;
     dp_rst_n = 1'b1;
-    seq_on = 1'b1;
-    seq_xid = XID_W'($urandom);
+    seq_on   = 1'b1;
+    seq_xid  = XID_W'($urandom);
     seq_next = cyc + 3;
   endtask
 
   task automatic random_rate();
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: rate_write(REG_RATE_INTERVAL, $urandom_range(1, 9));
       1: rate_write(REG_RATE_INTERVAL, 0);
       2: rate_write(REG_RATE_STATUS, $urandom);
@@ -617,7 +617,6 @@ module tb_mon;
     endcase
   endtask
 
-  // ---------------------------------------------------------------------------
   // Sequences
 
   task automatic directed_long_frozen(int post);
@@ -669,8 +668,8 @@ module tb_mon;
       while (m_state == Triggered && m_remaining > 1) run_cycles(1);
       release_cycle = next_release(driven_cycle + 1, 0);
     end
-    check(release_cycle > driven_cycle + 1, $sformatf("freeze edge %0d has a release to meet",
-                                                      kind));
+    check(release_cycle > driven_cycle + 1, $sformatf("freeze edge %0d has a release to meet", kind
+          ));
     while (driven_cycle < release_cycle - 2) run_cycles(1);
 
     // A request goes out in the cycle after the one driven last
@@ -697,13 +696,21 @@ module tb_mon;
   task automatic random_ops(int count);
     logic [31:0] data;
     for (int i = 0; i < count; i++) begin
-      case ($urandom_range(15))
+      case ($urandom_range(
+          15
+      ))
         0, 1: spy_write(REG_SPY_CTRL, $urandom_range(5) == 0 ? 32'($urandom_range(3, 7)) : 32'h1);
         2: spy_write(REG_SPY_CTRL, 32'h2);
         3: spy_write(REG_SPY_CTRL, $urandom_range(9) == 0 ? 32'h4 : 32'h0);
         4:
-        spy_write(REG_SPY_TRIG, {4'h0, seq_xid + 12'($urandom_range(30)), 6'h0, 1'($urandom),
-                                 1'($urandom), 8'($urandom_range(3) == 0 ? $urandom : 0)});
+        spy_write(REG_SPY_TRIG, {
+                  4'h0,
+                  seq_xid + 12'($urandom_range(30)),
+                  6'h0,
+                  1'($urandom),
+                  1'($urandom),
+                  8'($urandom_range(3) == 0 ? $urandom : 0)
+                  });
         5: spy_write(REG_SPY_POST, $urandom_range(15));
         6: spy_read(REG_SPY_STATUS, data);
         7: spy_read(REG_SPY_CTRL, data);
@@ -717,7 +724,6 @@ module tb_mon;
     end
   endtask
 
-  // ---------------------------------------------------------------------------
   // Interval restarts, checked against counts written out by hand. Count k is
   // PRE[k/2] for even k below 16 and POST[k/2] for odd k, then PRE_ACCEPT,
   // POST_ACCEPT and FLAGGED.
@@ -729,9 +735,8 @@ module tb_mon;
   localparam counts_t CountsPQ = '{2, 1, 1, 0, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 2, 2, 0};
   localparam counts_t CountsFQ = '{1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1};
 
-  function automatic xing_t fixed_crossing(logic [NUM_TRIG-1:0] trig,
-                                           logic [NUM_TRIG-1:0] candidate,
-                                           logic [FLAG_W-1:0] flags);
+  function automatic xing_t fixed_crossing(
+      logic [NUM_TRIG-1:0] trig, logic [NUM_TRIG-1:0] candidate, logic [FLAG_W-1:0] flags);
     xing_t x;
     x = new_crossing(seq_xid);
     seq_xid = seq_xid + 1'b1;
@@ -768,8 +773,8 @@ module tb_mon;
       seen = {seen, $sformatf(" %0d", done_cycles[i])};
       if (i < wanted.size() && done_cycles[i] != wanted[i]) same = 0;
     end
-    check(same, $sformatf("%s: RATE_DONE in cycles%s, expected %0d %0d", what, seen, first,
-                          second));
+    check(same, $sformatf("%s: RATE_DONE in cycles%s, expected %0d %0d", what, seen, first, second
+          ));
     done_cycles.delete();
   endtask
 
@@ -779,13 +784,13 @@ module tb_mon;
     for (int k = 0; k < NumCounts; k++) begin
       logic [15:0] addr;
       addr = k < 16 ? REG_RATE_PRE + 16'(4 * k) : REG_RATE_PRE_ACCEPT + 16'(4 * (k - 16));
-      access(0, 0, addr, '0, data, err);
-      check(!err && data == 32'(counts[k]), $sformatf("%s: count %0d is %0d, expected %0d", what,
-                                                      k, data, counts[k]));
+      access (0, 0, addr, '0, data, err);
+      check(!err && data == 32'(counts[k]), $sformatf(
+            "%s: count %0d is %0d, expected %0d", what, k, data, counts[k]));
     end
-    access(0, 0, REG_RATE_STATUS, '0, data, err);
-    check(!err && data == 32'(status & 16'hFFFF), $sformatf("%s: RATE_STATUS %0d, expected %0d",
-                                                            what, data, status));
+    access (0, 0, REG_RATE_STATUS, '0, data, err);
+    check(!err && data == 32'(status & 16'hFFFF), $sformatf(
+          "%s: RATE_STATUS %0d, expected %0d", what, data, status));
   endtask
 
   // The unit bench releases only crossings whose features were broadcast, as
@@ -814,7 +819,7 @@ module tb_mon;
     seq_on = 0;
     run_cycles(latency + 20);
     spy_write(REG_SPY_CTRL, 32'h4);
-    access(0, 0, REG_RATE_STATUS, '0, data, err);
+    access (0, 0, REG_RATE_STATUS, '0, data, err);
     status = data;
 
     // Soft reset held for four cycles, N = 2. Q in A + 1 ends the old
@@ -895,7 +900,7 @@ module tb_mon;
     expect_done_at(c + 2, -1, "interval write to N = 1");
     expect_snapshot(CountsP, status + 7, "interval write to N = 1");
 
-    seq_on = 1;
+    seq_on   = 1;
     seq_next = driven + 3;
   endtask
 
@@ -978,8 +983,9 @@ module tb_mon;
     run_cycles(L_MAX + 20);
 
     check(spy_expect.size() == 0 && rate_expect.size() == 0, "every request answered");
-    $display("coverage: %0d freezes, %0d record words, %0d invalid-record reads, %0d intervals, %0d re-arms after a long freeze",
-             freezes, record_words, stale_reads, intervals, long_frozen_rearms);
+    $display(
+        "coverage: %0d freezes, %0d record words, %0d invalid-record reads, %0d intervals, %0d re-arms after a long freeze",
+        freezes, record_words, stale_reads, intervals, long_frozen_rearms);
     check(freezes >= 10, "at least 10 freezes");
     check(record_words >= 5000, "at least 5000 record words compared");
     check(intervals >= 50, "at least 50 rate intervals");

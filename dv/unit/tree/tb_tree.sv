@@ -104,7 +104,7 @@ module tb_tree;
     end
   end
 
-  // Reference model, written from the specification
+  // Reference model
   class tree_model;
     int unsigned position[PAIR_W];
 
