@@ -162,8 +162,8 @@ module ashl_lat_formal
     end
   end
 
-  // Pipeline model: the decision of every T0 arrives at the push point with
-  // its ID. Unless the environment stays faithful, a decision can be left out
+  // Pipeline model, in which the decision of every T0 arrives at the push
+  // point with its ID. Unless the environment stays faithful, a decision can be left out
   // or carry another ID.
   logic faithful_q;
 
@@ -217,8 +217,8 @@ module ashl_lat_formal
     end
   end
 
-  // Release as the specification defines it, from the decision offered at the
-  // head of the queue when the slot is due
+  // Reference release, from the decision offered at the head of the queue
+  // when the slot is due
   logic [       ID_W-1:0]              due_xid;
   logic                                own;
   logic                                clean;

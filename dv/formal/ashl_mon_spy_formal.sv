@@ -62,8 +62,8 @@ module ashl_mon_spy_formal
     dp_run_q  <= rst_ni && dp_rst_ni;
   end
 
-  // Pipeline: two feature beats in consecutive cycles, the first only once the
-  // crossing 16 slots earlier is released, and a release only after its beats.
+  // Pipeline with two feature beats in consecutive cycles, the first only once
+  // the crossing 16 slots earlier is released, and a release only after its beats.
   // The first cycle of a soft reset still carries what was due in it.
   logic [SPY_RECORDS-1:0] live_q;
   logic                   rel_seen_q;
@@ -161,8 +161,8 @@ module ashl_mon_spy_formal
     end
   end
 
-  // Invariants that make the proof inductive: a crossing whose features are
-  // in, and newer than the recorded one of its nibble, sits in the other half
+  // Invariants that make the proof inductive. A crossing whose features are
+  // in, and newer than the recorded one of its nibble, sits in the other half.
   logic [SPY_RECORDS-1:0] newer;
   logic                   recording_state;
 

@@ -75,7 +75,7 @@ module ashl_regs_formal
     started_q <= 1'b1;
   end
 
-  // Master: a valid stays up with its payload until it is taken
+  // The master holds a valid with its payload until it is taken
   logic                  aw_wait_q;
   logic                  w_wait_q;
   logic                  ar_wait_q;
@@ -185,7 +185,7 @@ module ashl_regs_formal
       if (ar_open_q || aw_open_q || w_open_q) assert (!axi.arready);
       if (ar_open_q && !aw_open_q && !w_open_q) assert (!axi.awready && !axi.wready);
 
-      // Either order: the other half of a write is always taken next
+      // The other half of a write is always taken next, in either order
       if (aw_open_q && !w_open_q) assert (axi.wready);
       if (w_open_q && !aw_open_q) assert (axi.awready);
 

@@ -104,7 +104,7 @@ module ashl_rx_ebuf_formal
       .rd_obj_o (rd_obj)
   );
 
-  // Start in reset; the receive offset is written only in soft reset
+  // Reset at the start, and a receive offset that changes only in soft reset
   logic                   started_q = 1'b0;
   logic [RX_OFFSET_W-1:0] rx_offset_q;
 
@@ -142,10 +142,10 @@ module ashl_rx_ebuf_formal
 
   always_comb begin
     if (started_q && dp_rst_ni) begin
-      // Overflow: a word overwrites one of another crossing not yet read
+      // Overflow, when a word overwrites one of another crossing not yet read
       assert (!(wr_en && held_q[wr_ptr] && owner_q[wr_ptr] != wr_base));
 
-      // Underflow: a word arrives after its read
+      // Underflow, when a word arrives after its read
       assert (!(wr_en && rd_active && wr_base == rd_base && wr_word <= rd_word));
 
       // A read finds a word of another crossing
@@ -153,8 +153,8 @@ module ashl_rx_ebuf_formal
     end
   end
 
-  // Invariants for the induction. The window phase is the time base: a read
-  // of word w is at phase 9 + w of its window, and a frame that starts at
+  // Invariants for the induction, with the window phase as the time base. A
+  // read of word w is at phase 9 + w of its window, and a frame that starts at
   // phase p (at most 8) writes word w at phase p + w. Both may run into the
   // next window, whose base is 11 entries on.
   localparam logic [PTR_W-1:0] BaseStep = PTR_W'(FRAME_WORDS);
@@ -162,9 +162,9 @@ module ashl_rx_ebuf_formal
 
   logic [PHASE_W-1:0] phase;
   logic               late_half;
-  logic [PTR_W-1:0]   prev_base;
-  logic [PTR_W-1:0]   offset        [Depth];
-  logic [PHASE_W:0]   frame_start_at;
+  logic [  PTR_W-1:0] prev_base;
+  logic [  PTR_W-1:0] offset         [Depth];
+  logic [  PHASE_W:0] frame_start_at;
 
   assign phase = u_seq.win_phase_q;
   assign late_half = phase >= ReadPhase;

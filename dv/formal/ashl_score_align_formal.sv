@@ -42,7 +42,7 @@ module ashl_score_align_formal
     started_q <= 1'b1;
   end
 
-  // Sequencer: locks on the first marker and stays locked until the datapath reset
+  // Sequencer that locks on the first marker and stays locked until the datapath reset
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
       seq_locked_q <= 1'b0;
@@ -63,7 +63,7 @@ module ashl_score_align_formal
     if (started_q && dp_rst_ni) assume (wait_i == wait_q);
   end
 
-  // One taken word: its crossing may not take a word again until a new one is kept
+  // A crossing that has taken a word takes no other until a new one is kept
   logic             used_q;
   logic [XID_W-1:0] used_xid_q;
 

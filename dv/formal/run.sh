@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
 # Run the SymbiYosys proofs, two at a time, and fail unless all pass
-# Usage: dv/formal/run.sh [NAME...]   (default: every proof)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 export TMPDIR=${TMPDIR:-/tmp}
@@ -28,7 +27,8 @@ proofs=(
   "lat_cover lat cover"
 )
 
-# A name picks the proofs it starts with, so lat runs all three lat tasks
+# Every proof, or those whose names start with one of the arguments
+# (lat runs all three lat tasks)
 if [ $# -gt 0 ]; then
   picked=()
   for name in "$@"; do
