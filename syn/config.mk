@@ -1,4 +1,4 @@
-# One flow configuration for every block and unit; TOP and SYN_FILES come from the caller
+# Flow configuration of every block and unit, with TOP and SYN_FILES from the calling script
 export PLATFORM = asap7
 export DESIGN_NAME = $(TOP)
 export DESIGN_NICKNAME = $(TOP)

@@ -1,6 +1,4 @@
-# Core clock 440 MHz. Every unit registers its outputs, so a port sees a
-# flop's clock-to-output plus wire on the far side; we give each port a
-# maximum delay of a fifth of the period and a minimum of zero.
+# Core clock, 440 MHz
 set clk_period 2273
 set clk_port [get_ports clk_i]
 create_clock -name core_clk -period $clk_period $clk_port
@@ -12,8 +10,10 @@ create_clock -name core_clk -period $clk_period $clk_port
 # the setup budget of every input path.
 set far_clock_pin [lindex [all_registers -clock_pins] 0]
 
-# The resets are synchronous, so they are timed as data inputs with the
-# same pair of delays.
+# Every unit registers its outputs, so a port sees a flop's clock-to-output
+# and the wire on the far side. We give each port a maximum delay of a fifth
+# of the period and a minimum of zero. The resets are synchronous, so they are
+# timed as data inputs with the same pair of delays.
 set data_inputs [delete_from_list [all_inputs] $clk_port]
 set_input_delay -clock core_clk -max [expr {0.2 * $clk_period}] -reference_pin $far_clock_pin $data_inputs
 set_input_delay -clock core_clk -min 0 -reference_pin $far_clock_pin $data_inputs

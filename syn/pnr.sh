@@ -1,18 +1,17 @@
 #!/usr/bin/env bash
-# Place and route one piece with the stock ASAP7 flow, then tabulate its sign-off figures.
-# Usage: syn/pnr.sh TOP FILELIST [flow target]   (flow target defaults to finish)
-# CORE_UTILIZATION (default 40) and NUM_CORES (default 2) may be set for a piece.
+# Place and route one piece with the stock ASAP7 flow, then tabulate its sign-off figures
 set -euo pipefail
-top=$1
-filelist=$2
+top=${1:?usage: syn/pnr.sh TOP FILELIST [TARGET]}
+filelist=${2:?usage: syn/pnr.sh TOP FILELIST [TARGET]}
 target=${3:-finish}
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=$root/build/pnr_$top
 rm -rf "$work"
 mkdir -p "$work"
 cd "$root"
+source syn/filelist.sh
 
-files=$(grep -v -e '^\s*$' -e '^\s*//' -e '^\s*#' "$filelist" | sed "s|^|$root/|" | tr '\n' ' ')
+files=$(list_files "$filelist" | sed "s|^|$root/|" | tr '\n' ' ')
 export TOP=$top SYN_FILES="$files" SYN_DIR=$root/syn TMPDIR=/tmp
 export WORK_HOME=$work FLOW_VARIANT=pnr NUM_CORES=${NUM_CORES:-2}
 

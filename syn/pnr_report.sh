@@ -1,8 +1,7 @@
 #!/usr/bin/env bash
-# Sign-off figures of one laid-out piece, read from the final database and the router log.
-# Usage: syn/pnr_report.sh TOP   (after syn/pnr.sh TOP ...)
+# Sign-off figures of a piece laid out by syn/pnr.sh
 set -euo pipefail
-top=$1
+top=${1:?usage: syn/pnr_report.sh TOP}
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=$root/build/pnr_$top
 results=$work/results/asap7/$top/pnr

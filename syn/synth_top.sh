@@ -1,13 +1,13 @@
 #!/usr/bin/env bash
-# Full-size synthesis and slow-corner timing of a top, stitched from one netlist per unit.
-# Usage: syn/synth_top.sh TOP FILELIST [glue]   (glue: stop after the glue netlist)
+# Full-size synthesis and slow-corner timing of a top, stitched from one netlist per unit
 set -euo pipefail
-top=$1
-filelist=$2
+top=${1:?usage: syn/synth_top.sh TOP FILELIST [glue]}
+filelist=${2:?usage: syn/synth_top.sh TOP FILELIST [glue]}
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=$root/build/synth_$top
 platform=$FLOW_HOME/platforms/asap7
 cd "$root"
+source syn/filelist.sh
 [ -f "$filelist" ] || { echo "synth: file list $filelist for $top not found"; exit 1; }
 
 # Unit module, shell, file list and CASCADE setting of each distinct unit
@@ -51,15 +51,7 @@ wait_for_slot() {
 # is left out by slang, the others are elaborated and then emptied.
 glue_units=$(awk '$1 != "ashl_tree_engine" {print $1}' <<< "$units" | tr '\n' ' ')
 export TOP=$top SYN_DIR=$root/syn TMPDIR=/tmp NUM_CORES=2 WORK_HOME=$work FLOW_VARIANT=glue
-expand() {
-  grep -v -e '^\s*$' -e '^\s*//' -e '^\s*#' "$1" | while read -r line; do
-    case $line in
-      -f\ *) expand "${line#-f }" ;;
-      *) echo "$root/$line" ;;
-    esac
-  done
-}
-SYN_FILES=$(expand "$filelist" | tr '\n' ' ')
+SYN_FILES=$(list_files "$filelist" | sed "s|^|$root/|" | tr '\n' ' ')
 export SYN_FILES
 export SYNTH_BLACKBOXES=ashl_tree_engine SYN_UNITS="$glue_units" SYN_UNIT_MODE=blackbox
 export SYNTH_CANONICALIZE_TCL=$root/syn/unit_names.tcl
@@ -76,6 +68,8 @@ else
     exit 1
   }
 fi
+
+# Glue only
 [ "${3:-}" = glue ] && exit 0
 
 # Units. An up-to-date netlist of make synth-units is used as it is. The black-box

@@ -1,16 +1,14 @@
 #!/usr/bin/env bash
-# Synthesize one unit with the ASAP7 flow and time it at the slow corner.
-# Usage: syn/unit_timing.sh TOP FILELIST [UNIT]
-#   TOP is the unit itself or its flat-port shell, UNIT the unit module inside
-#   the shell. The unit is kept as a module of its own and a timing model of
-#   its ports is written for syn/synth_top.sh.
-# CASCADE=1 builds the shell with its CASCADE parameter set.
-# SYNTH_HIERARCHICAL=1 keeps every module and lists the cells per module.
+# Synthesize one unit with the ASAP7 flow and time it at the slow corner
 set -euo pipefail
-top=$1
-filelist=$2
-unit=${3:-$top}
+top=${1:?usage: syn/unit_timing.sh TOP FILELIST [UNIT]}
+filelist=${2:?usage: syn/unit_timing.sh TOP FILELIST [UNIT]}
 root=$(cd "$(dirname "$0")/.." && pwd)
+
+# TOP is the unit or its flat-port shell, and UNIT the unit inside the shell.
+# The unit is kept as a module of its own, and a timing model of its ports is
+# written for syn/synth_top.sh.
+unit=${3:-$top}
 variant=unit
 if [ "${SYNTH_HIERARCHICAL:-0}" = 1 ]; then
   variant=hier
@@ -23,8 +21,9 @@ work=$root/build/syn_${top}_$variant
 netlist=$work/results/asap7/$top/$variant/1_2_yosys.v
 logs=$work/logs/asap7/$top/$variant
 cd "$root"
+source syn/filelist.sh
 
-sources=$(grep -v -e '^\s*$' -e '^\s*//' -e '^\s*#' "$filelist" | sed "s|^|$root/|" | tr '\n' ' ')
+sources=$(list_files "$filelist" | sed "s|^|$root/|" | tr '\n' ' ')
 export TOP=$top SYN_FILES="$sources" SYN_DIR=$root/syn TMPDIR=/tmp
 export WORK_HOME=$work FLOW_VARIANT=$variant NUM_CORES=${NUM_CORES:-$(nproc)}
 if [ "$unit" != "$top" ]; then
