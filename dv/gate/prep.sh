@@ -1,16 +1,16 @@
 #!/usr/bin/env bash
 # Rename a unit netlist for simulation, with cells (Icarus) and flattened (Verilator)
-# Usage: dv/gate/prep.sh UNIT NETLIST OUTDIR [NAME]   (NAME defaults to UNIT_netlist)
-# PURGE=1 drops the internal net names of the flattened netlist.
 set -euo pipefail
-unit=$1
-netlist=$2
-out=$3
+unit=${1:?usage: dv/gate/prep.sh UNIT NETLIST OUTDIR [NAME]}
+netlist=${2:?usage: dv/gate/prep.sh UNIT NETLIST OUTDIR [NAME]}
+out=${3:?usage: dv/gate/prep.sh UNIT NETLIST OUTDIR [NAME]}
 name=${4:-${unit}_netlist}
 [ -s "$netlist" ] || { echo "gate: no netlist for $unit at $netlist"; exit 1; }
 mkdir -p "$out"
 lib=$FLOW_HOME/platforms/asap7/lib/NLDM
 export TMPDIR=/tmp
+
+# PURGE=1 drops the internal net names of the flattened netlist
 purge=
 [ "${PURGE:-0}" = 1 ] && purge=-purge
 

@@ -1,10 +1,9 @@
 #!/usr/bin/env bash
 # Build a top-level testbench with the named units as netlists
-# Usage: dv/gate/tb_build.sh OUTDIR UNIT...   (netlists from dv/gate/prep.sh; TB=casc for the cascade testbench)
-# A unit named <unit>_casc is the cascade build, which replaces <unit>.
 set -euo pipefail
-out=$1
+out=${1:?usage: dv/gate/tb_build.sh OUTDIR UNIT...}
 shift
+source dv/gate/build.sh
 mkdir -p "$out"
 case ${TB:-top} in
   top) top=tb_top rtl_list=rtl/ashl_bdt_top.f sva_list=rtl/ashl_bdt_sva.f tb_list=dv/tb/tb.f ;;
@@ -13,17 +12,8 @@ case ${TB:-top} in
 esac
 macros="dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv"
 
-# File lists with their nested lists expanded
-expand() {
-  grep -v -e '^\s*$' "$1" | while read -r line; do
-    case $line in
-      -f\ *) expand "${line#-f }" ;;
-      *) echo "$line" ;;
-    esac
-  done
-}
-rtl=$(expand $rtl_list)
-sva=$(expand $sva_list)
+rtl=$(list_files $rtl_list)
+sva=$(list_files $sva_list)
 echo $rtl $sva $macros -f $tb_list | tr ' ' '\n' > "$out/rtl.args"
 
 # A checker that probes signals inside its unit cannot bind to the netlist, so it
@@ -40,6 +30,9 @@ declare -A inside=(
   [xform]=ashl_xform_chk
   [tree_engine]=ashl_tree_chk
 )
+
+# Netlists from dv/gate/prep.sh. A unit named <unit>_casc is the cascade build,
+# which replaces <unit>.
 gate=()
 for unit in "$@"; do
   base=${unit%_casc}
@@ -57,11 +50,4 @@ echo $rtl $sva "${gate[@]}" $macros -f $tb_list | tr ' ' '\n' > "$out/gate.args"
 dv/gate/checkers.py "gate $(IFS=+; echo "$*")" "$out" $top "$out/rtl.args" "$out/gate.args" |
   tee "$out/checkers.txt"
 
-# The C++ is compiled without optimization to shorten the build, because the cases
-# run here are short. An elaboration $error, such as a wrapper's check of the build of
-# its netlist, must stop the build, which -Wno-fatal alone would not do.
-rm -f "$out/V$top"
-verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Werror-USERERROR \
-  -j 2 --build-jobs 2 --output-groups 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-  -O1 -Mdir "$out" -f "$out/gate.args" \
-  --top-module $top > "$out/build.log" 2>&1 || { tail -30 "$out/build.log"; echo "gate: testbench build failed"; exit 1; }
+gate_build "$out" $top

@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
 # Tree unit testbench with the engine netlist in place of the RTL engine
-# Usage: dv/gate/unit_tree.sh OUTDIR ENGINES   (netlist from dv/gate/prep.sh in build/gate/tree_engine)
 set -euo pipefail
-out=$1
-engines=$2
+out=${1:?usage: dv/gate/unit_tree.sh OUTDIR ENGINES}
+engines=${2:?usage: dv/gate/unit_tree.sh OUTDIR ENGINES}
+source dv/gate/build.sh
+
+# Netlist from dv/gate/prep.sh
 netlist=build/gate/tree_engine/flat.v
 [ -s "$netlist" ] || { echo "gate: $netlist missing"; exit 1; }
 mkdir -p "$out"
@@ -19,11 +21,8 @@ echo "-GENGINES=$engines" >> "$out/rtl.args"
 } > "$out/gate.args"
 dv/gate/checkers.py "gate tree bench" "$out" tb_tree "$out/rtl.args" "$out/gate.args" | tee "$out/checkers.txt"
 
-rm -f "$out/Vtb_tree" "$out/sim.log"
-verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Werror-USERERROR \
-  -j 2 --build-jobs 2 --output-groups 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-  -O1 -Mdir "$out" dv/gate/gate.vlt -f "$out/gate.args" \
-  --top-module tb_tree > "$out/build.log" 2>&1 || { tail -30 "$out/build.log"; echo "gate: tree bench build failed"; exit 1; }
+rm -f "$out/sim.log"
+gate_build "$out" tb_tree dv/gate/gate.vlt
 
 # Random initial state and seed, as in make test
 status=0
