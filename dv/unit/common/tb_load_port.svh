@@ -14,7 +14,7 @@
     end
   endfunction
 
-  `include "tb_secded_ref.svh"
+  `include "tb_secded_reference.svh"
 
   // Bits to flip in a codeword for 0, 1 or 2 errors, always two draws
   function automatic logic [WORD_CW_W-1:0] error_flip(int unsigned bits);

@@ -76,7 +76,7 @@ module tb_play;
     end
   endfunction
 
-  `include "tb_link_ref.svh"
+  `include "tb_link_reference.svh"
 
 xorshift rng = new(0);
 

@@ -251,7 +251,7 @@ module tb_regs;
 
   // Checking helpers
 
-  `include "tb_secded_ref.svh"
+  `include "tb_secded_reference.svh"
 
   task automatic expect_equal(logic [63:0] actual, logic [63:0] expected, string what);
     if (actual === expected) begin

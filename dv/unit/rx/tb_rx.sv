@@ -95,7 +95,7 @@ module tb_rx;
     MK_EXTRA
   } marker_fault_e;
 
-  `include "tb_link_ref.svh"
+  `include "tb_link_reference.svh"
 
   class rx_bench extends xorshift;
     int m0;

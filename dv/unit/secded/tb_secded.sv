@@ -54,7 +54,7 @@ module tb_secded;
       .dbe_o  (dbe_46)
   );
 
-  `include "tb_secded_ref.svh"
+  `include "tb_secded_reference.svh"
 
   task automatic expect_true(bit condition, string what);
     if (condition) passed++;
