@@ -74,7 +74,7 @@ def instances(path):
                     cells(value, scope, found)
 
     def below(addr):
-        # Each module is read once; its instances are listed by relative path
+        # Each module is read once, and its instances are listed by relative path
         if addr not in cache:
             found = []
             cells(modules[addr].get("stmtsp", []), [], found)

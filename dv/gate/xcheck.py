@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Reset from X: drive a unit netlist through reset in Icarus and flag control outputs left unknown."""
+"""Drive a unit netlist through reset from X in Icarus and flag the control outputs left unknown."""
 import argparse
 import re
 import subprocess
