@@ -78,7 +78,8 @@ module tb_play;
 
   `include "tb_link_reference.svh"
 
-xorshift rng = new(0);
+  // Random numbers of the stimulus
+  xorshift rng = new(0);
 
   // Reference state
   int cycle = 0;
