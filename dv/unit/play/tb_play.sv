@@ -78,8 +78,8 @@ module tb_play;
 
   `include "tb_link_reference.svh"
 
-  // Random numbers of the stimulus
-  xorshift rng = new(0);
+  // Random numbers of the stimulus, reseeded by every random test
+  xorshift rng = new();
 
   // Reference state
   int cycle = 0;
