@@ -97,6 +97,13 @@ class Writer:
         self.file.write(tag + " " + " ".join(f"{v:x}" for v in fields) + "\n")
         self.crossings += 1
 
+    def burst(self, bank, count, softmax):
+        """Random crossings of one bank once its load has settled, then a drain."""
+        self.idle(6)
+        for _ in range(count):
+            self.crossing(bank, random_scores(self.rng, softmax))
+        self.idle(40)
+
     def close(self):
         self.file.close()
 
@@ -167,24 +174,17 @@ def section_sweep(out):
 
 
 def section_matrix(out):
-    rng = out.rng
     for mode in (0, 1):
         for order in (3, 4, 5, 6):
             items = xform.make_xform_items(order=order, mode=mode)
             for classes in (1, 2, 3, 4):
                 out.load(1, set_ctrl(items, order, mode, classes))
-                out.idle(6)
-                for _ in range(24):
-                    out.crossing(1, random_scores(rng, mode))
-                out.idle(40)
+                out.burst(1, 24, mode)
     # Out-of-range control fields and a stored order above the one used
     items6 = xform.make_xform_items(order=6, mode=0)
     for order, mode, classes in ((0, 0, 0), (1, 1, 5), (2, 0, 7), (7, 1, 6), (4, 0, 2), (3, 1, 4)):
         out.load(1, set_ctrl(items6, order, mode, classes))
-        out.idle(6)
-        for _ in range(16):
-            out.crossing(1, random_scores(rng, mode))
-        out.idle(40)
+        out.burst(1, 16, mode)
 
 
 def section_random(out, count):
@@ -192,20 +192,13 @@ def section_random(out, count):
     for _ in range(count):
         items = random_items(rng)
         out.load(1, items)
-        out.idle(6)
-        mode = (items[xform.ITEM_XF_CTRL] >> 4) & 1
-        for _ in range(24):
-            out.crossing(1, random_scores(rng, mode))
-        out.idle(40)
+        out.burst(1, 24, (items[xform.ITEM_XF_CTRL] >> 4) & 1)
     # Zero exps make a zero softmax sum
     items = xform.make_xform_items(order=4, mode=1, classes=3)
     for k in range(xform.TERMS):
         items[xform.ITEM_EXP_NUM + k] = 0
     out.load(1, items)
-    out.idle(6)
-    for _ in range(8):
-        out.crossing(1, random_scores(rng, 1))
-    out.idle(40)
+    out.burst(1, 8, 1)
 
 
 def section_two_banks(out):
@@ -232,7 +225,6 @@ def section_two_banks(out):
 
 def section_errors(out):
     """Single and double flips in used and unused words of bank 1."""
-    rng = out.rng
     base = xform.make_xform_items(order=4, mode=0, classes=4)
     cases = [
         (xform.ITEM_LOG_NUM + 2, "sbe", 1 << 5, 0),
@@ -248,15 +240,9 @@ def section_errors(out):
     for addr, kind, flip_data, flip_check in cases:
         out.load(1, base)
         out.write(1, addr, base[addr], flip_data, flip_check, kind)
-        out.idle(6)
-        for _ in range(6):
-            out.crossing(1, random_scores(rng, 0))
-        out.idle(40)
+        out.burst(1, 6, 0)
     out.load(1, base)
-    out.idle(6)
-    for _ in range(4):
-        out.crossing(1, random_scores(rng, 0))
-    out.idle(40)
+    out.burst(1, 4, 0)
 
 
 def section_traffic(out):
