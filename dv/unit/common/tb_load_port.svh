@@ -45,7 +45,7 @@
   task automatic load_write(logic bank, logic [ITEM_ADDR_W-1:0] addr, logic [ITEM_W-1:0] data,
                             logic [WORD_CW_W-1:0] flip);
     logic [WORD_CW_W-1:0] cw;
-    cw = {secded_check(data), data} ^ flip;
+    cw = {secded_check(PAIR_W'(data)), data} ^ flip;
     @(negedge clk);
     load_bus.wr_valid = 1'b1;
     load_bus.bank = bank;

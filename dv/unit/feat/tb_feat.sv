@@ -43,7 +43,7 @@ module tb_feat;
     flip = error_flip(bits);
     load_write(bank, ITEM_FEATDEF + ITEM_ADDR_W'(item), value, flip);
     def_model[bank][item]  = value;
-    def_stored[bank][item] = {secded_check(value), value} ^ flip;
+    def_stored[bank][item] = {secded_check(PAIR_W'(value)), value} ^ flip;
     def_errors[bank][item] = bits;
   endtask
 

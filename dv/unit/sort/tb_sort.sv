@@ -283,7 +283,7 @@ module tb_sort;
     for (int unsigned b = 0; b < 2; b++) begin
       for (int unsigned t = 0; t < NUM_TYPES; t++) begin
         load_read(1'(b), ITEM_OBJ_THRESH + ITEM_ADDR_W'(t), 1'b1, {
-                  secded_check(thresh_model[b][t]), thresh_model[b][t]});
+                  secded_check(PAIR_W'(thresh_model[b][t])), thresh_model[b][t]});
       end
     end
     load_read(1'b0, ITEM_BASE, 1'b0, '0);
