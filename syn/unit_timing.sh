@@ -9,6 +9,9 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 # The unit is kept as a module of its own, and a timing model of its ports is
 # written for syn/synth_top.sh.
 unit=${3:-$top}
+
+# Build variant, with every module kept for SYNTH_HIERARCHICAL=1 and the
+# shell's CASCADE parameter set for CASCADE=1
 variant=unit
 if [ "${SYNTH_HIERARCHICAL:-0}" = 1 ]; then
   variant=hier
