@@ -14,19 +14,7 @@
     end
   endfunction
 
-  // Reference SECDED encoder, from the code definition
-  function automatic logic [CHECK_W-1:0] secded_check(logic [ITEM_W-1:0] data);
-    logic [CHECK_W-1:0] check = '0;
-    int unsigned position = 3;
-    for (int unsigned i = 0; i < ITEM_W; i++) begin
-      while ((position & (position - 1)) == 0) position++;
-      for (int j = 0; j < 6; j++) if (((position >> j) & 1) != 0) check[j] ^= data[i];
-      check[6] ^= data[i];
-      position++;
-    end
-    for (int j = 0; j < 6; j++) check[6] ^= check[j];
-    return check;
-  endfunction
+  `include "tb_secded_reference.svh"
 
   // Bits to flip in a codeword for 0, 1 or 2 errors, always two draws
   function automatic logic [WORD_CW_W-1:0] error_flip(int unsigned bits);
@@ -57,7 +45,7 @@
   task automatic load_write(logic bank, logic [ITEM_ADDR_W-1:0] addr, logic [ITEM_W-1:0] data,
                             logic [WORD_CW_W-1:0] flip);
     logic [WORD_CW_W-1:0] cw;
-    cw = {secded_check(data), data} ^ flip;
+    cw = {secded_check(PAIR_W'(data)), data} ^ flip;
     @(negedge clk);
     load_bus.wr_valid = 1'b1;
     load_bus.bank = bank;

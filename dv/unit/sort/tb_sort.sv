@@ -5,19 +5,13 @@ module tb_sort;
   localparam int unsigned Seed = 32'h50f7_0001;
   localparam int unsigned RandomCrossings = 300;
 
-  logic clk = 1'b0;
-  logic rst_ni = 1'b0;
-  logic dp_rst_ni = 1'b0;
-  int unsigned cycle = 0;
-
-  always #5 clk = !clk;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
   ashl_obj_if obj_bus ();
   ashl_load_if load_bus ();
   ashl_sorted_if sorted_bus ();
 
+  `include "tb_datapath_bench.svh"
+
+  // Unit under test
   ashl_sort u_dut (
       .clk_i    (clk),
       .rst_ni   (rst_ni),
@@ -282,23 +276,14 @@ module tb_sort;
 
   initial begin
     void'($urandom(Seed));
-    obj_bus.valid = 1'b0;
-    obj_bus.sof   = 1'b0;
-    obj_bus.eof   = 1'b0;
-    obj_bus.word  = '0;
-    obj_bus.ctx   = '0;
-    obj_bus.obj   = '0;
-    repeat (4) @(negedge clk);
-    rst_ni = 1'b1;
-    repeat (2) @(negedge clk);
-    dp_rst_ni = 1'b1;
+    start_bench();
 
     // Threshold items and their read-back
     random_thresholds();
     for (int unsigned b = 0; b < 2; b++) begin
       for (int unsigned t = 0; t < NUM_TYPES; t++) begin
         load_read(1'(b), ITEM_OBJ_THRESH + ITEM_ADDR_W'(t), 1'b1, {
-                  secded_check(thresh_model[b][t]), thresh_model[b][t]});
+                  secded_check(PAIR_W'(thresh_model[b][t])), thresh_model[b][t]});
       end
     end
     load_read(1'b0, ITEM_BASE, 1'b0, '0);
