@@ -9,6 +9,7 @@ import gen_case
 from ashl_ref import cascade, events, models, system
 
 PAIR_KINDS = ("pair_trained", "pair_saturate")
+SUM_MASK = (1 << 26) - 1
 CHIP_KEYS = ("live", "shadow", "actions", "lock_cfg", "lane_enable", "irq_enable", "ignore", "wait", "inject")
 
 
@@ -172,6 +173,14 @@ def apply_edits(words, edits):
                 first = word["cycles"][0]
                 word["data"] = [word["data"][0]] + word["data"]
                 word["cycles"] = [first + n for n in range(4)]
+            elif do == "copy":
+                # The whole word sent again, and a changed class 0 sum shows which copy was kept
+                twin = {"slot": word["slot"], "cycles": [c + edit["cycles"] for c in word["cycles"]],
+                        "data": list(word["data"])}
+                if edit.get("sum0"):
+                    low = (twin["data"][1] + gen_case.number(edit["sum0"])) & SUM_MASK
+                    twin["data"][1] = twin["data"][1] & ~SUM_MASK | low
+                words.append(twin)
             else:
                 raise ValueError(do)
     beats = {}

@@ -1,9 +1,10 @@
 # Case simulation shared by run_case.sh and run_soak.sh, sourced from the repository root
 
-# Cases named casc_ run on the cascade testbench
+# Cases named casc_ or cm_casc_ run on the cascade testbench
 case_simulator() {
   case $1 in
     casc_*) echo "${CASC_SIMULATOR:-build/tb_casc/Vtb_casc_top}" ;;
+    cm_casc_*) echo "${CASC_SIMULATOR:-build/tb_casc/Vtb_casc_top}" ;;
     *) echo "${SIMULATOR:-build/tb/Vtb_top}" ;;
   esac
 }
