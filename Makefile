@@ -13,13 +13,12 @@ export TMPDIR := /tmp
 
 # Simulation builds, instrumented for coverage
 # Verilator only writes the C++, and the compile runs as a sub-make so that every build
-# shares the job limit of the calling make (make -j) and goes through ccache. Most unit
-# benches run for seconds, so their C++ is compiled without optimization, which takes
-# about 40% less compile time. The tree bench simulates for 90 CPU-seconds at -O0 and
-# is run again by every tree mutant, so it keeps Verilator's -Os.
+# shares the job limit of the calling make (make -j) and goes through ccache. The unit
+# benches run for seconds, so their C++ is compiled without optimization. The tree
+# bench is no exception, because its cold build took 13 CPU-minutes at -Os and 4.5 at
+# -O0 with the run, and every engine mutant compiles a third of its C++ again.
 COVERAGE ?= --coverage-line --coverage-user
 UNIT_OPT ?= -O0
-UNIT_OPT_tree := -Os
 SIM_FLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial unique -Wno-fatal -O1 $(COVERAGE)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_NOHASHDIR := 1
@@ -90,7 +89,7 @@ unit-%:
 	@rm -f $(BUILD)/coverage/unit_$*.dat
 	@echo "building unit testbench $*"
 	@{ verilator $(SIM_FLAGS) -Mdir $(BUILD)/unit_$* -f dv/unit/$*/tb.f --top-module tb_$* \
-	  && $(call SIM_CXX,$(BUILD)/unit_$*,tb_$*,OPT_FAST=$(or $(UNIT_OPT_$*),$(UNIT_OPT)) OPT_GLOBAL=$(or $(UNIT_OPT_$*),$(UNIT_OPT))); } > $(BUILD)/unit_$*.build.log 2>&1 \
+	  && $(call SIM_CXX,$(BUILD)/unit_$*,tb_$*,OPT_FAST=$(UNIT_OPT) OPT_GLOBAL=$(UNIT_OPT)); } > $(BUILD)/unit_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit_$*.build.log; echo "$*: 0 passed, 1 failed (build)" > $(BUILD)/results/unit_$*.log; exit 0; }
 	$(BUILD)/unit_$*/Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 +verilator+coverage+file+$(BUILD)/coverage/unit_$*.dat \
 	  2>&1 | tee $(BUILD)/results/unit_$*.log; true
