@@ -161,9 +161,11 @@ soak-ci:
 	mkdir -p $(BUILD)/results
 	set -o pipefail; JOBS=$(JOBS) $(SOAK_SIMULATORS) dv/tb/run_soak.sh $(SOAK_CI_SEEDS) 2>&1 | tee $(BUILD)/results/soak.log
 
-# Deliberate test bugs, applied to copies (see dv/mutants/mutants.tsv)
+# Deliberate test bugs, applied to copies (see dv/mutants/mutants.tsv). The runner
+# hands the job limit to the make in every copy, so its line is run even by make -n,
+# and then it only lists the rows.
 mutants:
-	+dv/mutants/run.sh
+	+dv/mutants/run.sh $(if $(findstring n,$(firstword -$(MAKEFLAGS))),--list)
 
 # Equivalence proofs of the mutants listed in dv/mutants/equivalent.tsv (outside CI)
 mutant-equiv:

@@ -57,6 +57,35 @@ if [ "${1:-}" = --one ]; then
   exit 0
 fi
 
+# The rows of the table in the order they start, longest first: a top-level case
+# builds a whole testbench, the tree bench compiles the engine again, and the
+# sorter, transform and playback benches run for longest among the others
+rank() {
+  awk -F'\t' 'NR == FNR { ci[$1] = 1; next }
+    /^M/ && ci[$2] {
+      rank = 4
+      if ($8 ~ /^top-/) rank = 0
+      else if ($8 == "unit-tree") rank = 1
+      else if ($8 ~ /^unit-(sort|xform|play)$/) rank = 2
+      else if ($8 ~ /^unit-/) rank = 3
+      print rank "\t" $1
+    }' dv/mutants/ci_units.txt "$table" | sort -k1,1n -s | cut -f2
+}
+
+# make -n: the rows and their tests, and whether each line still holds its old
+# text, without copies
+if [ "${1:-}" = --list ]; then
+  for id in $(rank); do
+    IFS=$'\t' read -r id unit file line _ old _ test _ < <(grep -P "^$id\t" "$table")
+    status=run
+    grep -qP "^$id\t" dv/mutants/equivalent.tsv && status="proved equivalent, not run"
+    text=$(sed -n "${line}p" "$file" 2> /dev/null | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
+    [ "$text" = "$old" ] || status="$status, old text not on its line"
+    echo "$id: $unit, $file:$line, $test, $status"
+  done
+  exit 0
+fi
+
 # Every copy compiles through the main compiler cache, and most of a mutant's
 # C++ is the same as in the main build of its test
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
@@ -64,9 +93,7 @@ mkdir -p "$work"
 if [ $# -gt 0 ]; then
   ids=("$@")
 else
-  # Rows whose test is a top-level case build the whole testbench, so they start first
-  mapfile -t ids < <(awk -F'\t' 'NR == FNR { ci[$1] = 1; next } /^M/ && ci[$2] { print ($8 ~ /^top-/ ? 0 : 1) "\t" $1 }' \
-    dv/mutants/ci_units.txt "$table" | sort -k1,1n -s | cut -f2)
+  mapfile -t ids < <(rank)
 fi
 results=$(printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-${JOBS:-$(nproc)}}" -n 1 "$0" --one | sort)
 printf '%s\n' "$results"
