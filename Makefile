@@ -16,9 +16,11 @@ export TMPDIR := /tmp
 # shares the job limit of the calling make (make -j) and goes through ccache. The unit
 # benches run for seconds, so their C++ is compiled without optimization. The tree
 # bench is no exception, because its cold build took 13 CPU-minutes at -Os and 4.5 at
-# -O0 with the run, and every engine mutant compiles a third of its C++ again.
+# -O0 with the run, and every engine mutant compiles a third of its C++ again. The
+# top-level testbenches keep Verilator's -Os (TB_OPT) for the length of the cases.
 COVERAGE ?= --coverage-line --coverage-user
 UNIT_OPT ?= -O0
+TB_OPT ?= -Os
 SIM_FLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial unique -Wno-fatal -O1 $(COVERAGE)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_NOHASHDIR := 1
@@ -98,7 +100,7 @@ tb-build:
 	@mkdir -p $(BUILD)/tb
 	@echo "building top-level testbench"
 	@{ verilator $(SIM_FLAGS) -Mdir $(BUILD)/tb --output-groups $(JOBS) $(TOP_SCOPE) -f $(RTL_F) -f $(SVA_F) $(MACROS) -f dv/tb/tb.f --top-module tb_top \
-	  && $(call SIM_CXX,$(BUILD)/tb,tb_top); } > $(BUILD)/tb/build.log 2>&1 \
+	  && $(call SIM_CXX,$(BUILD)/tb,tb_top,OPT_FAST=$(TB_OPT)); } > $(BUILD)/tb/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/tb/build.log; exit 1; }
 
 # A failed build leaves no simulator, so every cascade case fails
@@ -107,7 +109,7 @@ tb-casc-build:
 	@rm -f $(BUILD)/tb_casc/Vtb_casc_top
 	@echo "building cascade testbench"
 	@{ verilator $(SIM_FLAGS) -Mdir $(BUILD)/tb_casc --output-groups $(JOBS) $(TOP_SCOPE) -f $(CASC_F) -f $(CASC_SVA_F) $(MACROS) -f dv/tb/tb_casc.f --top-module tb_casc_top \
-	  && $(call SIM_CXX,$(BUILD)/tb_casc,tb_casc_top); } > $(BUILD)/tb_casc/build.log 2>&1 \
+	  && $(call SIM_CXX,$(BUILD)/tb_casc,tb_casc_top,OPT_FAST=$(TB_OPT)); } > $(BUILD)/tb_casc/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/tb_casc/build.log; echo "cascade testbench not built, see $(BUILD)/tb_casc/build.log"; }
 
 top-tests: tb-build tb-casc-build

@@ -8,7 +8,7 @@ table=dv/mutants/mutants.tsv
 work=$root/build/mutants
 
 run_one() {
-  local id=$1 unit file line kind old new test copy log status
+  local id=$1 unit file line kind old new test copy log status options
   IFS=$'\t' read -r id unit file line kind old new test _ < <(grep -P "^$id\t" "$table")
 
   # Rows proved equal to the original by dv/mutants/equiv.sh are not run again
@@ -25,7 +25,16 @@ run_one() {
     return
   fi
   log=$copy/run.log
-  timeout 3600 make -C "$copy" BUILD=build "$test" > "$log" 2>&1
+
+  # A top-level case builds its testbench from scratch, and its coverage is never
+  # read, so the build leaves it out and compiles without optimization for a
+  # short run. A unit bench keeps the flags of make test and takes the objects of
+  # every unchanged file from the compiler cache.
+  case $test in
+    top-*) options=(COVERAGE= TB_OPT=-O0) ;;
+    *) options=() ;;
+  esac
+  timeout 3600 make -C "$copy" BUILD=build "${options[@]}" "$test" > "$log" 2>&1
   status=$?
   rm -rf "$copy"/build/{unit_*,tb,tb_casc}
 
