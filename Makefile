@@ -13,13 +13,14 @@ export TMPDIR := /tmp
 
 # Simulation builds, instrumented for coverage
 # Verilator only writes the C++, and the compile runs as a sub-make so that every build
-# shares the job limit of the calling make (make -j) and goes through ccache. Most unit
-# benches run for seconds, so their C++ is compiled without optimization, which takes
-# about 40% less compile time. The tree bench simulates for 90 CPU-seconds at -O0 and
-# is run again by every tree mutant, so it keeps Verilator's -Os.
+# shares the job limit of the calling make (make -j) and goes through ccache. The unit
+# benches run for seconds, so their C++ is compiled without optimization. The tree
+# bench is no exception, because its cold build took 13 CPU-minutes at -Os and 4.5 at
+# -O0 with the run, and every engine mutant compiles a third of its C++ again. The
+# top-level testbenches keep Verilator's -Os (TB_OPT) for the length of the cases.
 COVERAGE ?= --coverage-line --coverage-user
 UNIT_OPT ?= -O0
-UNIT_OPT_tree := -Os
+TB_OPT ?= -Os
 SIM_FLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial unique -Wno-fatal -O1 $(COVERAGE)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_NOHASHDIR := 1
@@ -90,7 +91,7 @@ unit-%:
 	@rm -f $(BUILD)/coverage/unit_$*.dat
 	@echo "building unit testbench $*"
 	@{ verilator $(SIM_FLAGS) -Mdir $(BUILD)/unit_$* -f dv/unit/$*/tb.f --top-module tb_$* \
-	  && $(call SIM_CXX,$(BUILD)/unit_$*,tb_$*,OPT_FAST=$(or $(UNIT_OPT_$*),$(UNIT_OPT)) OPT_GLOBAL=$(or $(UNIT_OPT_$*),$(UNIT_OPT))); } > $(BUILD)/unit_$*.build.log 2>&1 \
+	  && $(call SIM_CXX,$(BUILD)/unit_$*,tb_$*,OPT_FAST=$(UNIT_OPT) OPT_GLOBAL=$(UNIT_OPT)); } > $(BUILD)/unit_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit_$*.build.log; echo "$*: 0 passed, 1 failed (build)" > $(BUILD)/results/unit_$*.log; exit 0; }
 	$(BUILD)/unit_$*/Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 +verilator+coverage+file+$(BUILD)/coverage/unit_$*.dat \
 	  2>&1 | tee $(BUILD)/results/unit_$*.log; true
@@ -99,7 +100,7 @@ tb-build:
 	@mkdir -p $(BUILD)/tb
 	@echo "building top-level testbench"
 	@{ verilator $(SIM_FLAGS) -Mdir $(BUILD)/tb --output-groups $(JOBS) $(TOP_SCOPE) -f $(RTL_F) -f $(SVA_F) $(MACROS) -f dv/tb/tb.f --top-module tb_top \
-	  && $(call SIM_CXX,$(BUILD)/tb,tb_top); } > $(BUILD)/tb/build.log 2>&1 \
+	  && $(call SIM_CXX,$(BUILD)/tb,tb_top,OPT_FAST=$(TB_OPT)); } > $(BUILD)/tb/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/tb/build.log; exit 1; }
 
 # A failed build leaves no simulator, so every cascade case fails
@@ -108,7 +109,7 @@ tb-casc-build:
 	@rm -f $(BUILD)/tb_casc/Vtb_casc_top
 	@echo "building cascade testbench"
 	@{ verilator $(SIM_FLAGS) -Mdir $(BUILD)/tb_casc --output-groups $(JOBS) $(TOP_SCOPE) -f $(CASC_F) -f $(CASC_SVA_F) $(MACROS) -f dv/tb/tb_casc.f --top-module tb_casc_top \
-	  && $(call SIM_CXX,$(BUILD)/tb_casc,tb_casc_top); } > $(BUILD)/tb_casc/build.log 2>&1 \
+	  && $(call SIM_CXX,$(BUILD)/tb_casc,tb_casc_top,OPT_FAST=$(TB_OPT)); } > $(BUILD)/tb_casc/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/tb_casc/build.log; echo "cascade testbench not built, see $(BUILD)/tb_casc/build.log"; }
 
 top-tests: tb-build tb-casc-build
@@ -162,9 +163,11 @@ soak-ci:
 	mkdir -p $(BUILD)/results
 	set -o pipefail; JOBS=$(JOBS) $(SOAK_SIMULATORS) dv/tb/run_soak.sh $(SOAK_CI_SEEDS) 2>&1 | tee $(BUILD)/results/soak.log
 
-# Deliberate test bugs, applied to copies (see dv/mutants/mutants.tsv)
+# Deliberate test bugs, applied to copies (see dv/mutants/mutants.tsv). The runner
+# hands the job limit to the make in every copy, so its line is run even by make -n,
+# and then it only lists the rows.
 mutants:
-	+dv/mutants/run.sh
+	+dv/mutants/run.sh $(if $(findstring n,$(firstword -$(MAKEFLAGS))),--list)
 
 # Equivalence proofs of the mutants listed in dv/mutants/equivalent.tsv (outside CI)
 mutant-equiv:
