@@ -401,6 +401,10 @@ class Block:
         lane_counts = []
         for lane in range(16):
             if not enable >> lane & 1:
+                # A disabled lane drops its lock and counts without LOCK_LOST
+                self.lane_locked[lane] = False
+                self.good_run[lane] = 0
+                self.bad_run[lane] = 0
                 continue
             kinds = self.lane_kinds[k][lane]
             if (k, lane) in self.unsettled:
