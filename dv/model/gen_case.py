@@ -510,6 +510,11 @@ class Case:
                 self.add("W", register(action["reg"]), number(action["data"]), expect=expect, **timed)
             elif do == "read":
                 self.add("R", register(action["reg"]), **timed)
+            elif do == "write_read":
+                if register(action["reg"]) in (system.CTRL, system.SWAP_CTRL):
+                    raise ValueError("a write presented with a read may not be a CTRL or SWAP_CTRL command")
+                self.add("W", register(action["reg"]), number(action["data"]), expect=expect, **timed)
+                self.add("R", register(action["read"]), together=True)
             elif do == "soft_reset":
                 self.add("W", system.CTRL, 1, expect=0, **timed)
             elif do == "relock":
@@ -591,7 +596,7 @@ class Case:
         with open(folder / "axi.txt", "w") as out:
             for op in self.ops:
                 slot = "-1" if op.setup or op.op == "SETUP_END" else (
-                    ("+" if op.prompt else "*") if op.slot is None else str(op.slot))
+                    ("&" if op.together else "+" if op.prompt else "*") if op.slot is None else str(op.slot))
                 phase = op.phase if op.slot is not None else 0
                 if op.op == "W":
                     out.write(f"{slot} {phase} W {op.addr:04x} {op.data:08x} {op.resp:x}\n")

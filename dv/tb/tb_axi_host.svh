@@ -220,6 +220,112 @@ class tb_axi_host;
     idle_bus();
   endtask
 
+  // A write and a read presented together, with both responses taken as they come
+  local task do_write_read(tb_axi_op write, tb_axi_op read);
+    bit address_done = 0;
+    bit data_done = 0;
+    bit read_done = 0;
+    bit wrote = 0;
+    bit answered = 0;
+    int cycles = 0;
+
+    vif.s_axi_awvalid = 1;
+    vif.s_axi_awaddr  = write.addr;
+    vif.s_axi_awprot  = '0;
+    vif.s_axi_wvalid  = 1;
+    vif.s_axi_wdata   = write.data;
+    vif.s_axi_wstrb   = '1;
+    vif.s_axi_bready  = 1;
+    vif.s_axi_arvalid = 1;
+    vif.s_axi_araddr  = read.addr;
+    vif.s_axi_arprot  = '0;
+    vif.s_axi_rready  = 1;
+    write.presented   = now_cycle;
+    read.presented    = now_cycle;
+
+    forever begin
+      bit address_fire;
+      bit data_fire;
+      bit read_fire;
+      #(SETTLE_PS);
+      address_fire = vif.s_axi_awvalid && vif.s_axi_awready;
+      data_fire = vif.s_axi_wvalid && vif.s_axi_wready;
+      read_fire = vif.s_axi_arvalid && vif.s_axi_arready;
+      if ((address_fire || address_done) && (data_fire || data_done) && write.accepted < 0)
+        write.accepted = now_cycle;
+      if (read_fire && read.accepted < 0) read.accepted = now_cycle;
+      if (vif.s_axi_bvalid && write.responded < 0) write.responded = now_cycle;
+      if (vif.s_axi_rvalid && read.responded < 0) read.responded = now_cycle;
+      if (vif.s_axi_bvalid && !(address_done && data_done))
+        report_error($sformatf("%s: bvalid before address and data were accepted", where(write)));
+      if (vif.s_axi_rvalid && !read_done)
+        report_error($sformatf("%s: rvalid before the address was accepted", where(read)));
+
+      if (vif.s_axi_bvalid && vif.s_axi_bready) begin
+        wrote = 1;
+        if (vif.s_axi_bresp != write.resp)
+          report_error($sformatf(
+                       "%s: bresp %0d, expected %0d", where(write), vif.s_axi_bresp, write.resp));
+      end
+      if (vif.s_axi_rvalid && vif.s_axi_rready) begin
+        answered = 1;
+        if (vif.s_axi_rresp != read.resp)
+          report_error($sformatf(
+                       "%s: rresp %0d, expected %0d", where(read), vif.s_axi_rresp, read.resp));
+        else if ((vif.s_axi_rdata & read.mask) != (read.data & read.mask))
+          report_error($sformatf(
+                       "%s: read %08h, expected %08h under mask %08h",
+                       where(
+                           read
+                       ),
+                       vif.s_axi_rdata,
+                       read.data,
+                       read.mask
+                       ));
+      end
+      if (wrote && answered) break;
+      if (++cycles > AXI_TIMEOUT) begin
+        report_error($sformatf(
+                     "%s: no write and read responses within %0d cycles", where(write), AXI_TIMEOUT
+                     ));
+        break;
+      end
+
+      @(negedge vif.clk_i);
+      if (address_fire) begin
+        vif.s_axi_awvalid = 0;
+        address_done = 1;
+      end
+      if (data_fire) begin
+        vif.s_axi_wvalid = 0;
+        data_done = 1;
+      end
+      if (read_fire) begin
+        vif.s_axi_arvalid = 0;
+        read_done = 1;
+      end
+      if (wrote) vif.s_axi_bready = 0;
+      if (answered) vif.s_axi_rready = 0;
+    end
+
+    if (wrote && write.resp != RESP_OKAY)
+      coverage.sample_refusal(1, write.addr, write.data, soft_reset);
+    if (answered && read.resp != RESP_OKAY) coverage.sample_refusal(0, read.addr, '0, soft_reset);
+    report_info($sformatf(
+                "%s: write accepted in %0d and answered in %0d, read accepted in %0d and answered in %0d",
+                where(
+                    write
+                ),
+                write.accepted,
+                write.responded,
+                read.accepted,
+                read.responded
+                ));
+    done_cycle = now_cycle;
+    @(negedge vif.clk_i);
+    idle_bus();
+  endtask
+
   // The first marker lands a little later at a seed-dependent phase
   virtual task setup_end();
     cs.m0 = now_cycle + 16 + $urandom_range(SLOT_CYCLES - 1, 0);
@@ -231,6 +337,8 @@ class tb_axi_host;
 
     foreach (cs.ops[i]) begin
       tb_axi_op op = cs.ops[i];
+      // Run by the write before it
+      if (op.slot == SLOT_WITH) continue;
       prompt_next = i + 1 < cs.ops.size() && cs.ops[i+1].slot == SLOT_PROMPT;
 
       // Start cycle
@@ -265,7 +373,9 @@ class tb_axi_host;
                     ));
 
       case (op.kind)
-        OP_WRITE: do_write(op);
+        OP_WRITE:
+        if (i + 1 < cs.ops.size() && cs.ops[i+1].slot == SLOT_WITH) do_write_read(op, cs.ops[i+1]);
+        else do_write(op);
         OP_READ: do_read(op);
         OP_HRST: begin
           coverage.sample_event(EVENT_HARD_RESET);

@@ -25,6 +25,8 @@ localparam int SLOT_SETUP = -1;
 localparam int SLOT_UNTIMED = -2;
 // Presented in the cycle after the previous response, which is taken at once
 localparam int SLOT_PROMPT = -3;
+// A read presented in the same cycle as the write before it
+localparam int SLOT_WITH = -4;
 
 class tb_axi_op;
   int line_number;
@@ -286,6 +288,7 @@ class tb_case;
       for (int i = 1; i < words.size(); i++) op.text = {op.text, " ", words[i]};
       if (words[0] == "*") op.slot = SLOT_UNTIMED;
       else if (words[0] == "+") op.slot = SLOT_PROMPT;
+      else if (words[0] == "&") op.slot = SLOT_WITH;
       else if (!parse_dec(words[0], op.slot) || op.slot < SLOT_SETUP) file.error("bad slot");
       if (op.slot >= 0) begin
         if (!parse_dec(words[1], op.phase) || op.phase < 0 || op.phase >= 2 * int'(SLOT_CYCLES))
@@ -329,6 +332,9 @@ class tb_case;
         "END": op.kind = OP_END;
         default: file.error($sformatf("unknown op '%s'", words[2]));
       endcase
+      if (op.slot == SLOT_WITH &&
+          (op.kind != OP_READ || ops.size() == 0 || ops[ops.size()-1].kind != OP_WRITE))
+        file.error("'&' takes a read after a write");
       ops.push_back(op);
       op_at_line[file.line_number] = op;
     end

@@ -87,7 +87,7 @@ class SlotRecord:
 
 class Op:
     def __init__(self, op, addr=0, data=0, slot=None, phase=0, expect=None, mask=0xFFFFFFFF,
-                 cycles=0, setup=False, note="", prompt=False):
+                 cycles=0, setup=False, note="", prompt=False, together=False):
         self.op = op
         self.addr = addr
         self.data = data
@@ -99,6 +99,8 @@ class Op:
         self.setup = setup
         self.note = note
         self.prompt = prompt
+        # A read presented in the same cycle as the write before it, and served after it
+        self.together = together
         self.resp = None
         self.read = None
 
@@ -866,7 +868,11 @@ class Block:
                     op.slot -= 1
                 while slot_marker(op.slot, self.stream) + op.phase <= done_high:
                     op.slot += 1
-            if op.slot is not None:
+            if op.together:
+                if index == 0 or ops[index - 1].op != "W" or op.op != "R":
+                    raise ModelError("only a read can be presented together with a write")
+                low, high = write_low, done_high + 1
+            elif op.slot is not None:
                 start = slot_marker(op.slot, self.stream) + op.phase
                 if done_high is not None and done_high >= start:
                     raise ModelError(f"operation at slot {op.slot} phase {op.phase} "
@@ -896,6 +902,7 @@ class Block:
                 done_low = done_high = low + op.cycles - 1
                 continue
 
+            write_low = low
             effect_low, effect_high = low + 1, high + 1
             self.advance(effect_low)
             if effect_low != effect_high and self.running():
