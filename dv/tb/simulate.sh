@@ -1,9 +1,9 @@
 # Case simulation shared by run_case.sh and run_soak.sh, sourced from the repository root
 
-# Cases named casc_ run on the cascade testbench
+# Cases named casc_, or with _casc_ after their own prefix, run on the cascade testbench
 case_simulator() {
   case $1 in
-    casc_*) echo "${CASC_SIMULATOR:-build/tb_casc/Vtb_casc_top}" ;;
+    casc_* | *_casc_*) echo "${CASC_SIMULATOR:-build/tb_casc/Vtb_casc_top}" ;;
     *) echo "${SIMULATOR:-build/tb/Vtb_top}" ;;
   esac
 }

@@ -296,6 +296,7 @@ class Block:
         self.lock_from = 0
         self.seq_xid = 0
         self.lane_locked = [False] * 16
+        self.lock_history = []
         self.good_run = [0] * 16
         self.bad_run = [0] * 16
         self.accumulators = [0] * 8
@@ -427,6 +428,9 @@ class Block:
                     self.bad_run[lane] = 0
             if not self.lane_locked[lane]:
                 flags |= 1 << FLAG_LOCK
+
+        self.lock_history.append((marker, sum(1 << n for n in range(16) if self.lane_locked[n])))
+        self.lock_history = self.lock_history[-10:]
 
         # Data path with the crossing's own bank
         result = self.views[crossing.bank].result(self.lane_words, k, enable)
@@ -780,6 +784,17 @@ class Block:
             return [current, (current + 1) % 4096]
         return [current]
 
+    def check_lock_settled(self, value):
+        """The model updates the lane lock at the slot start, and the specification only
+        has the update in place by T0 + 3 of the crossing, so a read in between must not
+        depend on it."""
+        settle = self.rx + 13
+        settled = [bits for marker, bits in self.lock_history if marker + settle < self.now]
+        candidates = {bits for marker, bits in self.lock_history if marker + settle >= self.now}
+        candidates |= {settled[-1] if settled else 0, value}
+        if len(candidates) > 1:
+            raise ModelError(f"LANE_LOCKED read at {self.now} while a lane lock update may be pending")
+
     def read(self, addr):
         regs = self.regs
         simple = {ID: BLOCK_ID, CONFIG: CONFIG_VALUE, LMIN: L_MIN, VERSION: VERSION_VALUE}
@@ -798,8 +813,10 @@ class Block:
                     | regmap.place(int(self.draining), "STATUS_DRAINING")
                     | regmap.place(self.active_bank, "STATUS_ACTIVE_BANK")), OKAY
         if addr == LANE_LOCKED:
-            return sum(1 << n for n in range(16) if self.lane_locked[n]
-                       and self.regs[LANE_ENABLE] >> n & 1), OKAY
+            value = sum(1 << n for n in range(16) if self.lane_locked[n]
+                        and self.regs[LANE_ENABLE] >> n & 1)
+            self.check_lock_settled(value)
+            return value, OKAY
         if addr == IRQ_STATUS:
             return self.irq, OKAY
         if addr == ERR_STICKY:
