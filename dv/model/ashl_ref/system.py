@@ -87,7 +87,7 @@ class SlotRecord:
 
 class Op:
     def __init__(self, op, addr=0, data=0, slot=None, phase=0, expect=None, mask=0xFFFFFFFF,
-                 cycles=0, setup=False, note="", prompt=False):
+                 cycles=0, setup=False, note="", prompt=False, together=False):
         self.op = op
         self.addr = addr
         self.data = data
@@ -99,6 +99,8 @@ class Op:
         self.setup = setup
         self.note = note
         self.prompt = prompt
+        # A read presented in the same cycle as the write before it, and served after it
+        self.together = together
         self.resp = None
         self.read = None
 
@@ -294,6 +296,7 @@ class Block:
         self.lock_from = 0
         self.seq_xid = 0
         self.lane_locked = [False] * 16
+        self.lock_history = []
         self.good_run = [0] * 16
         self.bad_run = [0] * 16
         self.accumulators = [0] * 8
@@ -401,6 +404,10 @@ class Block:
         lane_counts = []
         for lane in range(16):
             if not enable >> lane & 1:
+                # A disabled lane drops its lock and counts without LOCK_LOST
+                self.lane_locked[lane] = False
+                self.good_run[lane] = 0
+                self.bad_run[lane] = 0
                 continue
             kinds = self.lane_kinds[k][lane]
             if (k, lane) in self.unsettled:
@@ -421,6 +428,9 @@ class Block:
                     self.bad_run[lane] = 0
             if not self.lane_locked[lane]:
                 flags |= 1 << FLAG_LOCK
+
+        self.lock_history.append((marker, sum(1 << n for n in range(16) if self.lane_locked[n])))
+        self.lock_history = self.lock_history[-10:]
 
         # Data path with the crossing's own bank
         result = self.views[crossing.bank].result(self.lane_words, k, enable)
@@ -774,6 +784,17 @@ class Block:
             return [current, (current + 1) % 4096]
         return [current]
 
+    def check_lock_settled(self, value):
+        """The model updates the lane lock at the slot start, and the specification only
+        has the update in place by T0 + 3 of the crossing, so a read in between must not
+        depend on it."""
+        settle = self.rx + 13
+        settled = [bits for marker, bits in self.lock_history if marker + settle < self.now]
+        candidates = {bits for marker, bits in self.lock_history if marker + settle >= self.now}
+        candidates |= {settled[-1] if settled else 0, value}
+        if len(candidates) > 1:
+            raise ModelError(f"LANE_LOCKED read at {self.now} while a lane lock update may be pending")
+
     def read(self, addr):
         regs = self.regs
         simple = {ID: BLOCK_ID, CONFIG: CONFIG_VALUE, LMIN: L_MIN, VERSION: VERSION_VALUE}
@@ -792,8 +813,10 @@ class Block:
                     | regmap.place(int(self.draining), "STATUS_DRAINING")
                     | regmap.place(self.active_bank, "STATUS_ACTIVE_BANK")), OKAY
         if addr == LANE_LOCKED:
-            return sum(1 << n for n in range(16) if self.lane_locked[n]
-                       and self.regs[LANE_ENABLE] >> n & 1), OKAY
+            value = sum(1 << n for n in range(16) if self.lane_locked[n]
+                        and self.regs[LANE_ENABLE] >> n & 1)
+            self.check_lock_settled(value)
+            return value, OKAY
         if addr == IRQ_STATUS:
             return self.irq, OKAY
         if addr == ERR_STICKY:
@@ -862,7 +885,11 @@ class Block:
                     op.slot -= 1
                 while slot_marker(op.slot, self.stream) + op.phase <= done_high:
                     op.slot += 1
-            if op.slot is not None:
+            if op.together:
+                if index == 0 or ops[index - 1].op != "W" or op.op != "R":
+                    raise ModelError("only a read can be presented together with a write")
+                low, high = write_low, done_high + 1
+            elif op.slot is not None:
                 start = slot_marker(op.slot, self.stream) + op.phase
                 if done_high is not None and done_high >= start:
                     raise ModelError(f"operation at slot {op.slot} phase {op.phase} "
@@ -892,6 +919,7 @@ class Block:
                 done_low = done_high = low + op.cycles - 1
                 continue
 
+            write_low = low
             effect_low, effect_high = low + 1, high + 1
             self.advance(effect_low)
             if effect_low != effect_high and self.running():
