@@ -129,6 +129,10 @@ class Case:
             return [[0] * 16 for _ in range(self.slots)]
         if isinstance(mode, int):
             return [[mode] * 16 for _ in range(self.slots)]
+        if isinstance(mode, list):
+            if len(mode) != 16 or not all(0 <= skew <= 8 for skew in mode):
+                raise ValueError(f"lane skews {mode}")
+            return [list(mode) for _ in range(self.slots)]
         if mode == "max":
             return [[8] * 16 for _ in range(self.slots)]
         if mode == "split":
@@ -273,6 +277,8 @@ class Case:
                 continue
             if not low * busy <= count <= high * busy:
                 continue
+            if "level" in entry and self.node_level(address) != entry["level"]:
+                continue
             offset = (address - image.ENGINE_BASE) % image.ENGINE_STRIDE
             if offset >= image.LEAF:
                 if field == "value":
@@ -372,6 +378,17 @@ class Case:
         if offset < image.ROOT + image.TREES:
             return [(0, 22)]
         return [(0, 22), (1, 45)]
+
+    @staticmethod
+    def node_level(address):
+        """Tree level of the nodes in an item: 0 a root word, 1 to 5 a pair, 6 a leaf pair."""
+        offset = (address - image.ENGINE_BASE) % image.ENGINE_STRIDE
+        if offset >= image.LEAF:
+            return 6
+        for level in range(5, 0, -1):
+            if offset >= image.LEVEL[level]:
+                return level
+        return 0
 
     @staticmethod
     def below(address, element):
