@@ -14,7 +14,7 @@ for argument in "$@"; do
   out=build/cases/$name
   mkdir -p "$out"
 
-  simulator=$(case_simulator "$name")
+  simulator=$(case_simulator "$name" "$json")
   if [ ! -x "$simulator" ]; then
     echo "case $name: FAIL ($simulator is not built)"
     status=1

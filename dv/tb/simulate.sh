@@ -1,10 +1,17 @@
 # Case simulation shared by run_case.sh and run_soak.sh, sourced from the repository root
 
-# Cases named casc_ run on the cascade testbench
+# Cases named casc_, and cases whose spec carries a cascade object, run on the cascade
+# testbench: case_simulator <name> [spec.json]
 case_simulator() {
   case $1 in
     casc_*) echo "${CASC_SIMULATOR:-build/tb_casc/Vtb_casc_top}" ;;
-    *) echo "${SIMULATOR:-build/tb/Vtb_top}" ;;
+    *)
+      if [ -f "${2:-}" ] && python3 -c 'import json, sys; sys.exit("cascade" not in json.load(open(sys.argv[1])))' "$2"; then
+        echo "${CASC_SIMULATOR:-build/tb_casc/Vtb_casc_top}"
+      else
+        echo "${SIMULATOR:-build/tb/Vtb_top}"
+      fi
+      ;;
   esac
 }
 
@@ -12,7 +19,7 @@ case_simulator() {
 # simulate_case <name> <spec.json>
 simulate_case() {
   local name=$1 json=$2 out=build/cases/$1 simulator seed result
-  simulator=$(case_simulator "$name")
+  simulator=$(case_simulator "$name" "$json")
   if [ ! -x "$simulator" ]; then
     echo "case $name: FAIL ($simulator is not built)"
     return
