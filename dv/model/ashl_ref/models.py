@@ -281,4 +281,8 @@ def derive_model(parent, spec):
             order=spec.get("order", 4), mode=spec.get("mode", 0), classes=spec.get("classes", 1),
             log_centre=spec.get("log_centre", xform.LOG_CENTRE),
             exp_centre=spec.get("exp_centre", xform.EXP_CENTRE)))
+    items.update(coefficient_items(spec))
+    # Raw item values by name, for shapes that no Pade fit can reach
+    for name, value in spec.get("items", {}).items():
+        items[image.item_address(name)] = int(value, 0) if isinstance(value, str) else int(value)
     return items
