@@ -401,6 +401,10 @@ class Block:
         lane_counts = []
         for lane in range(16):
             if not enable >> lane & 1:
+                # A disabled lane is held unlocked with its counts cleared
+                self.lane_locked[lane] = False
+                self.good_run[lane] = 0
+                self.bad_run[lane] = 0
                 continue
             kinds = self.lane_kinds[k][lane]
             if (k, lane) in self.unsettled:
