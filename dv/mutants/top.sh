@@ -59,7 +59,7 @@ order() {
     rx) first='^(lane_faults|markers|skew_max)' ;;
     *) first='^smoke$' ;;
   esac
-  grep -v '^#' dv/mutants/top_order.txt | awk -v casc="$1" '($1 ~ /^casc_/) == (casc == "casc") { print $1 }' \
+  grep -v '^#' dv/mutants/top_order.txt | awk -v casc="$1" '($1 ~ /(^|_)casc_/) == (casc == "casc") { print $1 }' \
     | awk -v first="$first" '$1 ~ first { print; next } { rest[++n] = $1 } END { for (i = 1; i <= n; i++) print rest[i] }'
 }
 
