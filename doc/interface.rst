@@ -335,11 +335,26 @@ crossing is flagged ``LOCK`` when any enabled lane is unlocked after its own
 frame has been counted. A zero in either count acts as 1. A lane that loses
 lock raises the ``LOCK_LOST`` interrupt source.
 
+The receiver judges a crossing's frames and updates the lock states in cycle
+``T0 + 2``, and ``LANE_LOCKED`` shows the update from cycle ``T0 + 3``. A
+``LANE_LOCKED`` read accepted in ``T0 + 2`` or later therefore returns the
+state after that crossing's frame, and one accepted earlier returns the state
+after the frame before. ``GOOD`` and ``BAD`` are taken from ``LOCK_CFG`` in
+cycle ``T0 + 1`` of each crossing, so a ``LOCK_CFG`` write accepted by
+``T0 - 1`` applies to that crossing's frame, and one accepted in ``T0`` or
+later applies from the next crossing on.
+
 A lane whose ``LANE_ENABLE`` bit is clear is not checked, never flags a
 crossing, and its 11 slots read as empty. ``LANE_ENABLE`` is taken by the
 receiver in cycle ``M + 1`` of each slot, the cycle in which the bank tag of
 the slot is taken as well. A disabled lane is unlocked with its counts
-cleared, without raising ``LOCK_LOST``.
+cleared, without raising ``LOCK_LOST``. This happens when the frames of the
+first slot that takes the cleared bit are judged, not when the register is
+written, so the lane's ``LANE_LOCKED`` bit reads 0 from ``T0 + 3`` of that
+slot's crossing. For example, with ``R`` at 8 a lane disabled from a slot
+with marker cycle ``M`` is held as locked in ``LANE_LOCKED`` up to cycle
+``M + 20`` and as unlocked from ``M + 21``, so a read accepted in phase 3 of
+the next slot (``M + 14``) still returns it as locked.
 
 Crossing data path
 ------------------
@@ -597,7 +612,11 @@ Default decision
 
 A crossing with any error flag gets the default decision. Its trigger bits
 and accept are taken from ``DEFAULT_DECISION``, and the decision word carries
-the crossing's own flags and ID.
+the crossing's own flags and ID. ``DEFAULT_DECISION`` is sampled as the
+decision word is formed, in cycle ``T0 + L - 1``, so a write accepted by
+``T0 + L - 3`` applies to that crossing and one accepted later applies from
+the next crossing on. A crossing released without its decision (``MISSING``)
+takes the default decision in the same cycle.
 
 Decision word
 ~~~~~~~~~~~~~
@@ -909,6 +928,50 @@ A write to ``MODEL_DATA`` while a swap is armed or draining is refused
 swap, and sets ``ERR_STICKY.SHADOW_WRITE``. So a partly loaded bank never
 becomes active. A read of ``MODEL_DATA`` during the drain is refused as well
 (without the other effects).
+
+The model store judges a ``MODEL_DATA`` write or read and a ``SWAP_CTRL``
+write in cycle ``A + 3``, for an access accepted in cycle ``A``. The swap
+itself takes place in cycle ``M + 1`` of the swap slot, where ``M`` is the
+slot's marker cycle, and the old bank drains from ``M + 2`` to ``M + 143``
+(cascade top ``M + 165``). Counted from acceptance, an access near the swap
+or the end of the drain has the outcome below. The cascade top's bounds for
+the end of the drain are 22 cycles later than the ones given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - accepted in
+     - outcome
+   * - ``MODEL_DATA`` write
+     - ``M - 3`` or earlier
+     - refused with ``SHADOW_WRITE``, and the swap is disarmed
+   * - ``MODEL_DATA`` write
+     - ``M - 2`` to ``M + 140``
+     - refused with ``SHADOW_WRITE``, and the swap takes place
+   * - ``MODEL_DATA`` write
+     - ``M + 141`` or later
+     - performed
+   * - ``MODEL_DATA`` read
+     - ``M - 1`` to ``M + 140``
+     - refused
+   * - ``SWAP_CTRL`` write with ``ARM``
+     - ``M + 140`` or earlier
+     - refused, because a swap is armed or draining
+   * - ``SWAP_CTRL`` write with ``ARM``
+     - ``M + 141`` or later
+     - judged by the rules above
+
+Reads of ``SWAP_CTRL``, ``SWAP_STATUS``, ``GEN_ACTIVE`` and of bits 2 to 4
+of ``STATUS`` are also served by the model store, which samples them at the
+end of cycle ``A + 3``. A read of ``STATUS`` or ``SWAP_STATUS`` accepted in
+``M - 1`` or later shows the swap (armed clear, draining set, the new active
+bank and, in ``SWAP_STATUS``, the swap slot's ID), and one accepted in
+``M + 141`` or later (cascade top ``M + 163``) shows the drain ended.
+``GEN_ACTIVE`` shows the generation of the new active bank for reads
+accepted in ``M + 2`` or later. ``SWAP_DONE`` is set in ``M + 144``, as
+given under `Interrupts`_, so software that waits for it or for a cleared
+``DRAINING`` bit always has its next load accepted.
 
 ``SWAP_CTRL.NOW`` swaps at once. It is accepted only while the datapath is in
 soft reset and no swap is armed, and is refused (SLVERR) otherwise. It leaves
@@ -1596,10 +1659,16 @@ read-only register is ignored and answered OKAY, and a read of
 ``MENU_COMMIT`` or ``PB_DATA_HI`` returns 0. The write address and write
 data may arrive in either order or together. A new transaction is accepted
 only after the previous response has been accepted. When a read and a write
-are both pending in the same cycle, the write is served first. Responses are
-OKAY or SLVERR, never DECERR. The ``READY`` signals may stay low for
-any number of cycles, and the slave holds its response until the master
-takes it.
+are both pending in the same cycle, the write is served first. A read
+accepted in the same cycle as a write, or as the write's address or data
+alone, waits for that write and is then handled as if it had been accepted in
+the cycle in which the master takes the write response. For example, when
+both are presented to the idle slave in cycle ``A`` and ``s_axi_bready`` is
+high, the write response is taken in ``A + 2`` and the read samples a
+register of the register block at the end of ``A + 3``, so it sees the
+write. Responses are OKAY or SLVERR, never DECERR. The ``READY`` signals may
+stay low for any number of cycles, and the slave holds its response until
+the master takes it.
 
 Resets
 ------
@@ -1621,6 +1690,14 @@ and the partner drops a cut word. Registers take their reset values, so
 soft reset until software clears it. The ``READY`` signals stay low in the
 first cycle after ``rst_ni`` rises, so a transaction presented in that cycle
 is accepted in the next and completes normally.
+
+A model load write can meet the reset. For a write accepted in cycle ``A``,
+the item is in its memory and is kept if ``rst_ni`` first goes low in cycle
+``A + 6`` or later, and it is dropped if ``rst_ni`` first goes low by
+``A + 4``. When ``rst_ni`` first goes low in ``A + 5`` the outcome depends on
+the item and is open. In every case the item is either written in full or
+keeps its old codeword. A write whose response is still due when ``rst_ni``
+goes low gets none, even when its item was written.
 
 Soft datapath reset
 ~~~~~~~~~~~~~~~~~~~
@@ -1698,11 +1775,18 @@ Concurrent requests
        after the reset, a later one comes after the commit, and a hardware
        reset clears the commit, see `Trigger decision`_
    * - AXI read and write presented together
-     - the write is served first
+     - the write is served first, and the read counts as accepted in the
+       cycle in which the write response is taken, see `AXI4-Lite
+       behaviour`_
+   * - model write and the start of the swap slot
+     - refused either way, and the swap is disarmed by a write accepted by
+       ``M - 3`` of the swap slot and goes ahead otherwise, see `Bank swap`_
    * - soft reset and an armed swap
      - the swap is disarmed, ``SWAP_CANCELLED`` set
    * - soft reset and a model write in flight
      - the write completes
+   * - hardware reset and a model write in flight
+     - the item is written in full or not at all, see `Hardware reset`_
 
 Latency budget
 --------------
