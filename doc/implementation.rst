@@ -858,6 +858,33 @@ synthesized count before buffering.
      - 0
      - 54,506 of 54,506
      - ``make pnr`` (``syn/pnr.sh``), fourth run
+   * - ``ashl_bcast_slice``
+     - 14,828
+     - 0
+     - 46%
+     - +625.9
+     - +17.7
+     - 0
+     - 17,814 of 17,814
+     - ``make pnr`` (``syn/pnr.sh``), first run
+   * - ``ashl_feat_slice``
+     - 20,447
+     - 0
+     - 42%
+     - +611.3
+     - +21.1
+     - 0
+     - 22,854 of 22,854
+     - ``make pnr`` (``syn/pnr.sh``), second run
+   * - ``ashl_xform_slice``
+     - 35,107
+     - 0
+     - 41%
+     - +251.5
+     - +23.8
+     - 0
+     - 34,600 of 34,600
+     - ``make pnr`` (``syn/pnr.sh``), second run
 
 The model store meets sign-off. Its die is 28.9 um square at the default
 utilization, and its 521 pins fill almost half of the pin slots, so the
@@ -893,6 +920,51 @@ since. The register block was laid out before the identification registers
 The register block and latency controller were also laid out through their
 flat-port shells before the shell fix (see Not run yet).
 
+The transform slice, the feature former slice and the broadcast slice ran
+one after another, each the only layout on the machine with
+eight threads (``NUM_CORES=8``), while unit testbenches, small builds and
+single top-level cases ran beside them at low priority. Each run took 42 to
+49 minutes from synthesis to the final report, about half of it in detailed
+routing, which reached zero violations in five to seven iterations. The
+router was the largest step of each run, at 11.3 GB for the transform slice,
+8.3 GB for the feature former slice and 7.9 GB for the broadcast slice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - piece
+     - core area (um2)
+     - power at WC (mW)
+     - detailed-route violations by iteration
+     - whole run
+   * - ``ashl_xform_slice``
+     - 10,890
+     - 38.1
+     - 5,078, 303, 76, 2, 2, 0
+     - 47 min
+   * - ``ashl_feat_slice``
+     - 5,930
+     - 4.7
+     - 5,339, 588, 335, 10, 0
+     - 42 min
+   * - ``ashl_bcast_slice``
+     - 4,785
+     - 4.5
+     - 5,986, 974, 750, 37, 4, 4, 0
+     - 49 min
+
+The worst WC setup paths in the flow's finish report (``6_finish.rpt``)
+match the figures above. In the transform slice (+251.5 ps) the path runs
+from the multiplier operand input ``s_i`` into a partial-product register of
+the first denominator Horner step, so it starts at a port with a fifth of the
+period already taken by the input delay. In the feature former slice
+(+611.3 ps) it runs from the shift register of a feature unit into its
+output register, and in the broadcast slice (+625.9 ps) from the window
+input into a lane register of the engine's file write. The broadcast slice
+ends at 46% utilization at the default setting because clock tree synthesis
+added 1,709 hold buffers, against 208 in the feature former slice and 39 in
+the transform slice.
+
 Runs that did not reach the end of the flow:
 
 .. list-table::
@@ -911,25 +983,28 @@ Runs that did not reach the end of the flow:
        stopped in the second detailed-route pass (steps below). The fourth
        reached the end of the flow and meets sign-off (table above).
    * - ``ashl_xform_slice``
-     - 
+     - 35,107
      - The first run was killed by the kernel in detailed routing (out of
        memory, 7.3 GB peak) while a CI run and four other layouts shared the
-       machine. It had reached 20% of the first pass with no violations.
+       machine. It had reached 20% of the first pass with no violations. The
+       second reached the end of the flow and meets sign-off.
    * - ``ashl_feat_slice``
-     - 
+     - 20,447
      - The first run was stopped in detailed routing (first optimization
-       pass, 2,810 violations at 70%) when the layout runs were stopped.
+       pass, 2,810 violations at 70%) when the layout runs were stopped. The
+       second reached the end of the flow and meets sign-off.
    * - ``ashl_mon_syn``
      - 33,252
      - The run was stopped in its first minutes to leave memory for the CI
-       run.
+       run, and has not been run again.
    * - ``ashl_sort_type``
-     - 
-     - The run was stopped in its first minutes when the layout runs were
-       stopped.
-   * - ``ashl_bcast_slice``
-     - 
-     - Not run.
+     - 32,373
+     - The first run was stopped in its first minutes when the layout runs
+       were stopped. The second, the only layout on the machine, passed clock
+       tree synthesis and global routing (7 minutes) and was stopped 14
+       minutes into the first detailed-route pass (60%, 9,013 violations) so
+       that a CI run could have the machine. Its global placement took 6.8
+       minutes against 2.4 for the transform slice.
 
 The first engine run (committed configuration, started at 19:00) stopped in
 clock tree synthesis. With the inputs at the ideal clock edge, 3,179
@@ -1418,10 +1493,11 @@ built into the cascade testbench.
 Not run yet
 -----------
 
-Layout sign-off exists for eight pieces, the tree engine among them (see
-Results above). The transform slice, the feature former slice, the sorter
-type and the monitor were started and stopped, and the broadcast slice has
-not been run.
+Layout sign-off exists for eleven pieces, the tree engine and the
+transform, feature former and broadcast slices among them (see Results
+above). The sorter type and the monitor were started and stopped, and the
+register block, latency controller and decision unit have not been laid out
+again since their shell fixes.
 
 The flat-port shells through which ``make synth-units`` and ``make pnr`` take
 the latency controller and the register block left inputs undriven. These

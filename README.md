@@ -312,7 +312,7 @@ loaded by other runs, `make lint` took 3.6 minutes, `make elab` 4.7,
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers, and Verilator `-Wall` on every synthesis shell and layout slice alone |
 | `make elab` | Yosys elaboration of both tops, which fails on a latch, a loop, or an undriven or multiply driven net |
-| `make test` | model self-test, 11 unit testbenches, 85 top-level cases (63 on the standalone testbench, 22 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
+| `make test` | model self-test, 11 unit testbenches, 125 top-level cases (89 on the standalone testbench, 36 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
 | `make unit-NAME`, `make unit-tests` | one unit testbench (NAME is one of `secded rx sort feat tree xform lat regs casc mon play`), or all eleven |
 | `make model-selftest` | the reference model's own checks, the Padé coefficients against SciPy among them |
 | `make tb-build`, `make tb-casc-build` | the standalone and cascade testbenches |
@@ -413,12 +413,15 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
 | latency controller, whole, before the shell fix | 18,205 | +425.4 | +23.8 | 0 | 0 of 17,326 | `make pnr` |
 | score accumulator, cascade, with the cascade score path | 19,599 | +678.5 | +13.9 | 0 | 0 of 23,564 | `make pnr` |
 | tree engine, whole, with its 12 macros (the hard block placed 24 times) | 53,530 | +424.6 | +17.6 | 0 | 0 of 54,506 | `make pnr` |
-
+| broadcast slice (entry register and the filter of one engine) | 14,828 | +625.9 | +17.7 | 0 | 0 of 17,814 | `make pnr` |
+| feature former slice (two feature units with their items) | 20,447 | +611.3 | +21.1 | 0 | 0 of 22,854 | `make pnr` |
+| transform slice (one class lane with its divider) | 35,107 | +251.5 | +23.8 | 0 | 0 of 34,600 | `make pnr` |
 ## Known issues
 
-- `make pnr` has laid out eight pieces, and all eight meet sign-off: the
+- `make pnr` has laid out eleven pieces, and all eleven meet sign-off: the
   model store, decision unit, receiver slice, register block, both score
-  accumulator builds, latency controller and tree engine. The tree engine
+  accumulator builds, latency controller, tree engine, transform slice,
+  feature former slice and broadcast slice. The tree engine
   met it in its fourth run (3 h 27 min, +424.6 ps WC setup, +17.6 ps BC hold,
   41% of a 182.3 um square die, 12 macros along its left and right edges),
   which peaked at 23.6 GB in detailed routing, so nothing larger than a unit
@@ -426,12 +429,15 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   sides, as the flow placed them, because the one flow configuration gives
   a piece no pin constraint. The floorplan of the 24 copies with the
   broadcast in three channels is planned (Implementation, Layout, Engine as
-  a hard block) but not tried. The transform slice, feature former slice,
-  broadcast slice, sorter type and monitor have not been laid out: none of
-  their runs so far failed in the flow, and each was stopped or killed while
-  other layouts, synthesis or CI shared the machine. The figures of the
-  register block, latency controller and decision unit are older than fixes
-  to their shells (see below).
+  a hard block) but not tried. The slices took 42 to 49 minutes each as the
+  only layout on the machine, the transform slice with the least setup slack
+  (+251.5 ps). The sorter type and the monitor have not been laid out. None
+  of their runs failed in the flow. The sorter type's last run, the only layout
+  on the machine, was stopped in its first detailed-route pass to leave the
+  machine to CI, and the monitor's only run was stopped in its first minutes
+  while CI shared the machine. The figures of the register block, latency controller
+  and decision unit are older than fixes to their shells (see below), and
+  those three have not been laid out again.
 - `make synth` times a stitched top with a timing model per unit, so paths
   inside units come from the unit runs, and constants tied at the top are not
   carried into the units. The stitched figures above are older than the
@@ -528,6 +534,3 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   unit that stored those bits and dropped them on return cannot be told apart
   at a port. M33, M42 and M44 are caught by bound checkers rather than by a
   port comparison. The proof rows M56 and M57 have no top-level figure.
-- `make -n mutants` is not a dry run. The mutant runner is a recursive make
-  line, so it copies the tree once per row under `build/mutants` even with
-  `-n`.
