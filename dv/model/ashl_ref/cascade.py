@@ -153,17 +153,19 @@ class CascadeBlock(system.Block):
         crossing = self.in_flight[-1]
         result = crossing.result
         crossing.flags &= ~XFORM_BIT
-        early = crossing.flags & PARTIAL_FLAGS
-        if result["early_dbe"]:
-            early |= 1 << system.FLAG_MODEL
+        crossing.early = 1 << system.FLAG_MODEL if result["early_dbe"] else 0
         t0 = crossing.start + self.rx + 10
         crossing.partial_at = t0 + PARTIAL_AFTER_T0
         crossing.cut = None
         crossing.ignore = bool(self.regs[system.CASCADE_CFG] & regmap.CASCADE_IGNORE_MASK) or self.outputs_only
         crossing.deadline = t0 + DEADLINE_AFTER_T0 + wait_of(self.regs[system.CASCADE_CFG])
-        beats = partial_beats(crossing.xid, early, result["generation"], result["sums"])
-        self.partial.append((crossing, beats))
+        self.partial.append(crossing)
         self.push(crossing.deadline, "deadline", crossing)
+
+    def on_lane_lock(self, crossing):
+        """Beat 0 carries the flags as judged in T0 + 2, LOCK included."""
+        super().on_lane_lock(crossing)
+        crossing.early |= crossing.flags & PARTIAL_FLAGS
 
     def on_deadline(self, crossing):
         if crossing.discarded:
@@ -298,7 +300,9 @@ class CascadeBlock(system.Block):
     def partial_out(self):
         """(cycle, data) of every partial-score beat sent."""
         beats = []
-        for crossing, data in self.partial:
+        for crossing in self.partial:
+            result = crossing.result
+            data = partial_beats(crossing.xid, crossing.early, result["generation"], result["sums"])
             for n in range(3):
                 cycle = crossing.partial_at + n
                 if crossing.cut is not None and cycle >= crossing.cut:

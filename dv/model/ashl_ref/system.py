@@ -283,6 +283,7 @@ class Block:
         self.armed_xid = 0
         self.draining = False
         self.drain_end = None
+        self.swap_at = None
         self.last_swap = 0
         self.monitor = monitor.Monitor(self)
         self.playback.hardware_reset()
@@ -296,7 +297,6 @@ class Block:
         self.lock_from = 0
         self.seq_xid = 0
         self.lane_locked = [False] * 16
-        self.lock_history = []
         self.good_run = [0] * 16
         self.bad_run = [0] * 16
         self.accumulators = [0] * 8
@@ -383,7 +383,10 @@ class Block:
             self.armed = False
             self.active_bank ^= 1
             self.draining = True
-            self.drain_end = marker + self.drain_cycles
+            # The model store judges host accesses in A + 3, so they see the drain end
+            # three cycles before SWAP_DONE
+            self.drain_end = marker + self.drain_cycles - 2
+            self.swap_at = marker
             self.last_swap = self.seq_xid
             self.push(self.drain_end, "drain_end", self.drain_end)
 
@@ -397,17 +400,13 @@ class Block:
             flags |= 1 << FLAG_MARKER
             self.push(marker + 12, "marker_check", crossing)
 
-        # Lane checks and lock
+        # Lane checks
         enable = self.regs[LANE_ENABLE]
-        good_needed = max(regmap.field(self.regs[LOCK_CFG], "LOCK_CFG_GOOD"), 1)
-        bad_needed = max(regmap.field(self.regs[LOCK_CFG], "LOCK_CFG_BAD"), 1)
+        crossing.enable = enable
+        crossing.lane_kinds = [self.lane_kinds[k][lane] for lane in range(16)]
         lane_counts = []
         for lane in range(16):
             if not enable >> lane & 1:
-                # A disabled lane drops its lock and counts without LOCK_LOST
-                self.lane_locked[lane] = False
-                self.good_run[lane] = 0
-                self.bad_run[lane] = 0
                 continue
             kinds = self.lane_kinds[k][lane]
             if (k, lane) in self.unsettled:
@@ -415,6 +414,45 @@ class Block:
             lane_counts += [(lane, kind) for kind in kinds]
             if kinds:
                 flags |= 1 << FLAG_LINK
+        self.push(t0, "lock_cfg", crossing)
+        self.push(t0 + 2, "lane_lock", crossing)
+
+        # Data path with the crossing's own bank
+        result = self.views[crossing.bank].result(self.lane_words, k, enable)
+        if result["dbe"]:
+            flags |= 1 << FLAG_MODEL
+        if result["xform"]:
+            flags |= 1 << FLAG_XFORM
+        crossing.flags |= flags
+        crossing.result = result
+        if lane_counts:
+            crossing.lane_counts = lane_counts
+            self.push(t0 + 3, "lane_count", crossing)
+        crossing.veto = record.veto
+        self.monitor.start(crossing)
+        self.in_flight.append(crossing)
+        self.push(crossing.decide - DECIDE_AFTER_T0 + MENU_CUT_AFTER_T0, "menu_cut", crossing)
+        self.push(crossing.decide, "decide", crossing)
+        self.push(crossing.release, "release", crossing)
+
+    def on_lock_cfg(self, crossing):
+        crossing.lock_cfg = self.regs[LOCK_CFG]
+
+    def on_lane_lock(self, crossing):
+        """Frames judged in T0 + 2, with LOCK_CFG as taken in T0 + 1."""
+        if crossing.discarded:
+            return
+        good_needed = max(regmap.field(crossing.lock_cfg, "LOCK_CFG_GOOD"), 1)
+        bad_needed = max(regmap.field(crossing.lock_cfg, "LOCK_CFG_BAD"), 1)
+        t0 = crossing.start + self.rx + 10
+        for lane in range(16):
+            if not crossing.enable >> lane & 1:
+                # A disabled lane drops its lock and counts without LOCK_LOST
+                self.lane_locked[lane] = False
+                self.good_run[lane] = 0
+                self.bad_run[lane] = 0
+                continue
+            kinds = crossing.lane_kinds[lane]
             if self.lane_locked[lane]:
                 self.bad_run[lane] = self.bad_run[lane] + 1 if kinds else 0
                 if self.bad_run[lane] >= bad_needed:
@@ -427,28 +465,7 @@ class Block:
                     self.lane_locked[lane] = True
                     self.bad_run[lane] = 0
             if not self.lane_locked[lane]:
-                flags |= 1 << FLAG_LOCK
-
-        self.lock_history.append((marker, sum(1 << n for n in range(16) if self.lane_locked[n])))
-        self.lock_history = self.lock_history[-10:]
-
-        # Data path with the crossing's own bank
-        result = self.views[crossing.bank].result(self.lane_words, k, enable)
-        if result["dbe"]:
-            flags |= 1 << FLAG_MODEL
-        if result["xform"]:
-            flags |= 1 << FLAG_XFORM
-        crossing.flags = flags
-        crossing.result = result
-        if lane_counts:
-            crossing.lane_counts = lane_counts
-            self.push(t0 + 3, "lane_count", crossing)
-        crossing.veto = record.veto
-        self.monitor.start(crossing)
-        self.in_flight.append(crossing)
-        self.push(crossing.decide - DECIDE_AFTER_T0 + MENU_CUT_AFTER_T0, "menu_cut", crossing)
-        self.push(crossing.decide, "decide", crossing)
-        self.push(crossing.release, "release", crossing)
+                crossing.flags |= 1 << FLAG_LOCK
 
     def on_lane_count(self, crossing):
         if crossing.reset_at is not None and self.now > crossing.reset_at:
@@ -492,6 +509,19 @@ class Block:
             self.menu_taker = None
             self.menu_first = crossing.xid
         crossing.word = self.decision(crossing)
+        self.push(crossing.release - 2, "default_sample", crossing)
+
+    def on_default_sample(self, crossing):
+        """A write performed here was accepted by T0 + L - 3 and still reaches the word."""
+        if crossing.discarded or crossing.word is None:
+            return
+        word, *monitor_words = crossing.word
+        if not word >> 12 & 0x7F:
+            return
+        default = self.regs[DEFAULT_DECISION]
+        trig = regmap.field(default, "DEFAULT_TRIG")
+        accept = regmap.field(default, "DEFAULT_ACCEPT")
+        crossing.word = ((word & ~0x1FF) | (accept << 8) | trig, *monitor_words)
 
     def decision(self, crossing):
         flags = crossing.flags
@@ -560,7 +590,7 @@ class Block:
     def on_drain_end(self, time):
         if self.draining and self.drain_end == time:
             self.draining = False
-            self.raise_irq(IRQ_SWAP_DONE, self.now + 1)
+            self.raise_irq(IRQ_SWAP_DONE, self.now + 3)
 
     def cut_record(self, crossing, first):
         """Monitoring beats due after the first reset cycle are discarded."""
@@ -729,7 +759,22 @@ class Block:
             return OKAY
         return self.refuse()
 
+    def swap_slot_within(self, cycles):
+        """Marker cycle of the slot taking the armed swap, when it comes within cycles of now."""
+        if not self.armed or not self.locked or not self.running():
+            return None
+        if (self.seq_xid + 1) % 4096 != self.armed_xid:
+            return None
+        for time, _, kind, _ in self.events:
+            if kind == "slot" and self.now <= time <= self.now + cycles:
+                return time
+        return None
+
     def model_write(self, data):
+        if self.swap_slot_within(1) is not None:
+            # Accepted in M - 2 or M - 1 of the swap slot, too late to disarm it
+            self.sticky |= regmap.ERR_SHADOW_WRITE
+            return self.refuse()
         if self.armed or self.draining:
             self.armed = False
             self.sticky |= regmap.ERR_SHADOW_WRITE
@@ -761,6 +806,7 @@ class Block:
             if not self.soft_reset or self.armed:
                 return self.refuse()
             self.active_bank ^= 1
+            self.swap_at = None
             return OKAY
         if arm:
             xid = regmap.field(data, "SWAP_CTRL_XID")
@@ -784,17 +830,6 @@ class Block:
             return [current, (current + 1) % 4096]
         return [current]
 
-    def check_lock_settled(self, value):
-        """The model updates the lane lock at the slot start, and the specification only
-        has the update in place by T0 + 3 of the crossing, so a read in between must not
-        depend on it."""
-        settle = self.rx + 13
-        settled = [bits for marker, bits in self.lock_history if marker + settle < self.now]
-        candidates = {bits for marker, bits in self.lock_history if marker + settle >= self.now}
-        candidates |= {settled[-1] if settled else 0, value}
-        if len(candidates) > 1:
-            raise ModelError(f"LANE_LOCKED read at {self.now} while a lane lock update may be pending")
-
     def read(self, addr):
         regs = self.regs
         simple = {ID: BLOCK_ID, CONFIG: CONFIG_VALUE, LMIN: L_MIN, VERSION: VERSION_VALUE}
@@ -806,23 +841,24 @@ class Block:
             return regs[addr], OKAY
         if addr == CTRL:
             return self.soft_reset, OKAY
+        # A read accepted in M - 1 of the swap slot already shows the swap
+        swapping = self.swap_slot_within(0) is not None
+        armed, draining = (False, True) if swapping else (self.armed, self.draining)
+        active = self.active_bank ^ int(swapping)
         if addr == STATUS:
             return (regmap.place(int(self.locked), "STATUS_SEQ_LOCKED")
                     | regmap.place(self.soft_reset, "STATUS_SOFT_RESET")
-                    | regmap.place(int(self.armed), "STATUS_SWAP_ARMED")
-                    | regmap.place(int(self.draining), "STATUS_DRAINING")
-                    | regmap.place(self.active_bank, "STATUS_ACTIVE_BANK")), OKAY
+                    | regmap.place(int(armed), "STATUS_SWAP_ARMED")
+                    | regmap.place(int(draining), "STATUS_DRAINING")
+                    | regmap.place(active, "STATUS_ACTIVE_BANK")), OKAY
         if addr == LANE_LOCKED:
-            value = sum(1 << n for n in range(16) if self.lane_locked[n]
-                        and self.regs[LANE_ENABLE] >> n & 1)
-            self.check_lock_settled(value)
-            return value, OKAY
+            return sum(1 << n for n in range(16) if self.lane_locked[n]), OKAY
         if addr == IRQ_STATUS:
             return self.irq, OKAY
         if addr == ERR_STICKY:
             return self.sticky, OKAY
         if addr == MODEL_DATA:
-            if self.draining:
+            if draining:
                 return 0, self.refuse()
             address = regs[MODEL_ADDR]
             value, check = self.stored[self.active_bank ^ 1][address]
@@ -833,12 +869,17 @@ class Block:
         if addr == SWAP_CTRL:
             return self.armed_xid, OKAY
         if addr == SWAP_STATUS:
-            return (regmap.place(int(self.armed), "SWAP_STATUS_ARMED")
-                    | regmap.place(int(self.draining), "SWAP_STATUS_DRAINING")
-                    | regmap.place(self.active_bank, "SWAP_STATUS_ACTIVE")
-                    | regmap.place(self.last_swap, "SWAP_STATUS_XID")), OKAY
+            last_swap = self.armed_xid if swapping else self.last_swap
+            return (regmap.place(int(armed), "SWAP_STATUS_ARMED")
+                    | regmap.place(int(draining), "SWAP_STATUS_DRAINING")
+                    | regmap.place(active, "SWAP_STATUS_ACTIVE")
+                    | regmap.place(last_swap, "SWAP_STATUS_XID")), OKAY
         if addr == GEN_ACTIVE:
-            stored = self.stored[self.active_bank].get(image.GENERATION)
+            # The new generation shows from reads accepted in M + 2
+            bank = self.active_bank
+            if self.swap_at is not None and self.now < self.swap_at + 3:
+                bank ^= 1
+            stored = self.stored[bank].get(image.GENERATION)
             if stored is None:
                 return 0, OKAY
             return secded.decode(stored[0], stored[1], 32)[0] & 0xFFFF, OKAY
@@ -951,8 +992,10 @@ class Block:
             return
 
         # Nothing happens in the window, so any cycle in it gives the same result
+        quiet = {"lock_cfg": LOCK_CFG, "lane_lock": LANE_LOCKED, "default_sample": DEFAULT_DECISION}
         pending = [e for e in self.events if low <= e[0] < high
-                   and not getattr(e[3], "discarded", False) and (e[2] != "irq" or op.addr == IRQ_STATUS)]
+                   and not getattr(e[3], "discarded", False) and (e[2] != "irq" or op.addr == IRQ_STATUS)
+                   and quiet.get(e[2], op.addr) == op.addr]
         if op.addr != CTRL and not pending:
             return
         if op.op == "R" and op.addr in (ID, CONFIG, VERSION, CTRL, LMIN, RX_OFFSET, LATENCY, LOCK_CFG,
@@ -963,8 +1006,11 @@ class Block:
         if op.op == "W" and op.addr in (MODEL_ADDR, MODEL_WDATA_HI, MODEL_INJECT_LO, MODEL_INJECT_HI):
             return
         if op.op == "W" and op.addr == MODEL_DATA:
-            if (self.draining or self.armed) and self.events_between(low, high, ("drain_end",)):
+            if (self.draining or self.armed) and self.events_between(low, high - 1, ("drain_end",)):
                 raise ModelError("model write may meet the end of a drain")
+            if self.armed and any(self.stream[e[3]].true_xid == self.armed_xid
+                                  for e in self.events_between(low + 2, high + 1, ("slot",))):
+                raise ModelError("model write may meet the start of the swap slot")
             return
         if op.op == "W" and op.addr in TRIG_AT:
             if self.commit_pending and self.events_between(low, high + 1, ("menu_cut", "decide")):
