@@ -454,6 +454,20 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   of the synthesis shells were added. From those figures we expect about 100
   minutes on 2 cores, inside the 120-minute limit but not well inside it, and
   that figure is an estimate, not a measurement.
+- The specification now gives the cycle of seven meetings that it had left
+  open (Ashland-BDT interface specification, Lane lock and enable, Default
+  decision, Bank swap, AXI4-Lite behaviour, Hardware reset), written from the
+  RTL, and the reference model follows the four where it differed. Only the
+  `LOCK_CFG` cycle is placed by a case (`path_feature_extremes`). No case yet
+  places a model write at the start of the swap slot or at the end of the
+  drain, a `GEN_ACTIVE` read in the swap slot, a `DEFAULT_DECISION` write
+  just before a flagged crossing's release, or a model write that meets a
+  hardware reset, which the generator refuses. The general timing of the
+  AXI4-Lite section (a read samples at the end of `A + 1`) does not hold for
+  the registers that the model store serves (`MODEL_*`, `SWAP_CTRL`,
+  `SWAP_STATUS`, `GEN_ACTIVE`), which sample at the end of `A + 3` as the
+  Bank swap section says, and the AXI4-Lite section does not yet name that
+  exception.
 - Verilator 5.052 never counts the `if` arm of an `if` whose body is a
   `return`, even when the arm runs. The unhit branches in `is_valid_item` of
   `ashl_model` and `count_next` of `ashl_regs` are of this kind and stay in
