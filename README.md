@@ -158,8 +158,10 @@ armed or draining. The model store may judge it against the next slot, so an
 ID 5 to 2047 ahead is accepted whichever slot it meets. After the swap the old
 bank drains for 13 slots (15 in the cascade top), and then
 `SWAP_STATUS.DRAINING` clears and `SWAP_DONE` is raised. A `MODEL_DATA` write
-while a swap is armed or draining is refused, disarms the swap and sets
-`ERR_STICKY.SHADOW_WRITE`, so a partly loaded bank never goes live. Bit 9 of
+while a swap is armed is refused, disarms the swap and sets
+`ERR_STICKY.SHADOW_WRITE`, so a partly loaded bank never goes live. One that
+meets the swap slot itself or the drain is refused and sets the same bit,
+and the swap goes ahead (the specification, Bank swap, gives the cycles). Bit 9 of
 the decision word gives the bank that scored the crossing, and the first
 monitoring beat carries that bank's `GENERATION` item. `GEN_ACTIVE` reads the
 `GENERATION` item of the active bank.
