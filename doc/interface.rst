@@ -298,30 +298,51 @@ once word 10 has been read out, and the lane counters count in cycle
    * - early frame
      - ``TIMING``
      - a frame start in cycle ``M + R + 2``, before the window of the next
-       crossing, which then also has no frame and counts as missing
+       crossing, to which it is charged
    * - length
      - ``LENGTH``
      - ``link_valid_i`` low on any of words 1 to 10 of an in-window frame,
-       or a second frame start before its word 10
+       or a frame start in place of one of those words
    * - CRC
      - ``CRC``
-     - CRC mismatch on an in-window frame of full length
+     - CRC mismatch on an in-window frame that received all 11 words
    * - crossing ID
      - ``XID``
      - word 0 of an in-window frame carries an ID other than the slot's
 
 Word ``j`` of a frame that starts in cycle ``s`` is the word presented in
-cycle ``s + j``. ``link_valid_i`` low in one of those cycles is a length error
-and does not move the later words. A frame start while a frame is in progress
-ends the frame in progress, which then has a length error, and begins a new
-frame. The objects of an in-window frame are used whatever its checks find,
-words not received read as empty, and a later frame start in the same window
-replaces the words it delivers. Frames that start before the receive window of
-the crossing that locked the sequencer are ignored. A late frame is charged to
-the crossing whose window it missed and an early frame to the crossing whose
-window it precedes. Neither is used as data. One slot and lane counts at most
-once per kind. Counting and flags are computed only while the sequencer is
-locked.
+cycle ``s + j``, and it is received when ``link_valid_i`` is high in that
+cycle. ``link_valid_i`` low on one of words 1 to 10 is a length error, and the
+later words keep their places. A frame start in cycle ``s + j``, for ``j``
+from 1 to 10, cuts the frame. Words ``j`` to 10 of the cut frame are not
+received, an in-window frame that is cut has a length error and no CRC check,
+and the frame start begins a new frame. Late and early frames are
+checked for nothing but their timing, so cutting one is not an error. The last
+in-window frame of a crossing cannot reach its word 10 before ``M + R + 2``,
+so a late frame start cuts it, and so does an early frame start that follows
+no late one.
+
+The objects of in-window frames are used whatever their checks find. Each
+in-window frame writes the words it receives into the crossing's 11 slots of
+its lane, word ``j`` into slot ``j``. When a window holds more than one frame
+start, every frame but the last is cut, and slot ``j`` holds word ``j`` of the
+latest frame that received one. A slot that no in-window frame of the crossing
+filled reads as empty. For example, with frame A starting in ``M + R - 6`` and
+frame B in ``M + R - 3``, A receives words 0 to 2 only. If ``link_valid_i`` is
+low for word 1 of B and high for all other words, the crossing uses A's word 1
+and B's words 0 and 2 to 10, and the lane has a length error (A cut, and B's
+word 1 missing) but no CRC check. The crossing ID is checked on word 0 of
+every in-window frame, including those cut later, and the CRC only on a frame
+that was not cut and received all 11 words.
+
+Frames that start before the receive window of the crossing that locked the
+sequencer are ignored. A late frame is charged to the crossing whose window it
+missed and an early frame to the crossing whose window it precedes. Neither is
+used as data. One slot and lane counts at most once per kind, however many of
+its frames fail a check. Nothing of a cut carries over to the next crossing. A
+frame still in progress when a frame of the next window starts is cut and
+charged to its own crossing, and the cut changes nothing else for the next
+crossing. Counting and flags are computed only while the sequencer is locked.
 
 Lane lock and enable
 ~~~~~~~~~~~~~~~~~~~~
