@@ -238,8 +238,7 @@ stood, and the specification now carries the fix.
 Later cases
 -----------
 
-The cases below came up after the RTL was written, one in the register block
-and one in the test generators.
+The cases below came up after the RTL was written.
 
 .. list-table::
    :header-rows: 1
@@ -264,3 +263,33 @@ and one in the test generators.
      - Each outcome follows from the specification and is modelled.
      - ``spy_force_release``, ``casc_partner_lock``, ``swap_ctrl_neither``,
        ``pb_ctrl_neither``, ``pb_start_phases``
+   * - A partner word whose beat 0 came before the locking marker and whose
+       beat 2 came after it had no stated outcome, and the deadline rule alone
+       would have kept it.
+     - low
+     - The alignment buffer takes beats from the locking marker's cycle on, so
+       such a word is dropped. The specification now gives the bound: beat 0
+       in ``M`` or later.
+     - ``casc_meet_partner_lock``
+   * - With two frame starts in one receive window, which words of the cut
+       frame the crossing used and which checks the cut frame had were not
+       stated, and a frame start in place of word 10 was not named as a cut.
+     - medium
+     - Specified word by word as the receiver does it. A cut frame keeps the
+       words it received, a later frame replaces only the words it receives,
+       and a cut in-window frame has a length error and no CRC check.
+     - ``meet_frame_recut``
+   * - A reset whose first cycle is the last played cycle fell under both the
+       rule that events due in a reset's first cycle still happen and the rule
+       that a reset ends playback without ``PB_DONE``.
+     - low
+     - The injector gates ``PB_DONE`` with both resets. The specification
+       says that ``PB_DONE`` is set only when no reset is active in that
+       cycle.
+     - ``meet_pb_done_reset``
+   * - A ``PB_CTRL`` read or a playback register write accepted next to the
+       first or last played cycle had no stated outcome.
+     - low
+     - The access sees the injector's state in ``A + 1``. The specification
+       gives the three ranges of ``A`` in a table.
+     - ``meet_pb_access_edges``

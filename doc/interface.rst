@@ -1191,8 +1191,44 @@ sequencer is unlocked. An armed playback can be cancelled only by a reset.
 the end set by ``COUNT`` is accepted and changes nothing. A write with both
 set is refused, and one with neither has no effect. A write to ``PB_CFG``,
 ``PB_ADDR``, ``PB_DATA_LO`` or ``PB_DATA_HI`` is refused while playback is
-armed or running. Either reset disarms and ends playback without setting
-``PB_DONE``.
+armed or running.
+
+Like every register access, a ``PB_CTRL`` read and a playback register write
+accepted in cycle ``A`` see the injector's state in cycle ``A + 1``. With
+``B`` the first cycle of the first played crossing (``M + R - K`` of its slot)
+and ``E`` the last cycle of the last one (``M + R - K + 10`` of its slot), an
+access of a run that has been armed sees:
+
+.. list-table::
+   :header-rows: 1
+
+   * - accepted in
+     - ``PB_CTRL`` read
+     - ``PB_CFG``, ``PB_ADDR``, ``PB_DATA_LO``, ``PB_DATA_HI`` write
+   * - ``B - 2`` or earlier
+     - armed 1, running 0
+     - refused
+   * - ``B - 1`` to ``E - 1``
+     - armed 0, running 1
+     - refused
+   * - ``E`` or later
+     - armed 0, running 0
+     - performed, unless refused for another reason
+
+So a ``PB_CTRL`` read accepted in ``B - 1`` already reads running, and a
+``PB_CFG`` write accepted in ``E`` is performed, although ``E`` is still a
+played cycle.
+
+Either reset disarms and ends playback without setting ``PB_DONE``, and
+``PB_CTRL`` reads 0 after it. ``PB_DONE`` is set in ``E`` only when neither
+reset is active in ``E``. A hardware or soft reset, or the soft reset of
+``RELOCK``, whose first cycle is ``E`` or earlier leaves it clear, and one
+whose first cycle is ``E + 1`` or later comes after the event, so a soft reset
+leaves ``PB_DONE`` set and a hardware reset clears it with the rest of
+``IRQ_STATUS``. This is an exception to the rule that interrupt events due in
+the first cycle of a soft reset still happen. For example, a ``SOFT_RESET``
+write accepted in ``E - 2`` begins the reset in ``E`` and ``PB_DONE`` stays
+clear, while one accepted in ``E - 1`` lets it be set.
 
 A write to ``PB_DATA_HI`` stores the 64-bit word ``{PB_DATA_HI, PB_DATA_LO}``
 in the image of lane ``PB_ADDR.LANE`` at word ``PB_ADDR.WORD`` (frame ``f``,
@@ -1933,13 +1969,22 @@ chip's (a marker seen later with the same ``R``) needs ``W >= d + D``. A word
 that becomes complete in cycle ``c`` is kept when its crossing ID is one of
 the four crossings whose deadlines are the first at or after ``c``, and
 dropped otherwise. A kept word replaces any earlier word for
-the same crossing. Only crossings that start while the sequencer is locked
-have deadlines, and input is ignored while either reset is active, so a word
-that arrives before the lock or during a reset is dropped. A word is used
-only by its own crossing and is discarded at that crossing's deadline. From
-the locking marker's cycle on, every later crossing has its deadline in the
+the same crossing. A word is used only by its own crossing and is discarded at
+that crossing's deadline.
+
+Only crossings that start while the sequencer is locked have deadlines. Beats
+are ignored while either reset is active and while the sequencer is unlocked,
+and they are taken from the cycle ``M`` of the locking marker on. A word
+therefore counts only when its beat 0 is presented in ``M`` or later. A word
+whose beat 0 comes in ``M - 1`` or earlier is dropped, even when its beats 1
+and 2 arrive after the lock, because they continue no word in progress. The
+same holds after ``SOFT_RESET`` is cleared and after ``RELOCK``, with ``M``
+the marker that locks the sequencer again, and a word with a beat presented
+during a reset is dropped. From ``M`` on, every later crossing has its deadline in the
 sequencer's schedule, so the four crossings can include crossings that have
-not started yet.
+not started yet. For example, a word whose beat 0 is presented in ``M`` is
+complete in ``M + 2`` and is kept when it carries the ID of the locking
+marker's crossing or one of the three after it.
 
 At its deadline a crossing takes its kept word, if any. Unless
 ``CASCADE_CFG.IGNORE`` is set, the crossing is flagged ``CASCADE`` when:
