@@ -298,30 +298,51 @@ once word 10 has been read out, and the lane counters count in cycle
    * - early frame
      - ``TIMING``
      - a frame start in cycle ``M + R + 2``, before the window of the next
-       crossing, which then also has no frame and counts as missing
+       crossing, to which it is charged
    * - length
      - ``LENGTH``
      - ``link_valid_i`` low on any of words 1 to 10 of an in-window frame,
-       or a second frame start before its word 10
+       or a frame start in place of one of those words
    * - CRC
      - ``CRC``
-     - CRC mismatch on an in-window frame of full length
+     - CRC mismatch on an in-window frame that received all 11 words
    * - crossing ID
      - ``XID``
      - word 0 of an in-window frame carries an ID other than the slot's
 
 Word ``j`` of a frame that starts in cycle ``s`` is the word presented in
-cycle ``s + j``. ``link_valid_i`` low in one of those cycles is a length error
-and does not move the later words. A frame start while a frame is in progress
-ends the frame in progress, which then has a length error, and begins a new
-frame. The objects of an in-window frame are used whatever its checks find,
-words not received read as empty, and a later frame start in the same window
-replaces the words it delivers. Frames that start before the receive window of
-the crossing that locked the sequencer are ignored. A late frame is charged to
-the crossing whose window it missed and an early frame to the crossing whose
-window it precedes. Neither is used as data. One slot and lane counts at most
-once per kind. Counting and flags are computed only while the sequencer is
-locked.
+cycle ``s + j``, and it is received when ``link_valid_i`` is high in that
+cycle. ``link_valid_i`` low on one of words 1 to 10 is a length error, and the
+later words keep their places. A frame start in cycle ``s + j``, for ``j``
+from 1 to 10, cuts the frame. Words ``j`` to 10 of the cut frame are not
+received, an in-window frame that is cut has a length error and no CRC check,
+and the frame start begins a new frame. Late and early frames are
+checked for nothing but their timing, so cutting one is not an error. The last
+in-window frame of a crossing cannot reach its word 10 before ``M + R + 2``,
+so a late frame start cuts it, and so does an early frame start that follows
+no late one.
+
+The objects of in-window frames are used whatever their checks find. Each
+in-window frame writes the words it receives into the crossing's 11 slots of
+its lane, word ``j`` into slot ``j``. When a window holds more than one frame
+start, every frame but the last is cut, and slot ``j`` holds word ``j`` of the
+latest frame that received one. A slot that no in-window frame of the crossing
+filled reads as empty. For example, with frame A starting in ``M + R - 6`` and
+frame B in ``M + R - 3``, A receives words 0 to 2 only. If ``link_valid_i`` is
+low for word 1 of B and high for all other words, the crossing uses A's word 1
+and B's words 0 and 2 to 10, and the lane has a length error (A cut, and B's
+word 1 missing) but no CRC check. The crossing ID is checked on word 0 of
+every in-window frame, including those cut later, and the CRC only on a frame
+that was not cut and received all 11 words.
+
+Frames that start before the receive window of the crossing that locked the
+sequencer are ignored. A late frame is charged to the crossing whose window it
+missed and an early frame to the crossing whose window it precedes. Neither is
+used as data. One slot and lane counts at most once per kind, however many of
+its frames fail a check. Nothing of a cut carries over to the next crossing. A
+frame still in progress when a frame of the next window starts is cut and
+charged to its own crossing, and the cut changes nothing else for the next
+crossing. Counting and flags are computed only while the sequencer is locked.
 
 Lane lock and enable
 ~~~~~~~~~~~~~~~~~~~~
@@ -1170,8 +1191,44 @@ sequencer is unlocked. An armed playback can be cancelled only by a reset.
 the end set by ``COUNT`` is accepted and changes nothing. A write with both
 set is refused, and one with neither has no effect. A write to ``PB_CFG``,
 ``PB_ADDR``, ``PB_DATA_LO`` or ``PB_DATA_HI`` is refused while playback is
-armed or running. Either reset disarms and ends playback without setting
-``PB_DONE``.
+armed or running.
+
+Like every register access, a ``PB_CTRL`` read and a playback register write
+accepted in cycle ``A`` see the injector's state in cycle ``A + 1``. With
+``B`` the first cycle of the first played crossing (``M + R - K`` of its slot)
+and ``E`` the last cycle of the last one (``M + R - K + 10`` of its slot), an
+access of a run that has been armed sees:
+
+.. list-table::
+   :header-rows: 1
+
+   * - accepted in
+     - ``PB_CTRL`` read
+     - ``PB_CFG``, ``PB_ADDR``, ``PB_DATA_LO``, ``PB_DATA_HI`` write
+   * - ``B - 2`` or earlier
+     - armed 1, running 0
+     - refused
+   * - ``B - 1`` to ``E - 1``
+     - armed 0, running 1
+     - refused
+   * - ``E`` or later
+     - armed 0, running 0
+     - performed, unless refused for another reason
+
+So a ``PB_CTRL`` read accepted in ``B - 1`` already reads running, and a
+``PB_CFG`` write accepted in ``E`` is performed, although ``E`` is still a
+played cycle.
+
+Either reset disarms and ends playback without setting ``PB_DONE``, and
+``PB_CTRL`` reads 0 after it. ``PB_DONE`` is set in ``E`` only when neither
+reset is active in ``E``. A hardware or soft reset, or the soft reset of
+``RELOCK``, whose first cycle is ``E`` or earlier leaves it clear, and one
+whose first cycle is ``E + 1`` or later comes after the event, so a soft reset
+leaves ``PB_DONE`` set and a hardware reset clears it with the rest of
+``IRQ_STATUS``. This is an exception to the rule that interrupt events due in
+the first cycle of a soft reset still happen. For example, a ``SOFT_RESET``
+write accepted in ``E - 2`` begins the reset in ``E`` and ``PB_DONE`` stays
+clear, while one accepted in ``E - 1`` lets it be set.
 
 A write to ``PB_DATA_HI`` stores the 64-bit word ``{PB_DATA_HI, PB_DATA_LO}``
 in the image of lane ``PB_ADDR.LANE`` at word ``PB_ADDR.WORD`` (frame ``f``,
@@ -1912,13 +1969,22 @@ chip's (a marker seen later with the same ``R``) needs ``W >= d + D``. A word
 that becomes complete in cycle ``c`` is kept when its crossing ID is one of
 the four crossings whose deadlines are the first at or after ``c``, and
 dropped otherwise. A kept word replaces any earlier word for
-the same crossing. Only crossings that start while the sequencer is locked
-have deadlines, and input is ignored while either reset is active, so a word
-that arrives before the lock or during a reset is dropped. A word is used
-only by its own crossing and is discarded at that crossing's deadline. From
-the locking marker's cycle on, every later crossing has its deadline in the
+the same crossing. A word is used only by its own crossing and is discarded at
+that crossing's deadline.
+
+Only crossings that start while the sequencer is locked have deadlines. Beats
+are ignored while either reset is active and while the sequencer is unlocked,
+and they are taken from the cycle ``M`` of the locking marker on. A word
+therefore counts only when its beat 0 is presented in ``M`` or later. A word
+whose beat 0 comes in ``M - 1`` or earlier is dropped, even when its beats 1
+and 2 arrive after the lock, because they continue no word in progress. The
+same holds after ``SOFT_RESET`` is cleared and after ``RELOCK``, with ``M``
+the marker that locks the sequencer again, and a word with a beat presented
+during a reset is dropped. From ``M`` on, every later crossing has its deadline in the
 sequencer's schedule, so the four crossings can include crossings that have
-not started yet.
+not started yet. For example, a word whose beat 0 is presented in ``M`` is
+complete in ``M + 2`` and is kept when it carries the ID of the locking
+marker's crossing or one of the three after it.
 
 At its deadline a crossing takes its kept word, if any. Unless
 ``CASCADE_CFG.IGNORE`` is set, the crossing is flagged ``CASCADE`` when:
