@@ -293,3 +293,12 @@ The cases below came up after the RTL was written.
      - The access sees the injector's state in ``A + 1``. The specification
        gives the three ranges of ``A`` in a table.
      - ``meet_pb_access_edges``
+   * - A ``MODEL_DATA`` read accepted in ``M - 2`` of a swap slot is judged
+       in the swap cycle, and the model store sent it to the bank that was
+       becoming active, which the pipeline reads. The checker's
+       ``a_shadow_only`` assertion stopped the simulation.
+     - medium
+     - The model store refuses a read judged in the swap cycle, as it
+       refuses one during the drain. The specification's refusal window for
+       reads now starts at ``M - 2``.
+     - ``meet_gen_active_read``

@@ -947,8 +947,9 @@ longer by up to 19 cycles. Then ``SWAP_STATUS.DRAINING`` clears and the
 A write to ``MODEL_DATA`` while a swap is armed or draining is refused
 (SLVERR), writes nothing, does not increment the address, disarms an armed
 swap, and sets ``ERR_STICKY.SHADOW_WRITE``. So a partly loaded bank never
-becomes active. A read of ``MODEL_DATA`` during the drain is refused as well
-(without the other effects).
+becomes active. A read of ``MODEL_DATA`` judged in the swap cycle or during the drain
+is refused as well (without the other effects), because the pipeline reads
+the bank it would reach.
 
 The model store judges a ``MODEL_DATA`` write or read and a ``SWAP_CTRL``
 write in cycle ``A + 3``, for an access accepted in cycle ``A``. The swap
@@ -974,7 +975,7 @@ the end of the drain are 22 cycles later than the ones given.
      - ``M + 141`` or later
      - performed
    * - ``MODEL_DATA`` read
-     - ``M - 1`` to ``M + 140``
+     - ``M - 2`` to ``M + 140``
      - refused
    * - ``SWAP_CTRL`` write with ``ARM``
      - ``M + 140`` or earlier

@@ -149,7 +149,8 @@ module ashl_model
   assign data_access = decode && op_addr_q == REG_MODEL_DATA;
   assign write_refused = data_access && op_we_q && (armed_q || draining_q || !item_valid);
   assign write_issue = data_access && op_we_q && !write_refused;
-  assign read_refused = data_access && !op_we_q && (draining_q || !item_valid);
+  // A read judged in the swap cycle would reach the bank that turns active, so it is refused too.
+  assign read_refused = data_access && !op_we_q && (draining_q || slot_match || !item_valid);
   assign read_issue = data_access && !op_we_q && !read_refused;
 
   assign swap_access = decode && op_we_q && op_addr_q == REG_SWAP_CTRL;
