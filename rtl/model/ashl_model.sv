@@ -80,6 +80,7 @@ module ashl_model
   logic [XID_W-1:0] arm_xid_q;
   logic [XID_W-1:0] last_swap_xid_q;
   logic [XID_W-1:0] slot_xid_q;
+  logic [1:0] locked_delay_q;
   logic [DrainW-1:0] drain_count_q;
 
   // Load bus and answers
@@ -156,7 +157,7 @@ module ashl_model
   assign swap_arm = swap_access && op_wdata_q[30];
   assign swap_now = swap_access && op_wdata_q[31];
   assign arm_distance = op_wdata_q[XID_W-1:0] - slot_xid_q;
-  assign arm_refused = swap_now || !bank.seq_locked || csr.soft_reset || armed_q || draining_q
+  assign arm_refused = swap_now || !locked_delay_q[1] || csr.soft_reset || armed_q || draining_q
                      || arm_distance < XID_W'(SWAP_MIN_AHEAD) || arm_distance[XID_W-1];
   assign now_refused = swap_arm || !csr.soft_reset || armed_q || draining_q;
 
@@ -330,6 +331,7 @@ module ashl_model
       arm_xid_q        <= '0;
       last_swap_xid_q  <= '0;
       slot_xid_q       <= '0;
+      locked_delay_q   <= '0;
       drain_count_q    <= '0;
       shadow_refused_q <= 1'b0;
       cancelled_q      <= 1'b0;
@@ -340,6 +342,11 @@ module ashl_model
       done_q           <= 1'b0;
 
       if (bank.slot_start) slot_xid_q <= bank.slot_xid;
+
+      // A new lock's first ID reaches slot_xid_q only in M + 2, and before that an arm
+      // would be judged against the ID from before the reset. So we take the lock as it
+      // was two cycles before the judgement, which is cycle A + 1 of the write.
+      locked_delay_q <= {locked_delay_q[0], bank.seq_locked};
 
       // Requests
       if (swap_arm && !arm_refused) begin
