@@ -238,8 +238,9 @@ stood, and the specification now carries the fix.
 Later cases
 -----------
 
-The cases below came up after the RTL was written, one in the register block
-and one in the test generators.
+The cases below came up after the RTL was written. The first two came from
+the register block and the test generators, the rest from a reading of the
+RTL against the timing rules of the specification.
 
 .. list-table::
    :header-rows: 1
@@ -264,3 +265,41 @@ and one in the test generators.
      - Each outcome follows from the specification and is modelled.
      - ``spy_force_release``, ``casc_partner_lock``, ``swap_ctrl_neither``,
        ``pb_ctrl_neither``, ``pb_start_phases``
+   * - A swap arm was judged against the slot in which the model store took
+       the write, somewhere in ``A + 1`` to ``A + 3``, so an arm exactly 4
+       or 2047 ahead had no single outcome. An arm judged in ``M + 1`` of the
+       locking marker also saw the sequencer locked but the slot ID from
+       before the reset.
+     - medium
+     - The rule names the slot that holds ``A + 1``, whose ID the model
+       store holds from ``M + 2``, and the model store takes the lock as it
+       was in ``A + 1``, so the arm needs the sequencer locked in ``A``.
+     - ``meet_arm_ahead``
+   * - ``PB_CTRL`` was said to follow the swap arm's rule, which was open.
+     - low
+     - The injector judges in ``A + 1`` against the slot that holds ``A + 1``
+       and needs the sequencer locked in ``A``, which is now the arm's rule
+       too.
+     - ``meet_pb_ctrl_ahead``
+   * - The model window and swap registers answer later than the other
+       registers, and ``STATUS`` bits 0 and 1 are sampled a cycle after bits
+       2 to 4, but only the ``A + 3`` judgement was written down.
+     - low
+     - A table under AXI4-Lite behaviour gives the judgement, the write and
+       the response cycle of every model store access.
+     - ``meet_swap_model_write``, ``casc_meet_swap_model_write``,
+       ``meet_gen_active_read``
+   * - A hardware reset first low in ``A + 5`` of a ``MODEL_DATA`` write had
+       an open outcome.
+     - low
+     - Global items are kept from ``A + 5`` and engine items from ``A + 6``.
+       The response rises in ``A + 10``. A soft reset cannot meet the write.
+     - ``meet_hrst_model_write``
+   * - Only the lane counts and the marker check were given for a soft reset
+       that meets a due event. ``PB_DONE`` due in the reset's first cycle is
+       dropped, ``RATE_DONE`` then ends only an interval of 1, and
+       ``SWAP_DONE`` moves to the cycle after.
+     - low
+     - A table under Soft datapath reset gives each source for ``E = F`` and
+       ``E > F``, and the swap slot that a reset cancels.
+     - ``meet_soft_reset_events``

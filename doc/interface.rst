@@ -907,15 +907,42 @@ A write to ``SWAP_CTRL`` with ``ARM`` set arms a swap at crossing ID
 ``XID``. The first slot whose sequencer ID equals ``XID`` starts with the
 other bank, which is active from then on. The marker and the frames play no
 part in this, so a bad marker or a corrupt frame can neither move nor cancel a
-swap. The arm is refused (SLVERR) when:
+swap. For a write accepted in cycle ``A``, the arm is refused (SLVERR) when:
 
-* the sequencer is not locked,
-* ``(XID - current slot ID) mod 4096`` is below 4 or above 2047, where the
-  current slot is the one in which the model store takes the write, between
-  cycles ``A + 1`` and ``A + 3`` for a write accepted in cycle ``A`` (the
-  outcome is open when a slot starts inside that span, so software arms with
-  a margin),
+* the sequencer is not locked in cycle ``A``,
+* ``(XID - S) mod 4096`` is below 4 or above 2047, where ``S`` is the
+  sequencer ID of the slot that holds cycle ``A + 1``,
 * a swap is already armed or draining.
+
+The model store judges the arm in ``A + 3``, against its own copy of the slot
+ID. The copy holds the ID of the slot with marker cycle ``M`` from ``M + 2``
+to ``M + 12``, so the slot judged is the one that holds ``A + 1``, and an arm
+accepted in phase 10 of a slot is judged against the next slot. For the slot
+``X`` with marker cycle ``M``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - accepted in
+     - slot judged
+     - ``XID = X + 4``
+     - ``XID = X + 2047``
+   * - ``M - 2`` (phase 9)
+     - ``X - 1``
+     - accepted, 5 ahead
+     - refused, 2048 ahead
+   * - ``M - 1`` (phase 10)
+     - ``X``
+     - accepted, 4 ahead
+     - accepted, 2047 ahead
+   * - ``M + 9`` (phase 9)
+     - ``X``
+     - accepted, 4 ahead
+     - accepted, 2047 ahead
+   * - ``M + 10`` (phase 10)
+     - ``X + 1``
+     - refused, 3 ahead
+     - accepted, 2046 ahead
 
 After the swap the old bank is locked while crossings tagged with it remain
 in the pipeline. The drain ends 13 slots (143 cycles) after the swap slot
@@ -930,9 +957,9 @@ becomes active. A read of ``MODEL_DATA`` during the drain is refused as well
 (without the other effects).
 
 The model store judges a ``MODEL_DATA`` write or read and a ``SWAP_CTRL``
-write in cycle ``A + 3``, for an access accepted in cycle ``A``. The swap
-itself takes place in cycle ``M + 1`` of the swap slot, where ``M`` is the
-slot's marker cycle, and the old bank drains from ``M + 2`` to ``M + 143``
+write in cycle ``A + 3`` (see `AXI4-Lite behaviour`_). The swap itself takes
+place in cycle ``M + 1`` of the swap slot, where ``M`` is the slot's marker
+cycle, and the old bank drains from ``M + 2`` to ``M + 143``
 (cascade top ``M + 165``). Counted from acceptance, an access near the swap
 or the end of the drain has the outcome below. The cascade top's bounds for
 the end of the drain are 22 cycles later than the ones given.
@@ -962,15 +989,14 @@ the end of the drain are 22 cycles later than the ones given.
      - ``M + 141`` or later
      - judged by the rules above
 
-Reads of ``SWAP_CTRL``, ``SWAP_STATUS``, ``GEN_ACTIVE`` and of bits 2 to 4
-of ``STATUS`` are also served by the model store, which samples them at the
-end of cycle ``A + 3``. A read of ``STATUS`` or ``SWAP_STATUS`` accepted in
-``M - 1`` or later shows the swap (armed clear, draining set, the new active
-bank and, in ``SWAP_STATUS``, the swap slot's ID), and one accepted in
-``M + 141`` or later (cascade top ``M + 163``) shows the drain ended.
-``GEN_ACTIVE`` shows the generation of the new active bank for reads
-accepted in ``M + 2`` or later. ``SWAP_DONE`` is set in ``M + 144``, as
-given under `Interrupts`_, so software that waits for it or for a cleared
+Reads of ``SWAP_CTRL``, ``SWAP_STATUS``, ``GEN_ACTIVE`` and of bits 2 to 4 of
+``STATUS`` are sampled at the end of ``A + 3`` as well. A read of ``STATUS``
+or ``SWAP_STATUS`` accepted in ``M - 1`` or later shows the swap (armed clear,
+draining set, the new active bank and, in ``SWAP_STATUS``, the swap slot's
+ID), and one accepted in ``M + 141`` or later (cascade top ``M + 163``) shows
+the drain ended. ``GEN_ACTIVE`` shows the generation of the new active bank
+for reads accepted in ``M + 2`` or later. ``SWAP_DONE`` is set in ``M + 144``,
+as given under `Interrupts`_, so software that waits for it or for a cleared
 ``DRAINING`` bit always has its next load accepted.
 
 ``SWAP_CTRL.NOW`` swaps at once. It is accepted only while the datapath is in
@@ -980,8 +1006,11 @@ of ``SWAP_CTRL`` with both ``ARM`` and ``NOW`` set is refused, and one with
 neither has no effect.
 
 A soft reset disarms an armed swap (``ERR_STICKY.SWAP_CANCELLED`` is set) and
-ends a drain at once, because the pipeline is emptied. A drain ended this way
-sets ``SWAP_DONE`` as well.
+ends a drain at once, because the pipeline is emptied. A swap is cancelled
+this way when the first cycle of the reset is ``M + 1`` of the swap slot or
+earlier. A drain is ended this way when the reset begins by ``M + 143``
+(cascade top ``M + 165``), and ``SWAP_DONE`` is then set in the cycle after
+the first cycle of the reset.
 
 Monitor
 -------
@@ -1158,20 +1187,23 @@ When every lane has that skew nothing is cut.
 
 A write of ``PB_CTRL`` with ``START`` set arms playback at crossing ID
 ``XID``, and one with ``STOP`` set ends a running playback before crossing
-``XID``, so ``XID - 1`` is the last played. The ``XID`` of either must be
-ahead of the current slot under the same rule as a swap arm (see `Bank
-swap`_). Playback is armed from the cycle the ``START`` write takes effect
-until the first cycle of the first played crossing, running from then until
-the last cycle of the last played crossing, and off from the next cycle on.
-``START`` is refused while playback is armed or running and while the
-sequencer is unlocked. An armed playback can be cancelled only by a reset.
-``STOP`` is refused unless playback is running, and also after an earlier
-``STOP`` of the same run was accepted. A ``STOP`` whose crossing comes after
-the end set by ``COUNT`` is accepted and changes nothing. A write with both
-set is refused, and one with neither has no effect. A write to ``PB_CFG``,
-``PB_ADDR``, ``PB_DATA_LO`` or ``PB_DATA_HI`` is refused while playback is
-armed or running. Either reset disarms and ends playback without setting
-``PB_DONE``.
+``XID``, so ``XID - 1`` is the last played. The injector judges a ``PB_CTRL``
+write accepted in cycle ``A`` in ``A + 1`` and acts on it at the end of that
+cycle. The ``XID`` of either must be ahead under the same rule as a swap arm
+(see `Bank swap`_): the write is refused unless the sequencer is locked in
+cycle ``A`` and ``(XID - S) mod 4096`` is 4 to 2047, where ``S`` is the
+sequencer ID of the slot that holds ``A + 1``. Playback is armed from the
+cycle the ``START`` write takes effect until the first cycle of the first
+played crossing, running from then until the last cycle of the last played
+crossing, and off from the next cycle on. ``START`` is refused while playback
+is armed or running and while the sequencer is unlocked. An armed playback can
+be cancelled only by a reset. ``STOP`` is refused unless playback is running,
+and also after an earlier ``STOP`` of the same run was accepted. A ``STOP``
+whose crossing comes after the end set by ``COUNT`` is accepted and changes
+nothing. A write with both set is refused, and one with neither has no effect.
+A write to ``PB_CFG``, ``PB_ADDR``, ``PB_DATA_LO`` or ``PB_DATA_HI`` is
+refused while playback is armed or running. Either reset disarms and ends
+playback without setting ``PB_DONE``.
 
 A write to ``PB_DATA_HI`` stores the 64-bit word ``{PB_DATA_HI, PB_DATA_LO}``
 in the image of lane ``PB_ADDR.LANE`` at word ``PB_ADDR.WORD`` (frame ``f``,
@@ -1563,7 +1595,8 @@ Interrupts
 held in that cycle, is non-zero. An event in cycle ``E`` sets its status bit
 at the end of ``E``, so the bit reads as set and drives ``irq_o`` from cycle
 ``E + 1``. Writing 1 to a status bit clears it, but an event in the same
-cycle wins and the bit stays set. A write of ``IRQ_STATUS`` or
+cycle wins and the bit stays set. A soft reset can drop or move an event, as
+given under `Soft datapath reset`_. A write of ``IRQ_STATUS`` or
 ``IRQ_ENABLE`` accepted in cycle ``A`` changes ``irq_o`` from cycle
 ``A + 2``, as for every register.
 
@@ -1670,6 +1703,56 @@ write. Responses are OKAY or SLVERR, never DECERR. The ``READY`` signals may
 stay low for any number of cycles, and the slave holds its response until
 the master takes it.
 
+The model window and swap registers are the exception to this timing. They
+are held in the model store, which receives an access two cycles after the
+register block and answers it through the register block. For an access
+accepted in cycle ``A`` the cycles are as below. A write with a strobe other
+than ``0xF`` is refused by the register block and answered in ``A + 2`` as
+usual.
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - judged or sampled
+     - performed
+     - ``s_axi_bvalid`` or ``s_axi_rvalid`` rises
+   * - write of ``MODEL_ADDR``, ``MODEL_WDATA_HI``, ``MODEL_INJECT_LO``,
+       ``MODEL_INJECT_HI`` or ``SWAP_CTRL``
+     - ``A + 3``
+     - end of ``A + 3``
+     - ``A + 5``
+   * - write of ``MODEL_RDATA_HI``, ``SWAP_STATUS`` or ``GEN_ACTIVE``
+       (ignored)
+     - ``A + 3``
+     -
+     - ``A + 5``
+   * - read of ``MODEL_ADDR``, ``MODEL_WDATA_HI``, ``MODEL_RDATA_HI``,
+       ``MODEL_INJECT_LO``, ``MODEL_INJECT_HI``, ``SWAP_CTRL``,
+       ``SWAP_STATUS`` or ``GEN_ACTIVE``, and ``STATUS`` bits 2 to 4
+     - end of ``A + 3``
+     -
+     - ``A + 5``
+   * - read of ``STATUS`` bits 0 and 1
+     - end of ``A + 4``
+     -
+     - ``A + 5``
+   * - ``MODEL_DATA`` write
+     - ``A + 3``
+     - address incremented and inject masks cleared at the end of ``A + 3``,
+       item in its memory by the end of ``A + 6``
+     - ``A + 10``
+   * - ``MODEL_DATA`` read
+     - ``A + 3``, from the bank that is the shadow bank in ``A + 3``
+     - ``MODEL_RDATA_HI`` loaded and address incremented at the end of
+       ``A + 10``
+     - ``A + 12``
+   * - refused ``MODEL_DATA`` write or read, or refused ``SWAP_CTRL`` write
+     - ``A + 3``
+     - for a ``MODEL_DATA`` write while armed, the disarm at the end of
+       ``A + 3`` and ``ERR_STICKY.SHADOW_WRITE`` at the end of ``A + 4``
+     - ``A + 5``
+
 Resets
 ------
 
@@ -1691,13 +1774,26 @@ soft reset until software clears it. The ``READY`` signals stay low in the
 first cycle after ``rst_ni`` rises, so a transaction presented in that cycle
 is accepted in the next and completes normally.
 
-A model load write can meet the reset. For a write accepted in cycle ``A``,
-the item is in its memory and is kept if ``rst_ni`` first goes low in cycle
-``A + 6`` or later, and it is dropped if ``rst_ni`` first goes low by
-``A + 4``. When ``rst_ni`` first goes low in ``A + 5`` the outcome depends on
-the item and is open. In every case the item is either written in full or
-keeps its old codeword. A write whose response is still due when ``rst_ni``
-goes low gets none, even when its item was written.
+A ``MODEL_DATA`` write can meet the reset. The global items are written a
+cycle earlier than the items of the tree engines, so for a write accepted in
+cycle ``A`` the item is kept when ``rst_ni`` first goes low in the cycle
+below or later, and dropped when it first goes low earlier. The item is
+either written in full or keeps its old codeword.
+
+.. list-table::
+   :header-rows: 1
+
+   * - items
+     - kept from
+   * - ``FEATDEF_A``, ``FEATDEF_B``, ``OBJ_THRESH``, ``BASE``, ``XF_CTRL``,
+       ``LOG_SHAPE``, ``EXP_SHAPE``, ``GENERATION``, ``LOG_NUM``, ``LOG_DEN``,
+       ``EXP_NUM``, ``EXP_DEN``
+     - ``A + 5``
+   * - ``WINDOWS``, ``ROOT``, pairs of levels 1 to 5, leaf pairs
+     - ``A + 6``
+
+The write response rises in ``A + 10``, so a reset that first goes low by
+``A + 9`` leaves the write without a response, even when its item was kept.
 
 Soft datapath reset
 ~~~~~~~~~~~~~~~~~~~
@@ -1709,17 +1805,18 @@ the decision queue. While it is 1 no crossing starts, the link, marker and
 cascade inputs are ignored, and no decision, monitoring beat or partial score
 is emitted. The register block, all registers and counters, the interrupt
 state, the model banks, the bank state, the load path and the staged and
-active menus are kept. A load write in flight when the soft reset begins still
-completes. For a setting write accepted in cycle ``A`` the soft reset begins
-in cycle ``A + 2``. As for the hardware reset, the outputs in that first cycle
-still show what was due then, so a decision word, monitoring beat or
-partial-score beat due in ``A + 2`` leaves, with the counts and interrupt
-sources of its crossing. Crossings whose outputs are due in ``A + 3`` or later
-are discarded and produce no decision, monitoring beat or partial score, so a
-monitoring record or a partial-score word can be cut after its first beats.
-The monitor's live rate counts restart, an armed or triggered spy buffer
-returns to idle while a frozen one stays frozen, playback ends, and the
-cascade input buffer is emptied.
+active menus are kept. A ``MODEL_DATA`` write never meets a soft reset,
+because its item is in its memory before its response and the ``CTRL`` write
+is accepted only after that response. For a setting write accepted in cycle
+``A`` the soft reset begins in cycle ``A + 2``. As for the hardware reset, the
+outputs in that first cycle still show what was due then, so a decision word,
+monitoring beat or partial-score beat due in ``A + 2`` leaves, with the counts
+and interrupt sources of its crossing. Crossings whose outputs are due in ``A
++ 3`` or later are discarded and produce no decision, monitoring beat or
+partial score, so a monitoring record or a partial-score word can be cut after
+its first beats. The monitor's live rate counts restart, an armed or triggered
+spy buffer returns to idle while a frozen one stays frozen, playback ends, and
+the cascade input buffer is emptied.
 
 After ``SOFT_RESET`` is cleared the sequencer waits for a marker. For a
 clearing write accepted in cycle ``A``, a marker in cycle ``A + 2`` or later
@@ -1733,11 +1830,65 @@ value of ``SOFT_RESET`` before the write decides, so a write of 2 in soft
 reset acts as a clearing write alone, and a marker in ``A + 2`` locks, while a
 write of 3 in normal operation starts a soft reset.
 
-Interrupt events and counts due in the first cycle of a soft reset still
-happen, like the outputs due then. Those due later for crossings or slots
-that the reset discards never happen, so the marker check of a slot whose
-``M + 12`` comes after that first cycle is dropped, and so are the lane
-counts of a crossing whose ``T0 + 3`` comes after it.
+Interrupt events and counts meet the reset as below, where ``F`` is the
+first cycle of the reset (``A + 2`` for a ``CTRL`` write accepted in ``A``
+that starts a soft reset or a ``RELOCK``) and ``E`` the event cycle given
+under `Interrupts`_. An event before ``F`` happens as usual. Like the
+outputs, most events due in ``F`` still happen, with their counts, and those
+due later belong to crossings or slots that the reset discards and never
+happen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - counts
+     - ``E = F``
+     - ``E > F``
+   * - ``LINK_ERROR``, ``MODEL_SBE``, ``MODEL_DBE``, ``MISSING``,
+       ``CASCADE_ERROR``, ``XFORM`` (``T0 + L``)
+     - ``SBE_COUNT``, ``DBE_COUNT``, ``MISSING_COUNT``, ``CASCADE_ERRORS``
+     - raised and counted
+     - dropped
+   * - ``LOCK_LOST`` (``T0 + 3``)
+     - lane counters, also at ``T0 + 3``
+     - raised and counted
+     - dropped
+   * - ``MARKER_ERROR`` (``M + 12``)
+     - ``MARKER_ERRORS``
+     - raised and counted
+     - dropped
+   * - ``SEQ_LOCKED`` (``M + 1``)
+     -
+     - raised
+     - never due, because a marker in ``F`` is ignored
+   * - ``RATE_DONE`` (``T0 + L``)
+     - rate counts
+     - the crossing released in ``F`` is the first of the new interval (see
+       `Rate counters`_), so the event is raised only when ``N`` is 1
+     - dropped
+   * - ``SPY_FROZEN`` (``T0 + L``)
+     -
+     - raised, and the buffer stays frozen
+     - dropped
+   * - ``SWAP_DONE`` (``M + 144``, cascade top ``M + 166``)
+     -
+     - raised
+     - moved to ``F + 1``, because the reset ends the drain
+   * - ``REFUSED``
+     -
+     - raised
+     - raised, the register block is not reset
+   * - ``PB_DONE`` (``M + R - K + 10``)
+     -
+     - dropped
+     - dropped
+
+``PB_DONE`` is the exception. The receiver sees only the external links from
+``F`` on, so a playback whose last cycle is ``F`` or later ends without it.
+Lane counts and ``LINK_ERROR`` of one crossing fall in different cycles, so a
+crossing with ``T0 + 3`` at or before ``F`` and ``T0 + L`` after it has its
+lane counts but no ``LINK_ERROR``.
 
 Concurrent requests
 -------------------
@@ -1754,8 +1905,9 @@ Concurrent requests
    * - clearing write of a counter and its increment
      - the counter becomes 1
    * - ``SWAP_CTRL`` arm and the slot of the armed ID
-     - the arm refuses IDs fewer than 4 slots ahead, so an accepted arm is
-       always ahead of its slot
+     - the arm refuses IDs fewer than 4 slots after the slot that holds its
+       cycle ``A + 1``, so an accepted arm is always ahead of its slot, see
+       `Bank swap`_
    * - model write during an armed swap or a drain
      - refused, see `Bank swap`_
    * - path-length register write while running
@@ -1784,9 +1936,13 @@ Concurrent requests
    * - soft reset and an armed swap
      - the swap is disarmed, ``SWAP_CANCELLED`` set
    * - soft reset and a model write in flight
-     - the write completes
+     - cannot meet, the write has completed before its response
    * - hardware reset and a model write in flight
-     - the item is written in full or not at all, see `Hardware reset`_
+     - the item is written in full or not at all, from ``A + 5`` or ``A + 6``
+       by item, see `Hardware reset`_
+   * - soft reset or ``RELOCK`` and a due interrupt event
+     - an event due by the reset's first cycle happens and a later one is
+       dropped, with the exceptions given under `Soft datapath reset`_
 
 Latency budget
 --------------
