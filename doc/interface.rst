@@ -1733,7 +1733,8 @@ concerned, and ``A`` is the cycle in which a write was accepted.
      - the cycle before the refused access's response is presented
        (``s_axi_bvalid`` or ``s_axi_rvalid`` rises)
    * - ``PB_DONE``
-     - the last cycle of the last played crossing, ``M + R - K + 10``
+     - the last cycle of the last played crossing, ``M + R - K + 10``,
+       when neither reset is active in it
 
 AXI4-Lite behaviour
 ~~~~~~~~~~~~~~~~~~~
