@@ -15,9 +15,6 @@ MASK48 = (1 << 48) - 1
 IRQ_PB_DONE = regmap.bit_of("IRQ_PB_DONE")
 OKAY = 0
 
-# Cycles either side of a state change in which the outcome of an access is left open
-MARGIN = 2
-
 IDLE, ARMED, RUNNING = "idle", "armed", "running"
 
 
@@ -108,25 +105,24 @@ class Playback:
     # Resets
 
     def hardware_reset(self):
-        self.stop_now()
+        self.stop_now(self.block.now)
         self.cfg = 0
         self.addr = 0
         self.data_lo = 0
 
-    def soft_reset(self):
-        self.stop_now()
+    def soft_reset(self, first):
+        self.stop_now(first)
 
-    def stop_now(self):
-        """Either reset disarms and ends playback, without PB_DONE."""
+    def stop_now(self, first):
+        """Either reset disarms and ends playback. A reset whose first cycle is
+        E or earlier drops the PB_DONE event of E, and a later one finds it done."""
         span = self.current
         self.current = None
         if span is None:
             return
-        now = self.block.now
-        if span.end is not None and now > span.end + MARGIN:
+        if span.end is not None and first > span.end:
             return
-        if span.end is not None and now >= span.end - MARGIN:
-            raise model_error(f"reset at {now} meets the end of playback at {span.end}")
+        now = self.block.now
         if now < span.first:
             self.spans.remove(span)
         else:
@@ -135,27 +131,21 @@ class Playback:
 
     # State
 
-    def state(self, now, exact=True):
-        """IDLE, ARMED or RUNNING in cycle now, the cycle a write takes effect."""
-        from .system import slot_marker
+    def state(self, now):
+        """IDLE, ARMED or RUNNING as an access performed in cycle now sees it. Armed
+        runs to B - 1 and running from B to E, so a read accepted in B - 1 reads
+        running and a write accepted in E is performed."""
         span = self.current
         if span is None:
             return IDLE
-        marker = slot_marker(span.first_slot, span.stream)
-        if now < marker - MARGIN:
+        if now < span.first:
             return ARMED
-        if now <= span.first + MARGIN:
-            if exact:
-                raise model_error(f"access at {now} meets the start of playback")
+        if span.end is None or now <= span.end:
             return RUNNING
-        if span.end is None or now < span.end - MARGIN:
-            return RUNNING
-        if now <= span.end + MARGIN:
-            raise model_error(f"access at {now} meets the end of playback at {span.end}")
         return IDLE
 
     def busy(self, now):
-        return self.state(now, exact=False) != IDLE
+        return self.state(now) != IDLE
 
     def on_event(self, payload):
         span, end = payload
@@ -269,7 +259,7 @@ class Playback:
             return
         if op.op == "W" and op.addr == PB_CTRL and not self.block.soft_reset:
             raise model_error("untimed PB_CTRL write while the datapath runs")
-        times = range(low - MARGIN, high + MARGIN + 1)
+        times = range(low, high + 1)
         if op.addr == PB_CTRL:
             states = {self.state(t) for t in times}
         else:

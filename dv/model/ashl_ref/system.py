@@ -648,7 +648,7 @@ class Block:
         if self.armed:
             self.armed = False
             self.sticky |= regmap.ERR_SWAP_CANCELLED
-        self.playback.soft_reset()
+        self.playback.soft_reset(first)
         self.soft_reset = 1
         self.monitor.soft_reset(first if any(c.release == first for c in self.in_flight) else None)
         self.datapath_reset()
