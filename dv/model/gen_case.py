@@ -538,6 +538,10 @@ class Case:
                 self.add("W", system.CTRL, 2, expect=0, **timed)
             elif do == "release":
                 self.add("W", system.CTRL, 0, expect=0, **timed)
+            elif do == "hrst" and "after" in action:
+                if slot is not None:
+                    raise ValueError("a reset placed after a write has no slot")
+                self.add("HRST", cycles=action.get("cycles", 20), after=action["after"])
             elif do == "hrst":
                 self.add("HRST", cycles=action.get("cycles", 20), **timed)
             elif do == "setup":
@@ -615,6 +619,8 @@ class Case:
                 slot = "-1" if op.setup or op.op == "SETUP_END" else (
                     ("&" if op.together else "+" if op.prompt else "*") if op.slot is None else str(op.slot))
                 phase = op.phase if op.slot is not None else 0
+                if op.after is not None:
+                    slot, phase = "^", op.after
                 if op.op == "W":
                     out.write(f"{slot} {phase} W {op.addr:04x} {op.data:08x} {op.resp:x}\n")
                 elif op.op == "R":

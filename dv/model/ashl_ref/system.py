@@ -87,7 +87,7 @@ class SlotRecord:
 
 class Op:
     def __init__(self, op, addr=0, data=0, slot=None, phase=0, expect=None, mask=0xFFFFFFFF,
-                 cycles=0, setup=False, note="", prompt=False, together=False):
+                 cycles=0, setup=False, note="", prompt=False, together=False, after=None):
         self.op = op
         self.addr = addr
         self.data = data
@@ -101,6 +101,8 @@ class Op:
         self.prompt = prompt
         # A read presented in the same cycle as the write before it, and served after it
         self.together = together
+        # A hardware reset whose first low cycle is this many cycles after the write before it
+        self.after = after
         self.resp = None
         self.read = None
 
@@ -792,6 +794,7 @@ class Block:
         self.regs[MODEL_INJECT_LO] = 0
         self.regs[MODEL_INJECT_HI] = 0
         shadow = self.active_bank ^ 1
+        self.last_load = (shadow, address, self.stored[shadow].get(address))
         self.stored[shadow][address] = (value, check)
         self.shapes[shadow] = None
         self.views[shadow].invalidate(address)
@@ -930,6 +933,8 @@ class Block:
                 if index == 0 or ops[index - 1].op != "W" or op.op != "R":
                     raise ModelError("only a read can be presented together with a write")
                 low, high = write_low, done_high + 1
+            elif op.after is not None:
+                low = high = None
             elif op.slot is not None:
                 start = slot_marker(op.slot, self.stream) + op.phase
                 if done_high is not None and done_high >= start:
@@ -940,6 +945,9 @@ class Block:
                 if done_high is None:
                     raise ModelError("untimed operation right after SETUP_END")
                 low, high = done_low + 1, done_high + 1
+
+            if op.op == "HRST" and op.after is not None:
+                low = high = self.reset_after_write(ops, index)
 
             if op.op == "HRST":
                 self.advance(low)
@@ -982,6 +990,28 @@ class Block:
                     op.op == "W" and op.addr in (IRQ_STATUS, IRQ_ENABLE))):
                 self.irq_windows.append((effect_low, effect_high, before[0]))
             done_low, done_high = low + 2, high + span
+
+    def reset_after_write(self, ops, index):
+        """First low cycle of a hardware reset placed after a timed model load write, with the
+        item dropped or kept as the specification's rule for that cycle gives."""
+        write = ops[index - 1] if index > 0 else None
+        if write is None or write.op != "W" or write.addr != MODEL_DATA or write.slot is None:
+            raise ModelError("a hardware reset placed after a write must follow a timed MODEL_DATA write")
+        if ops[index].after < 1:
+            raise ModelError("a hardware reset after a write begins in A + 1 or later")
+        accepted = slot_marker(write.slot, self.stream) + write.phase
+        after = ops[index].after
+        if write.resp == OKAY and after == 5:
+            raise ModelError("hardware reset first low in A + 5 of a model load write: whether the "
+                             "item is kept is open (Hardware reset)")
+        if write.resp == OKAY and after <= 4:
+            shadow, address, old = self.last_load
+            if old is None:
+                raise ModelError("a load write dropped by a hardware reset leaves an item never loaded")
+            self.stored[shadow][address] = old
+            self.shapes[shadow] = None
+            self.views[shadow].invalidate(address)
+        return accepted + after
 
     def check_stable(self, op, low, high):
         if self.monitor.owns(op.addr):
