@@ -158,6 +158,88 @@ class tb_axi_host;
     end
   endfunction
 
+  // A write met by a hardware reset that begins a set number of cycles after the write is
+  // accepted. The response may come before the reset or not at all, so it is taken and checked
+  // only when it comes first.
+  local task do_write_reset(tb_axi_op op, tb_axi_op reset);
+    bit address_done = 0;
+    bit data_done = 0;
+    bit answered = 0;
+    int delay = $urandom_range(3, 0);
+    int cycles = 0;
+
+    vif.s_axi_awvalid = 1;
+    vif.s_axi_awaddr  = op.addr;
+    vif.s_axi_awprot  = '0;
+    vif.s_axi_wvalid  = 1;
+    vif.s_axi_wdata   = op.data;
+    vif.s_axi_wstrb   = '1;
+    vif.s_axi_bready  = 0;
+    op.presented      = now_cycle;
+
+    forever begin
+      bit address_fire;
+      bit data_fire;
+      #(SETTLE_PS);
+      address_fire = vif.s_axi_awvalid && vif.s_axi_awready;
+      data_fire = vif.s_axi_wvalid && vif.s_axi_wready;
+      if ((address_fire || address_done) && (data_fire || data_done) && op.accepted < 0)
+        op.accepted = now_cycle;
+      if (vif.s_axi_bvalid && op.responded < 0) op.responded = now_cycle;
+      if (vif.s_axi_bvalid && !(address_done && data_done))
+        report_error($sformatf("%s: bvalid before address and data were accepted", where(op)));
+      if (vif.s_axi_bvalid && vif.s_axi_bready && !answered) begin
+        answered = 1;
+        if (vif.s_axi_bresp != op.resp)
+          report_error($sformatf("%s: bresp %0d, expected %0d", where(op), vif.s_axi_bresp, op.resp));
+      end
+      if (++cycles > AXI_TIMEOUT) begin
+        report_error($sformatf("%s: write not accepted within %0d cycles", where(op), AXI_TIMEOUT));
+        break;
+      end
+
+      @(negedge vif.clk_i);
+      if (address_fire) begin
+        vif.s_axi_awvalid = 0;
+        address_done = 1;
+      end
+      if (data_fire) begin
+        vif.s_axi_wvalid = 0;
+        data_done = 1;
+      end
+      if (answered) idle_bus();
+      else if (address_done && data_done) begin
+        if (delay == 0) vif.s_axi_bready = 1;
+        else delay--;
+      end
+      if (op.accepted >= 0 && now_cycle >= op.accepted + reset.phase) break;
+    end
+
+    report_info($sformatf(
+                "%s: accepted in %0d, reset low from A + %0d, %s",
+                where(
+                    op
+                ),
+                op.accepted,
+                now_cycle - op.accepted,
+                answered ? $sformatf("response taken, presented in A + %0d", op.responded - op.accepted) :
+                (op.responded >= 0) ? $sformatf("response presented in A + %0d and not taken",
+                                                op.responded - op.accepted) : "no response"
+                ));
+    run_hard_reset(reset);
+  endtask
+
+  local task run_hard_reset(tb_axi_op op);
+    coverage.sample_event(EVENT_HARD_RESET);
+    op.presented = now_cycle;
+    op.accepted  = now_cycle;
+    hard_reset(op.cycles);
+    coverage.note_reset(RESET_HARD, op.accepted, now_cycle);
+    soft_reset = 1;
+    held_reset = null;
+    playback_count = 0;
+  endtask
+
   local task do_read(tb_axi_op op);
     bit address_done = 0;
     int delay = prompt_next ? 0 : $urandom_range(3, 0);
@@ -338,7 +420,7 @@ class tb_axi_host;
     foreach (cs.ops[i]) begin
       tb_axi_op op = cs.ops[i];
       // Run by the write before it
-      if (op.slot == SLOT_WITH) continue;
+      if (op.slot == SLOT_WITH || op.slot == SLOT_AFTER) continue;
       prompt_next = i + 1 < cs.ops.size() && cs.ops[i+1].slot == SLOT_PROMPT;
 
       // Start cycle
@@ -375,18 +457,11 @@ class tb_axi_host;
       case (op.kind)
         OP_WRITE:
         if (i + 1 < cs.ops.size() && cs.ops[i+1].slot == SLOT_WITH) do_write_read(op, cs.ops[i+1]);
+        else if (i + 1 < cs.ops.size() && cs.ops[i+1].slot == SLOT_AFTER)
+          do_write_reset(op, cs.ops[i+1]);
         else do_write(op);
         OP_READ: do_read(op);
-        OP_HRST: begin
-          coverage.sample_event(EVENT_HARD_RESET);
-          op.presented = now_cycle;
-          op.accepted  = now_cycle;
-          hard_reset(op.cycles);
-          coverage.note_reset(RESET_HARD, op.accepted, now_cycle);
-          soft_reset = 1;
-          held_reset = null;
-          playback_count = 0;
-        end
+        OP_HRST: run_hard_reset(op);
         OP_SETUP_END: setup_end();
         OP_END: begin
           while (!sink.done) @(negedge vif.clk_i);

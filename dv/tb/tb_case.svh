@@ -27,6 +27,9 @@ localparam int SLOT_UNTIMED = -2;
 localparam int SLOT_PROMPT = -3;
 // A read presented in the same cycle as the write before it
 localparam int SLOT_WITH = -4;
+// A hardware reset whose first low cycle is the phase field's count of cycles after the write
+// before it is accepted
+localparam int SLOT_AFTER = -5;
 
 class tb_axi_op;
   int line_number;
@@ -289,8 +292,9 @@ class tb_case;
       if (words[0] == "*") op.slot = SLOT_UNTIMED;
       else if (words[0] == "+") op.slot = SLOT_PROMPT;
       else if (words[0] == "&") op.slot = SLOT_WITH;
+      else if (words[0] == "^") op.slot = SLOT_AFTER;
       else if (!parse_dec(words[0], op.slot) || op.slot < SLOT_SETUP) file.error("bad slot");
-      if (op.slot >= 0) begin
+      if (op.slot >= 0 || op.slot == SLOT_AFTER) begin
         if (!parse_dec(words[1], op.phase) || op.phase < 0 || op.phase >= 2 * int'(SLOT_CYCLES))
           file.error("bad phase");
       end
@@ -335,6 +339,9 @@ class tb_case;
       if (op.slot == SLOT_WITH &&
           (op.kind != OP_READ || ops.size() == 0 || ops[ops.size()-1].kind != OP_WRITE))
         file.error("'&' takes a read after a write");
+      if (op.slot == SLOT_AFTER && (op.kind != OP_HRST || op.phase < 1 || ops.size() == 0 ||
+                                    ops[ops.size()-1].kind != OP_WRITE || ops[ops.size()-1].slot < 0))
+        file.error("'^' takes a hardware reset at least one cycle after a timed write");
       ops.push_back(op);
       op_at_line[file.line_number] = op;
     end
