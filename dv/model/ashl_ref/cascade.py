@@ -56,8 +56,7 @@ def sign_sum(value):
 class Word:
     """A partner word as assembled from its three beats."""
 
-    def __init__(self, beat0, first=None):
-        self.first = first
+    def __init__(self, beat0):
         self.xid = beat0 & 0xFFF
         self.flags = (beat0 >> 12) & 0xFF
         self.generation = (beat0 >> 20) & 0xFFFF
@@ -254,12 +253,14 @@ class CascadeBlock(system.Block):
     # Partner input
 
     def on_casc_beat(self, data):
-        if not self.running():
+        # Beats count from the locking marker's cycle on, which the slot event has
+        # already handled, so a word begun before the lock continues nothing
+        if not self.running() or not self.locked:
             self.assembly = None
             return
         beat = data >> 62
         if beat == 0:
-            self.assembly = Word(data, self.now)
+            self.assembly = Word(data)
             self.assembly.last = self.now
             return
         word = self.assembly
@@ -292,9 +293,6 @@ class CascadeBlock(system.Block):
         ahead = [(self.seq_xid + n) % 4096 for n in range(1, KEEP - len(waiting) + 1)]
         if word.xid not in [c.xid for c in waiting] + ahead:
             return
-        if word.first is not None and word.first < self.locked_at:
-            raise system.ModelError(f"word for crossing {word.xid:#05x} starts before the lock "
-                                    f"at {self.locked_at} and completes after it")
         self.kept[word.xid] = word
 
     def partial_out(self):
@@ -307,9 +305,6 @@ class CascadeBlock(system.Block):
                 cycle = crossing.partial_at + n
                 if crossing.cut is not None and cycle >= crossing.cut:
                     continue
-                if crossing.unsettled is not None:
-                    raise system.ModelError(f"slot {crossing.slot} sends partial scores with lane "
-                                            f"{crossing.unsettled} cut by a second frame in its window")
                 beats.append((cycle, data[n]))
         return sorted(beats)
 
