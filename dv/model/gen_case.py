@@ -98,6 +98,8 @@ class Case:
 
         for entry in spec.get("faults", []):
             self.apply_faults(stream, entry)
+        for entry in spec.get("extra_frames", []):
+            self.add_extra_frames(stream, entry)
         for entry in spec.get("markers", []):
             slots = entry["slots"] if "slots" in entry else [entry["slot"]]
             for k in slots:
@@ -167,6 +169,22 @@ class Case:
                 if rng.random() < entry["rate"]:
                     skew, _, words = stream[k].lanes[lane]
                     stream[k].lanes[lane] = (skew, int(rng.choice(kinds)), words)
+
+    def add_extra_frames(self, stream, entry):
+        """Further frame starts on a lane, with objects of their own."""
+        k = entry["slot"]
+        self.check_not_tail(k)
+        lanes = entry["lanes"] if "lanes" in entry else [entry["lane"]]
+        valid = 0x7FF
+        for gap in entry.get("gaps", []):
+            if not 1 <= gap <= 10:
+                raise ValueError(f"gap at word {gap}")
+            valid &= ~(1 << gap)
+        kinds = ([system.KIND_XID] if entry.get("xid") else []) + ([system.KIND_CRC] if entry.get("crc") else [])
+        for lane in lanes:
+            rng = np.random.default_rng(zlib.crc32(f"{self.name}:{k}:{lane}:{entry['offset']}".encode()))
+            words = events.make_event(rng, entry.get("kind", "full"))[lane]
+            stream[k].extra.append(system.ExtraFrame(lane, entry["offset"], kinds, valid, words))
 
     # Models
 
@@ -610,6 +628,10 @@ class Case:
                 for lane, (skew, fault, words) in enumerate(record.lanes):
                     fields = " ".join(f"{w & events.MASK48:012x}" for w in words)
                     out.write(f"L {lane} {skew} {fault} {fields}\n")
+                for extra in sorted(record.extra, key=lambda e: (e.lane, e.offset)):
+                    fields = " ".join(f"{w & events.MASK48:012x}" for w in extra.words)
+                    out.write(f"E {extra.lane} {extra.offset} {int(system.KIND_XID in extra.kinds)} "
+                              f"{int(system.KIND_CRC in extra.kinds)} {extra.valid:03x} {fields}\n")
         with open(folder / "axi.txt", "w") as out:
             for op in self.ops:
                 slot = "-1" if op.setup or op.op == "SETUP_END" else (

@@ -1,5 +1,15 @@
 // Test case as written by the reference model, with its stream, host operations and decisions
 
+// A further frame start on one lane, offset cycles from M + R of its slot
+class tb_extra_frame;
+  int lane;
+  int offset;
+  bit xid_flip;
+  bit crc_flip;
+  logic [FRAME_WORDS-1:0] valid;
+  logic [OBJ_W-1:0] field[FRAME_WORDS];
+endclass
+
 class tb_slot;
   int slot;
   logic [XID_W-1:0] true_xid;
@@ -11,6 +21,7 @@ class tb_slot;
   int fault[NUM_LANES];
   logic [OBJ_W-1:0] field[NUM_LANES][FRAME_WORDS];
   bit lane_seen[NUM_LANES];
+  tb_extra_frame extra[$];
 endclass
 
 typedef enum int {
@@ -250,6 +261,30 @@ class tb_case;
           current.field[lane][w] = hex[OBJ_W-1:0];
         end
         lanes_left--;
+
+      end else if (words[0] == "E") begin
+        tb_extra_frame extra = new();
+        logic [63:0] hex;
+        if (current == null || lanes_left != 0 || words.size() != 6 + FRAME_WORDS) begin
+          file.error("expected 'E <lane> <offset> <xid> <crc> <valid> <words>' after the lane lines");
+          break;
+        end
+        if (!parse_dec(words[1], extra.lane) || extra.lane < 0 || extra.lane >= int'(NUM_LANES))
+          file.error("bad extra frame lane");
+        if (!parse_dec(words[2], extra.offset) || extra.offset < -9 || extra.offset > 1)
+          file.error("bad extra frame offset");
+        if (!parse_hex(words[3], hex)) file.error("bad extra frame xid flag");
+        extra.xid_flip = hex[0];
+        if (!parse_hex(words[4], hex)) file.error("bad extra frame crc flag");
+        extra.crc_flip = hex[0];
+        if (!parse_hex(words[5], hex) || !hex[0]) file.error("bad extra frame valid mask");
+        extra.valid = hex[FRAME_WORDS-1:0];
+        for (int w = 0; w < FRAME_WORDS; w++) begin
+          if (!parse_hex(words[6+w], hex) || hex[63:OBJ_W] != 0)
+            file.error($sformatf("bad extra frame word w%0d", w));
+          extra.field[w] = hex[OBJ_W-1:0];
+        end
+        current.extra.push_back(extra);
 
       end else begin
         file.error($sformatf("unknown record '%s'", words[0]));

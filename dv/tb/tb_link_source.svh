@@ -38,20 +38,42 @@ class tb_link_source;
   local function void place_frame(int slot, int lane);
     tb_slot record = cs.slots[slot];
     logic [LANE_W-1:0] words[FRAME_WORDS];
-    logic [CRC_W-1:0] crc;
     logic [XID_W-1:0] frame_xid = record.true_xid;
     int fault = record.fault[lane];
-    int start = frame_start(slot, lane) + LEAD;
-    int base = lane * length;
 
     if (fault == FAULT_XID) frame_xid ^= XID_W'(1);
+    build_words(lane, frame_xid, record.field[lane], fault == FAULT_CRC, words);
+    place_words(lane, frame_start(slot, lane), words, '1, fault == FAULT_LENGTH, slot);
+  endfunction
+
+  local function void place_extra(int slot, tb_extra_frame extra);
+    logic [LANE_W-1:0] words[FRAME_WORDS];
+    logic [XID_W-1:0] frame_xid = cs.slots[slot].true_xid;
+    int start = int'(cs.marker_offset(slot)) + cs.rx_offset + extra.offset;
+
+    if (extra.xid_flip) frame_xid ^= XID_W'(1);
+    build_words(extra.lane, frame_xid, extra.field, extra.crc_flip, words);
+    // Extra frames stay out of the latency measurement
+    place_words(extra.lane, start, words, extra.valid, 0, -1);
+  endfunction
+
+  local function void build_words(int lane, logic [XID_W-1:0] frame_xid,
+                                  logic [OBJ_W-1:0] field[FRAME_WORDS], bit bad_crc,
+                                  output logic [LANE_W-1:0] words[FRAME_WORDS]);
+    logic [CRC_W-1:0] crc;
     for (int w = 0; w < FRAME_WORDS; w++) begin
       logic [CTRL_W-1:0] control = {4'(lane), (w == 0) ? frame_xid : XID_W'(0)};
-      words[w] = {control, record.field[lane][w]};
+      words[w] = {control, field[w]};
     end
     crc = crc16_frame(words);
-    if (fault == FAULT_CRC) crc[0] = ~crc[0];
+    if (bad_crc) crc[0] = ~crc[0];
     words[FRAME_WORDS-1][LANE_W-1-:CTRL_W] = crc;
+  endfunction
+
+  local function void place_words(int lane, int frame_start, logic [LANE_W-1:0] words[FRAME_WORDS],
+                                  logic [FRAME_WORDS-1:0] valid, bit length_gap, int slot);
+    int start = frame_start + LEAD;
+    int base = lane * length;
 
     // A later frame takes the lane from its start on, so cut the earlier one
     for (int i = start; i < start + FRAME_WORDS + 1; i++) begin
@@ -63,7 +85,8 @@ class tb_link_source;
 
     for (int w = 0; w < FRAME_WORDS; w++) begin
       int index = start + w;
-      if (fault == FAULT_LENGTH && w > 5) index++;
+      if (!valid[w]) continue;
+      if (length_gap && w > 5) index++;
       cell_word[base+index]  = words[w];
       cell_valid[base+index] = 1;
       cell_sof[base+index]   = w == 0;
@@ -97,11 +120,26 @@ class tb_link_source;
     foreach (cell_slot[i]) cell_slot[i] = -1;
     foreach (last_word[i]) last_word[i] = -1;
 
-    // Frame starts rise with the slot number on every lane, so slot order is start order
+    // Frame starts rise with the slot number on every lane, so slot order is start order.
+    // The extra frames of a slot lie between M + R - 9 and M + R + 1 as well, and go in
+    // with its own frame in start order.
     for (int slot = 0; slot < cs.num_slots; slot++)
-    for (int lane = 0; lane < NUM_LANES; lane++)
-    if (cs.slots[slot].fault[lane] == FAULT_GARBAGE) place_garbage(slot, lane);
-    else if (cs.slots[slot].fault[lane] != FAULT_MISSING) place_frame(slot, lane);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      int fault = cs.slots[slot].fault[lane];
+      bit own = fault != FAULT_MISSING && fault != FAULT_GARBAGE;
+      int own_start = frame_start(slot, lane);
+      if (fault == FAULT_GARBAGE) place_garbage(slot, lane);
+      foreach (cs.slots[slot].extra[i]) begin
+        tb_extra_frame extra = cs.slots[slot].extra[i];
+        if (extra.lane != lane) continue;
+        if (own && int'(cs.marker_offset(slot)) + cs.rx_offset + extra.offset > own_start) begin
+          place_frame(slot, lane);
+          own = 0;
+        end
+        place_extra(slot, extra);
+      end
+      if (own) place_frame(slot, lane);
+    end
 
     for (int lane = 0; lane < NUM_LANES; lane++)
     for (int i = 0; i < length; i++) begin

@@ -224,6 +224,32 @@ def test_lanes():
     check("late frame", kinds[3][4] == {system.KIND_TIMING} and kinds[4][4] == set())
     check("length", kinds[4][5] == {system.KIND_LENGTH} and kinds[5][5] == set())
 
+    # The specification's example: A from M + R - 6, B from M + R - 3 without its word 1
+    words_a = [0xA00 + j for j in range(11)]
+    words_b = [0xB00 + j for j in range(11)]
+    stream = [record({}) for _ in range(4)]
+    stream[1].lanes[2] = (6, 0, words_a)
+    stream[1].extra = [system.ExtraFrame(2, -3, [system.KIND_CRC], 0x7FD, words_b)]
+    kinds, data = system.lane_results(stream, 8)
+    check("recut words", data[1][2] == [0xB00, 0xA01] + words_b[2:], data[1][2])
+    check("recut checks", kinds[1][2] == {system.KIND_LENGTH}, kinds[1][2])
+
+    # A cut frame with another ID, then a third frame that ends the window cleanly
+    stream[1].extra = [system.ExtraFrame(2, -4, [system.KIND_XID], 0x7FF, words_b),
+                       system.ExtraFrame(2, -1, [], 0x7FF, [0xC00 + j for j in range(11)])]
+    kinds, data = system.lane_results(stream, 8)
+    check("third frame", data[1][2] == [0xC00 + j for j in range(11)], data[1][2])
+    check("xid on a cut frame", kinds[1][2] == {system.KIND_LENGTH, system.KIND_XID}, kinds[1][2])
+
+    # A late frame cuts the last in-window frame, which keeps its words 0 to 8, and
+    # counts as a timing error of the same crossing
+    stream[1].extra = [system.ExtraFrame(2, 1, [system.KIND_CRC], 0x7FF, words_b)]
+    stream[1].lanes[2] = (8, 0, words_a)
+    kinds, data = system.lane_results(stream, 8)
+    check("late cut", data[1][2] == words_a[:9] + [0, 0]
+          and kinds[1][2] == {system.KIND_LENGTH, system.KIND_TIMING}
+          and kinds[2][2] == set(), (data[1][2], kinds[1][2], kinds[2][2]))
+
 
 def test_cascade():
     cascade.selftest(check)

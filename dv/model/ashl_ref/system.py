@@ -83,6 +83,31 @@ class SlotRecord:
         self.lanes = lanes
         self.kind = kind
         self.shift = 0
+        self.extra = []
+
+
+class ExtraFrame:
+    """A further frame start on one lane, offset cycles from M + R of its slot.
+
+    Word j goes out in start + j when bit j of valid is set. Its checks are the
+    frozenset kinds (KIND_XID for another crossing ID, KIND_CRC for a bad CRC)."""
+
+    def __init__(self, lane, offset, kinds, valid, words):
+        if not -9 <= offset <= 1:
+            raise ValueError(f"extra frame at M + R + {offset}, outside the early to late cycles")
+        if not valid & 1:
+            raise ValueError("an extra frame always sends its word 0")
+        self.lane = lane
+        self.offset = offset
+        self.kinds = frozenset(kinds)
+        self.valid = valid & 0x7FF
+        self.words = words
+
+    def cycles(self, start):
+        return [start + j for j in range(11) if self.valid >> j & 1]
+
+    def sent_words(self):
+        return [self.words[j] for j in range(11) if self.valid >> j & 1]
 
 
 class Op:
@@ -127,13 +152,12 @@ def window_slot(stream, start, rx_offset):
 
 # Lane receive checks
 
-def lane_results(stream, rx_offset, view=None, unsettled=None):
+def lane_results(stream, rx_offset, view=None):
     """Per slot and lane: the set of failed checks and the in-window words as received.
 
     view(lane, frames) may replace what the receiver sees on a lane. A frame's
-    fault is a fault code or, for frames built by the view, a frozenset of
-    check kinds. A slot and lane whose words are not settled go into
-    unsettled, or raise when it is None."""
+    fault is a fault code or, for extra frames and frames built by the view, a
+    frozenset of check kinds."""
     count = len(stream)
     kinds = [[set() for _ in range(16)] for _ in range(count)]
     data = [[[0] * 11 for _ in range(16)] for _ in range(count)]
@@ -142,6 +166,10 @@ def lane_results(stream, rx_offset, view=None, unsettled=None):
         for k, record in enumerate(stream):
             skew, fault, words = record.lanes[lane]
             marker = slot_marker(k, stream)
+            for extra in record.extra:
+                if extra.lane == lane:
+                    start = marker + rx_offset + extra.offset
+                    frames.append([start, k, extra.kinds, extra.cycles(start), extra.sent_words()])
             if fault in (FAULT_MISSING, FAULT_GARBAGE):
                 continue
             if fault == FAULT_LATE:
@@ -156,6 +184,9 @@ def lane_results(stream, rx_offset, view=None, unsettled=None):
                 cycles = [start + i for i in range(11)]
             frames.append([start, k, fault, cycles, words])
         frames.sort(key=lambda frame: frame[0])
+        starts = [frame[0] for frame in frames]
+        if len(set(starts)) != len(starts):
+            raise ValueError(f"lane {lane}: two frame starts in one cycle")
         if view is not None:
             frames = view(lane, frames)
 
@@ -172,11 +203,6 @@ def lane_results(stream, rx_offset, view=None, unsettled=None):
             if offset <= 8:
                 if not 0 <= slot < count:
                     continue
-                if kinds[slot][lane] & {-1} and not full:
-                    # Whether the earlier frame's words survive past the cut is not specified
-                    if unsettled is None:
-                        raise ModelError("two frames in one window, the later one cut")
-                    unsettled.add((slot, lane))
                 kinds[slot][lane].add(-1)
                 if not full:
                     kinds[slot][lane].add(KIND_LENGTH)
@@ -184,9 +210,11 @@ def lane_results(stream, rx_offset, view=None, unsettled=None):
                     kinds[slot][lane].add(KIND_CRC)
                 if KIND_XID in errors:
                     kinds[slot][lane].add(KIND_XID)
-                # Word j is what is presented in start + j, and words not received read as empty
-                at = {cycle: word for cycle, word in zip(cycles, words) if cut is None or cycle < cut}
-                data[slot][lane] = [at.get(start + j, 0) for j in range(11)]
+                # Word j is what is presented in start + j. It goes into slot j over the
+                # word of any earlier frame of the window, and a slot no frame filled reads as empty.
+                for cycle, word in zip(cycles, words):
+                    if cycle - start <= 10 and (cut is None or cycle < cut):
+                        data[slot][lane][cycle - start] = word
             elif offset == 9:
                 if 0 <= slot < count:
                     kinds[slot][lane].add(KIND_TIMING)
@@ -218,7 +246,6 @@ class Crossing:
         self.entry = None
         self.word = None
         self.takes_menu = False
-        self.unsettled = None
 
 
 class Block:
@@ -252,13 +279,7 @@ class Block:
 
     def refresh_lanes(self):
         """Receive checks and words as the receiver sees them, playback included."""
-        self.unsettled = set()
-        self.lane_kinds, self.lane_data = lane_results(self.stream, self.rx, self.playback.view,
-                                                       self.unsettled)
-        for crossing in getattr(self, "in_flight", []):
-            for slot, lane in self.unsettled:
-                if slot == crossing.slot:
-                    crossing.unsettled = lane
+        self.lane_kinds, self.lane_data = lane_results(self.stream, self.rx, self.playback.view)
         self.lane_words = np.array(self.lane_data, dtype=np.int64).reshape(len(self.stream), 16, 11)
 
     # Reset state
@@ -409,8 +430,6 @@ class Block:
             if not enable >> lane & 1:
                 continue
             kinds = self.lane_kinds[k][lane]
-            if (k, lane) in self.unsettled:
-                crossing.unsettled = lane
             lane_counts += [(lane, kind) for kind in kinds]
             if kinds:
                 flags |= 1 << FLAG_LINK
@@ -565,9 +584,6 @@ class Block:
             self.in_flight.remove(crossing)
         if crossing.discarded or crossing.released:
             return
-        if crossing.unsettled is not None:
-            raise ModelError(f"slot {crossing.slot} leaves with lane {crossing.unsettled} "
-                             f"cut by a second frame in its window")
         crossing.released = True
         self.count_model_events(crossing)
         if crossing.flags & (1 << FLAG_LINK):
