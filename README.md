@@ -154,14 +154,16 @@ in at a crossing boundary. Software writes `SWAP_CTRL` with `ARM` (bit 30)
 and a crossing ID 4 to 2047 crossings ahead of the current one in bits 11:0.
 That crossing and every later one use the new bank, and no crossing mixes
 banks. The arm is refused while the sequencer is unlocked or another swap is
-armed or draining. The model store may judge it against the next slot, so an
-ID 5 to 2047 ahead is accepted whichever slot it meets. After the swap the old
+armed or draining. For a write accepted in cycle `A`, the current crossing is
+the one whose slot holds cycle `A + 1`, so a write in the last cycle of a slot
+is judged against the next one. After the swap the old
 bank drains for 13 slots (15 in the cascade top), and then
 `SWAP_STATUS.DRAINING` clears and `SWAP_DONE` is raised. A `MODEL_DATA` write
 while a swap is armed is refused, disarms the swap and sets
 `ERR_STICKY.SHADOW_WRITE`, so a partly loaded bank never goes live. One that
 meets the swap slot itself or the drain is refused and sets the same bit,
-and the swap goes ahead (the specification, Bank swap, gives the cycles). Bit 9 of
+and the swap goes ahead (the specification, Bank swap, gives the cycles). A
+`MODEL_DATA` read is refused from the swap cycle to the end of the drain. Bit 9 of
 the decision word gives the bank that scored the crossing, and the first
 monitoring beat carries that bank's `GENERATION` item. `GEN_ACTIVE` reads the
 `GENERATION` item of the active bank.
