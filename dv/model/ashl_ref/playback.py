@@ -203,8 +203,6 @@ class Playback:
             if self.busy(now) or block.soft_reset:
                 return block.refuse()
             if not block.locked:
-                # The lock may change by A + 3, so the write keeps clear of a marker
-                self.ahead(0, strict=True)
                 return block.refuse()
         elif self.state(now) != RUNNING or self.current.stopped:
             return block.refuse()
@@ -227,20 +225,12 @@ class Playback:
         block.refresh_lanes()
         return OKAY
 
-    def ahead(self, xid, strict=False):
-        """Slots from the current one to xid, with the current slot's index. As for a
-        swap arm, a slot that starts by A + 3 can be the current one too."""
-        from .system import SLOT_CYCLES, slot_marker
+    def ahead(self, xid):
+        """Slots from the one that holds now (A + 1) to xid, with that slot's index."""
+        from .system import slot_marker
         now = self.block.now
         stream = self.block.stream
         slot = max(k for k in range(len(stream)) if slot_marker(k, stream) <= now)
-        phase = now - slot_marker(slot, stream)
-        if strict and not 1 <= phase <= 8:
-            raise model_error(f"PB_CTRL write at {now} is too close to a slot boundary")
-        candidates = [slot, slot + 1] if phase >= SLOT_CYCLES - 2 else [slot]
-        outcomes = {4 <= (xid - stream[k].true_xid) % 4096 <= 2047 for k in candidates if k < len(stream)}
-        if len(outcomes) > 1:
-            raise model_error(f"PB_CTRL write at {now}: whether its XID is ahead depends on the slot")
         return (xid - stream[slot].true_xid) % 4096, slot
 
     def check_loaded(self, span):

@@ -812,23 +812,28 @@ class Block:
             xid = regmap.field(data, "SWAP_CTRL_XID")
             if not self.locked or self.soft_reset or self.armed or self.draining:
                 return self.refuse()
-            outcomes = {4 <= (xid - current) % 4096 <= 2047 for current in self.arm_slot_xids()}
-            if len(outcomes) > 1:
-                raise ModelError("arm outcome depends on the slot that takes it")
-            if not outcomes.pop():
+            if not 4 <= (xid - self.current_xid()) % 4096 <= 2047:
                 return self.refuse()
             self.armed = True
             self.armed_xid = xid
         return OKAY
 
-    def arm_slot_xids(self):
-        """Sequencer IDs of the slots that can take an arm performed now (A + 1). The
-        model store takes it by A + 3, so a slot that starts by then is a candidate too."""
+    def current_xid(self):
+        """Sequencer ID of the slot that holds now (A + 1), which judges an arm or a PB_CTRL
+        command. The write is applied ahead of the slot start in now, so locked is still
+        the lock of cycle A."""
         last = max(k for k in range(len(self.stream)) if slot_marker(k, self.stream) <= self.now)
-        current = self.stream[last].true_xid
-        if self.now - slot_marker(last, self.stream) >= SLOT_CYCLES - 2:
-            return [current, (current + 1) % 4096]
-        return [current]
+        return self.stream[last].true_xid
+
+    def locked_in(self, cycle):
+        """Whether the sequencer is locked in a cycle from now up to a few cycles on."""
+        if self.locked:
+            return True
+        if not self.running():
+            return False
+        return any(kind == "slot" and max(self.now, self.lock_from) <= time <= cycle
+                   and self.stream[k].marker_kind == MARKER_NORMAL
+                   for time, _, kind, k in self.events)
 
     def read(self, addr):
         regs = self.regs
@@ -846,7 +851,8 @@ class Block:
         armed, draining = (False, True) if swapping else (self.armed, self.draining)
         active = self.active_bank ^ int(swapping)
         if addr == STATUS:
-            return (regmap.place(int(self.locked), "STATUS_SEQ_LOCKED")
+            # Bits 0 and 1 are sampled in A + 4 and the swap bits in A + 3
+            return (regmap.place(int(self.locked_in(self.now + 3)), "STATUS_SEQ_LOCKED")
                     | regmap.place(self.soft_reset, "STATUS_SOFT_RESET")
                     | regmap.place(int(armed), "STATUS_SWAP_ARMED")
                     | regmap.place(int(draining), "STATUS_DRAINING")
@@ -858,7 +864,8 @@ class Block:
         if addr == ERR_STICKY:
             return self.sticky, OKAY
         if addr == MODEL_DATA:
-            if draining:
+            # Judged in A + 3, so one accepted in M - 2 meets the swap cycle
+            if draining or self.swap_slot_within(1) is not None:
                 return 0, self.refuse()
             address = regs[MODEL_ADDR]
             value, check = self.stored[self.active_bank ^ 1][address]
@@ -993,6 +1000,8 @@ class Block:
 
         # Nothing happens in the window, so any cycle in it gives the same result
         quiet = {"lock_cfg": LOCK_CFG, "lane_lock": LANE_LOCKED, "default_sample": DEFAULT_DECISION}
+        if op.op == "R" and op.addr == STATUS:
+            high += 3
         pending = [e for e in self.events if low <= e[0] < high
                    and not getattr(e[3], "discarded", False) and (e[2] != "irq" or op.addr == IRQ_STATUS)
                    and quiet.get(e[2], op.addr) == op.addr]
