@@ -1812,6 +1812,12 @@ usual.
        ``A + 3`` and ``ERR_STICKY.SHADOW_WRITE`` at the end of ``A + 4``
      - ``A + 5``
 
+``STATUS`` bit 0 is set from ``M + 1`` of the marker that locks the
+sequencer, the cycle in which ``SEQ_LOCKED`` is raised, so a ``STATUS`` read
+accepted in ``M - 3`` or later reads it and one accepted in ``M - 4`` does
+not. The lock condition of a swap arm or a ``PB_CTRL`` write (locked in cycle
+``A``) counts the marker cycle ``M`` itself as locked.
+
 Resets
 ------
 

@@ -870,8 +870,9 @@ class Block:
         armed, draining = (False, True) if swapping else (self.armed, self.draining)
         active = self.active_bank ^ int(swapping)
         if addr == STATUS:
-            # Bits 0 and 1 are sampled in A + 4 and the swap bits in A + 3
-            return (regmap.place(int(self.locked_in(self.now + 3)), "STATUS_SEQ_LOCKED")
+            # Bits 0 and 1 are sampled in A + 4 and the swap bits in A + 3. Bit 0 is set
+            # from M + 1 of the locking marker, so it reads the lock of cycle A + 3.
+            return (regmap.place(int(self.locked_in(self.now + 2)), "STATUS_SEQ_LOCKED")
                     | regmap.place(self.soft_reset, "STATUS_SOFT_RESET")
                     | regmap.place(int(armed), "STATUS_SWAP_ARMED")
                     | regmap.place(int(draining), "STATUS_DRAINING")
