@@ -340,3 +340,11 @@ The cases below came up after the RTL was written.
        refuses one during the drain. The specification's refusal window for
        reads now starts at ``M - 2``.
      - ``meet_gen_active_read``
+   * - The model store timing table gave the sampling cycle of ``STATUS``
+       bits 0 and 1 (``A + 4``) but not the cycle from which bit 0 shows a new
+       lock, and the arm rule counts the marker cycle as locked, so a read in
+       ``M - 4`` of the locking marker was expected to read locked.
+     - low
+     - The specification says that bit 0 is set from ``M + 1``, with
+       ``SEQ_LOCKED``, so a read accepted in ``M - 3`` or later reads it.
+     - ``meet_arm_ahead``
