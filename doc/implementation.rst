@@ -885,6 +885,15 @@ synthesized count before buffering.
      - 0
      - 34,600 of 34,600
      - ``make pnr`` (``syn/pnr.sh``), second run
+   * - ``ashl_sort_type``
+     - 32,373
+     - 0
+     - 40%
+     - +303.8
+     - +25.2
+     - 0
+     - 30,931 of 30,931
+     - ``make pnr`` (``syn/pnr.sh``), third run
 
 The model store meets sign-off. Its die is 28.9 um square at the default
 utilization, and its 521 pins fill almost half of the pin slots, so the
@@ -920,14 +929,17 @@ since. The register block was laid out before the identification registers
 The register block and latency controller were also laid out through their
 flat-port shells before the shell fix (see Not run yet).
 
-The transform slice, the feature former slice and the broadcast slice ran
-one after another, each the only layout on the machine with
+The transform slice, the feature former slice, the broadcast slice and the
+sorter type ran one after another, each the only layout on the machine with
 eight threads (``NUM_CORES=8``), while unit testbenches, small builds and
-single top-level cases ran beside them at low priority. Each run took 42 to
-49 minutes from synthesis to the final report, about half of it in detailed
-routing, which reached zero violations in five to seven iterations. The
-router was the largest step of each run, at 11.3 GB for the transform slice,
-8.3 GB for the feature former slice and 7.9 GB for the broadcast slice.
+single top-level cases ran beside them at low priority. The three slices took
+42 to 49 minutes each from synthesis to the final report, about half of it in
+detailed routing, which reached zero violations in five to seven iterations.
+The sorter type took 87 minutes, with about four times the slices' violations
+after the first detailed-route pass and testbench builds beside it that kept the load
+average near 20. The router was the largest step of each run, at 11.3 GB for
+the transform slice, 8.3 GB for the feature former slice, 7.9 GB for the
+broadcast slice and 13.7 GB for the sorter type.
 
 .. list-table::
    :header-rows: 1
@@ -952,6 +964,11 @@ router was the largest step of each run, at 11.3 GB for the transform slice,
      - 4.5
      - 5,986, 974, 750, 37, 4, 4, 0
      - 49 min
+   * - ``ashl_sort_type``
+     - 4,138
+     - 26.4
+     - 20,335, 5,714, 5,029, 220, 8, 0
+     - 87 min
 
 The worst WC setup paths in the flow's finish report (``6_finish.rpt``)
 match the figures above. In the transform slice (+251.5 ps) the path runs
@@ -963,7 +980,10 @@ output register, and in the broadcast slice (+625.9 ps) from the window
 input into a lane register of the engine's file write. The broadcast slice
 ends at 46% utilization at the default setting because clock tree synthesis
 added 1,709 hold buffers, against 208 in the feature former slice and 39 in
-the transform slice.
+the transform slice. In the sorter type (+303.8 ps) the worst path runs from the
+register ``u_final.ahead_q`` into the output port ``top_o``, so it
+ends at a port with a fifth of the period taken by the output delay, and
+clock tree synthesis added 391 hold buffers.
 
 Runs that did not reach the end of the flow:
 
@@ -1004,7 +1024,8 @@ Runs that did not reach the end of the flow:
        tree synthesis and global routing (7 minutes) and was stopped 14
        minutes into the first detailed-route pass (60%, 9,013 violations) so
        that a CI run could have the machine. Its global placement took 6.8
-       minutes against 2.4 for the transform slice.
+       minutes against 2.4 for the transform slice. The third reached the end
+       of the flow and meets sign-off.
 
 The first engine run (committed configuration, started at 19:00) stopped in
 clock tree synthesis. With the inputs at the ideal clock edge, 3,179
