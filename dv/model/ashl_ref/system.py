@@ -602,12 +602,13 @@ class Block:
         leave, with their counts and events, and discards every crossing due later."""
         self.reset_first = first
         if not hard:
-            # Only a LOCK_LOST, due in T0 + 3 of a crossing discarded here, can still be pending
+            # Queued events after the first cycle belong to crossings and slots discarded here,
+            # except SWAP_DONE, which moves to first + 1 because the reset ends the drain
             late = [e for e in self.events if e[2] == "irq" and e[0] > first]
-            if any(e[3] != IRQ_LOCK_LOST for e in late):
-                raise ModelError(f"reset at {first} meets a pending interrupt event")
             self.events = [e for e in self.events if e not in late]
             heapq.heapify(self.events)
+            if any(e[3] == IRQ_SWAP_DONE for e in late):
+                self.raise_irq(IRQ_SWAP_DONE, first + 1)
         for crossing in self.recent:
             self.cut_record(crossing, first)
         for crossing in list(self.in_flight):
