@@ -1018,11 +1018,11 @@ class Block:
             raise ModelError("a hardware reset after a write begins in A + 1 or later")
         accepted = slot_marker(write.slot, self.stream) + write.phase
         after = ops[index].after
-        if write.resp == OKAY and after == 5:
-            raise ModelError("hardware reset first low in A + 5 of a model load write: whether the "
-                             "item is kept is open (Hardware reset)")
-        if write.resp == OKAY and after <= 4:
-            shadow, address, old = self.last_load
+        if write.resp != OKAY:
+            return accepted + after
+        shadow, address, old = self.last_load
+        # Global items reach their memory a cycle before the items of the tree engines
+        if after < (5 if address < image.ENGINE_BASE else 6):
             if old is None:
                 raise ModelError("a load write dropped by a hardware reset leaves an item never loaded")
             self.stored[shadow][address] = old
