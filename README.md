@@ -458,34 +458,22 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   tree unit testbench moved to `-O0` and the top-level mutant row dropped
   coverage. From those figures we expect about 80 minutes on 2 cores, and
   that figure is an estimate, not a measurement.
-- The specification now gives the cycle of seven meetings that it had left
-  open (Ashland-BDT interface specification, Lane lock and enable, Default
-  decision, Bank swap, AXI4-Lite behaviour, Hardware reset), written from the
-  RTL, and the reference model follows the four where it differed. Only the
-  `LOCK_CFG` cycle is placed by a case (`path_feature_extremes`). No case yet
-  places a model write at the start of the swap slot or at the end of the
-  drain, a `GEN_ACTIVE` read in the swap slot, a `DEFAULT_DECISION` write
-  just before a flagged crossing's release, or a model write that meets a
-  hardware reset, which the generator refuses. The general timing of the
-  AXI4-Lite section (a read samples at the end of `A + 1`) does not hold for
-  the registers that the model store serves (`MODEL_*`, `SWAP_CTRL`,
-  `SWAP_STATUS`, `GEN_ACTIVE`), which sample at the end of `A + 3` as the
-  Bank swap section says, and the AXI4-Lite section does not yet name that
-  exception.
 - Verilator 5.052 never counts the `if` arm of an `if` whose body is a
   `return`, even when the arm runs. The unhit branches in `is_valid_item` of
   `ashl_model` and `count_next` of `ashl_regs` are of this kind and stay in
   the branch figure.
-- The generators still refuse a few stimuli whose outcome the specification
-  leaves open, so neither the cases nor the soak place them: a partner word
-  whose beats begin before the sequencer locks and complete after it, a
-  second frame start in one receive window after the first frame was cut
-  (only playback ended by a reset makes one, and that crossing is always
-  discarded), a reset in the cycle in which playback sets `PB_DONE`, a
-  `PB_CTRL` read or a playback write within two cycles of playback starting
-  or ending, and a soft reset while an interrupt event other than
-  `LOCK_LOST` is due. Each is a question of which cycle an event lands in,
-  and the soak reports its redraws per seed.
+- The specification gives one outcome wherever host requests, resets, link
+  frames and partner words meet on one resource, and the `meet_` and
+  `casc_meet_` cases place each such meeting in every cycle of the window in
+  which its outcome changes (testbench README, Cases). The generators still
+  refuse an untimed access whose possible cycles span a change of outcome,
+  such as an untimed model write that could be accepted on either side of
+  the swap slot's start, because the model does not know its cycle. The soak
+  reports these redraws per seed. The soak draws no extra frame start inside
+  a receive window, so only the fixed cases place one. A `REFUSED` event in
+  the cycle after a soft reset begins is not placed, because the refused
+  access's response must be taken before the `CTRL` write is accepted, and
+  the testbench does not present a read together with a `CTRL` write.
 - A crossing uses a model word with an uncorrectable error as stored
   (Ashland-BDT interface specification, SECDED), and is flagged `MODEL`, so
   the standalone top sends the default decision. The stored data can still
@@ -537,7 +525,9 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   figures predate the single load request port. That change was proved equal
   at the item bank wrappers, the feature former slice and both score
   accumulator shells, and not at the sorter, feature former and transform
-  shells.
+  shells. The model store figures predate two small changes to it: a
+  `MODEL_DATA` read judged in the swap cycle is refused, and a swap arm takes
+  the sequencer lock of cycle `A` through two more flops.
 - Mutants M13 and M48 are waived (reasons in `dv/mutants/waived.tsv`). M48
   sets the broadcast's file copy bit to 1 in reset, where `ffile.valid` is
   low, and every reader of the bit qualifies it with `ffile.valid`. An eqy
