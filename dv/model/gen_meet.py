@@ -178,7 +178,60 @@ def done_reset():
     return base_spec(812, slot + 20, actions)
 
 
-BUILDERS = {"meet_pb_access_edges": access_edges, "meet_pb_done_reset": done_reset}
+# START and STOP accepted near B and E
+
+def count_cfg(count):
+    return 3 | (SKEW << 4) | (count << 16)
+
+
+def ctrl_edges():
+    actions = []
+    slot = 10
+
+    # START in B - 3 + i and E - 2 + i of a three-crossing run. One accepted
+    # near E arms a second run, which plays out before the next.
+    for position in range(5):
+        actions.append(timed(slot, 3, "pb_start", ahead=4, expect="OKAY"))
+        actions.append(timed(slot + 4, B_PHASE + position - 3, "pb_start", ahead=6, expect="SLVERR"))
+        accepted = position >= 2
+        actions.append(timed(slot + 7, E_PHASE + position - 2, "pb_start", ahead=6,
+                             expect="OKAY" if accepted else "SLVERR"))
+        if accepted:
+            actions.append(read("PB_CTRL", slot=slot + 9, phase=3))
+            slot += 9
+        after, slot = placed(slot + 8, 8, [read("PB_CTRL")] + clear_errors())
+        actions += after
+        slot += 4
+
+    # STOP in E - 2 + i of a three-crossing run, after the end set by COUNT
+    for position in range(5):
+        actions.append(timed(slot, 3, "pb_start", ahead=4, expect="OKAY"))
+        actions.append(timed(slot + 7, E_PHASE + position - 2, "pb_stop", ahead=6,
+                             expect="OKAY" if position < 2 else "SLVERR"))
+        after, slot = placed(slot + 8, 8, [read("PB_CTRL")] + clear_errors())
+        actions += after
+        slot += 4
+
+    # STOP in B - 3 + i of a COUNT = 0 run, then a second STOP that ends the
+    # run in the same crossing. It is refused when the first was accepted.
+    actions += placed(slot - 3, 3, [write("PB_CFG", count_cfg(0))])[0]
+    for position in range(5):
+        first_taken = position >= 2
+        actions.append(timed(slot, 3, "pb_start", ahead=4, expect="OKAY"))
+        actions.append(timed(slot + 4, B_PHASE + position - 3, "pb_stop", ahead=6,
+                             expect="OKAY" if first_taken else "SLVERR"))
+        actions.append(read("PB_CTRL", slot=slot + 5, phase=6))
+        actions.append(timed(slot + 6, 6, "pb_stop", ahead=4, expect="SLVERR" if first_taken else "OKAY"))
+        after, slot = placed(slot + 11, 3, [read("PB_CTRL")] + clear_errors())
+        actions += after
+        slot += 4
+
+    actions += placed(slot - 3, 3, [write("PB_CFG", CFG_WORD), read("PB_CFG")])[0]
+    return base_spec(813, slot + 30, actions)
+
+
+BUILDERS = {"meet_pb_access_edges": access_edges, "meet_pb_done_reset": done_reset,
+            "meet_pb_ctrl_edges": ctrl_edges}
 
 
 def write_case(name, path):
