@@ -2,10 +2,9 @@
 """Write the playback edge cases: python3 gen_meet.py <case> [<case.json>], or --all into dv/tests/cases."""
 
 import json
-import pathlib
 import sys
 
-CASES = pathlib.Path(__file__).resolve().parent.parent / "tests" / "cases"
+import case_cli
 
 # Lanes and injector both at skew 3 with R = 8, so B of a run started in slot s is
 # phase 5 of slot s + 4 and E of a three-crossing run is phase 4 of slot s + 7.
@@ -234,23 +233,9 @@ BUILDERS = {"meet_pb_access_edges": access_edges, "meet_pb_done_reset": done_res
             "meet_pb_ctrl_edges": ctrl_edges}
 
 
-def write_case(name, path):
-    path.write_text(json.dumps(BUILDERS[name](), indent=2) + "\n")
-
-
-def main():
-    arguments = sys.argv[1:]
-    if arguments == ["--all"]:
-        for name in BUILDERS:
-            write_case(name, CASES / f"{name}.json")
-        return 0
-    if len(arguments) not in (1, 2) or arguments[0] not in BUILDERS:
-        print(__doc__.strip())
-        return 2
-    name = arguments[0]
-    write_case(name, pathlib.Path(arguments[1]) if len(arguments) == 2 else CASES / f"{name}.json")
-    return 0
+def case_text(name):
+    return lambda: json.dumps(BUILDERS[name](), indent=2) + "\n"
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(case_cli.main({name: case_text(name) for name in BUILDERS}, __doc__))

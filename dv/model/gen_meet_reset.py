@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
-"""Write the meet_soft_reset_events cases: python3 gen_meet_reset.py [<case folder>]."""
+"""Write the meet_soft_reset_events cases: python3 gen_meet_reset.py <case> [<case.json>], or --all into dv/tests/cases."""
 
+import functools
 import json
-import pathlib
 import sys
+
+import case_cli
 
 SLOT = 11
 RX = 8
@@ -298,7 +300,8 @@ def cascade_case():
                   "cascade": {"mode": "partner", "delay": 0, "edits": drops}, "chips": chips}
 
 
-def write_case(folder, name, seed, line, extra):
+def case_text(seed, build):
+    line, extra = build()
     last = max(a["slot"] for a in line.actions if "slot" in a)
     spec = {"seed": seed, "slots": last + 30, "rx_offset": RX, "latency": LATENCY, "skew": "random",
             "lock_cfg": [2, 1], "irq_enable": CLEAR_ALL}
@@ -334,20 +337,17 @@ def write_case(folder, name, seed, line, extra):
             lines.append(f'  "{key}": [\n' + ",\n".join(rows) + "\n  ]")
         elif value != []:
             lines.append(f'  "{key}": {json.dumps(value)}')
-    (folder / f"{name}.json").write_text("{\n" + ",\n".join(lines) + "\n}\n")
+    return "{\n" + ",\n".join(lines) + "\n}\n"
 
 
-def main():
-    folder = pathlib.Path(sys.argv[1]) if len(sys.argv) > 1 else \
-        pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
-    for name, seed, build in (("meet_soft_reset_events_link", 601, link_case),
-                              ("meet_soft_reset_events_model", 602, model_case),
-                              ("meet_soft_reset_events_monitor", 603, monitor_case),
-                              ("casc_meet_soft_reset_events", 604, cascade_case)):
-        line, extra = build()
-        write_case(folder, name, seed, line, extra)
-    return 0
+BUILDERS = {
+    "meet_soft_reset_events_link": (601, link_case),
+    "meet_soft_reset_events_model": (602, model_case),
+    "meet_soft_reset_events_monitor": (603, monitor_case),
+    "casc_meet_soft_reset_events": (604, cascade_case),
+}
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(case_cli.main({name: functools.partial(case_text, seed, build)
+                            for name, (seed, build) in BUILDERS.items()}, __doc__))

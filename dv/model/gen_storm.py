@@ -9,10 +9,10 @@ import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
+import case_cli  # noqa: E402
 import gen_soak  # noqa: E402
 from ashl_ref import system  # noqa: E402
 
-CASES = pathlib.Path(__file__).resolve().parent.parent / "tests" / "cases"
 SLOT_CYCLES = system.SLOT_CYCLES
 ATTEMPTS = 60
 STREAM = {"rx_offset": 8, "latency": 80, "skew": "random"}
@@ -323,26 +323,10 @@ STORMS = {
 }
 
 
-def write_case(name, path):
+def case_text(name):
     build, seed = STORMS[name]
-    path.write_text(json.dumps(build(seed), indent=2) + "\n")
-    print(f"{name}: {path}")
-
-
-def main():
-    arguments = sys.argv[1:]
-    if arguments == ["--all"]:
-        for name in STORMS:
-            write_case(name, CASES / f"{name}.json")
-        return 0
-    if len(arguments) not in (1, 2) or arguments[0] not in STORMS:
-        print(__doc__.strip())
-        print("cases: " + " ".join(STORMS))
-        return 2
-    name = arguments[0]
-    write_case(name, pathlib.Path(arguments[1]) if len(arguments) == 2 else CASES / f"{name}.json")
-    return 0
+    return lambda: json.dumps(build(seed), indent=2) + "\n"
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(case_cli.main({name: case_text(name) for name in STORMS}, __doc__))

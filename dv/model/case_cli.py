@@ -1,0 +1,26 @@
+"""Command line shared by the fixed case generators."""
+
+import pathlib
+import sys
+
+CASES = pathlib.Path(__file__).resolve().parent.parent / "tests" / "cases"
+
+
+def main(texts, usage):
+    """Write <case> [<case.json>], or with --all every case into dv/tests/cases.
+    texts maps each case name to a function that returns its file text."""
+    arguments = sys.argv[1:]
+    if arguments == ["--all"]:
+        targets = [(name, CASES / f"{name}.json") for name in texts]
+    elif len(arguments) in (1, 2) and arguments[0] in texts:
+        name = arguments[0]
+        targets = [(name, pathlib.Path(arguments[1]) if len(arguments) == 2 else CASES / f"{name}.json")]
+    else:
+        print(usage.strip())
+        print("cases: " + " ".join(texts))
+        return 2
+
+    for name, path in targets:
+        path.write_text(texts[name]())
+        print(f"{name}: {path}")
+    return 0
