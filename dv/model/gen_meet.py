@@ -135,12 +135,12 @@ def access_edges():
 
 # Resets whose first cycle is E - 2 to E + 2
 
-def bring_up(slot):
-    return [{"do": "setup"}, {"do": "pb_cfg", **PLAIN_CFG, "expect": "OKAY"},
+def bring_up(slot, cfg=PLAIN_CFG):
+    return [{"do": "setup"}, {"do": "pb_cfg", **cfg, "expect": "OKAY"},
             timed(slot, 10, "release")]
 
 
-def done_reset_runs(kinds, first_slot):
+def done_reset_runs(kinds, first_slot, cfg=PLAIN_CFG):
     """Actions for one run per reset kind and first cycle, and the slot after them."""
     actions = []
     slot = first_slot
@@ -152,7 +152,7 @@ def done_reset_runs(kinds, first_slot):
             if kind == "hrst":
                 actions.append(timed(e_slot, first_phase, "hrst", cycles=22))
                 actions += [read("PB_CTRL"), read("IRQ_STATUS"), read("PB_CFG")]
-                actions += bring_up(e_slot + 34)
+                actions += bring_up(e_slot + 34, cfg)
                 after, slot = placed(e_slot + 36, 3, [read("PB_CTRL"), read("IRQ_STATUS"),
                                                       write("IRQ_STATUS", 0x3FFF)])
                 actions += after
@@ -229,8 +229,23 @@ def ctrl_edges():
     return base_spec(813, slot + 30, actions)
 
 
+def casc_done_reset():
+    # The cascade setup loads no image, so chip a loads one frame by timed
+    # writes, which take about 300 slots before the first run can start.
+    cfg = dict(PLAIN_CFG, frames=1)
+    load = [timed(2, 4, "pb_load", image="P"), {"do": "pb_cfg", **cfg, "expect": "OKAY"}]
+    actions, slot = done_reset_runs(("soft_reset", "relock", "hrst"), 330, cfg)
+    model = {"kind": "random", "depth": 4, "windows": "mixed", "classes": 2, "generation": 88}
+    chips = {"a": {"live": "A", "wait": 2, "irq_enable": IRQ_ALL, "actions": load + actions},
+             "b": {"live": "B", "ignore": 1, "irq_enable": IRQ_ALL}}
+    return {"seed": 814, "slots": slot + 20, **{k: v for k, v in STREAM.items() if k != "irq_enable"},
+            "images": {"P": {"frames": 1, "mix": {"signal": 0.5, "background": 0.5}}},
+            "cascade": {"mode": "pair", "stages": [1, 1]},
+            "models": {"A": model, "B": dict(model, base=[0, 0, 0, 0])}, "chips": chips}
+
+
 BUILDERS = {"meet_pb_access_edges": access_edges, "meet_pb_done_reset": done_reset,
-            "meet_pb_ctrl_edges": ctrl_edges}
+            "meet_pb_ctrl_edges": ctrl_edges, "casc_meet_pb_done_reset": casc_done_reset}
 
 
 def case_text(name):
