@@ -2,10 +2,9 @@
 """Write the playback edge cases: python3 gen_meet.py <case> [<case.json>], or --all into dv/tests/cases."""
 
 import json
-import pathlib
 import sys
 
-CASES = pathlib.Path(__file__).resolve().parent.parent / "tests" / "cases"
+import case_cli
 
 # Lanes and injector both at skew 3 with R = 8, so B of a run started in slot s is
 # phase 5 of slot s + 4 and E of a three-crossing run is phase 4 of slot s + 7.
@@ -136,12 +135,12 @@ def access_edges():
 
 # Resets whose first cycle is E - 2 to E + 2
 
-def bring_up(slot):
-    return [{"do": "setup"}, {"do": "pb_cfg", **PLAIN_CFG, "expect": "OKAY"},
+def bring_up(slot, cfg=PLAIN_CFG):
+    return [{"do": "setup"}, {"do": "pb_cfg", **cfg, "expect": "OKAY"},
             timed(slot, 10, "release")]
 
 
-def done_reset_runs(kinds, first_slot):
+def done_reset_runs(kinds, first_slot, cfg=PLAIN_CFG):
     """Actions for one run per reset kind and first cycle, and the slot after them."""
     actions = []
     slot = first_slot
@@ -153,7 +152,7 @@ def done_reset_runs(kinds, first_slot):
             if kind == "hrst":
                 actions.append(timed(e_slot, first_phase, "hrst", cycles=22))
                 actions += [read("PB_CTRL"), read("IRQ_STATUS"), read("PB_CFG")]
-                actions += bring_up(e_slot + 34)
+                actions += bring_up(e_slot + 34, cfg)
                 after, slot = placed(e_slot + 36, 3, [read("PB_CTRL"), read("IRQ_STATUS"),
                                                       write("IRQ_STATUS", 0x3FFF)])
                 actions += after
@@ -178,26 +177,80 @@ def done_reset():
     return base_spec(812, slot + 20, actions)
 
 
-BUILDERS = {"meet_pb_access_edges": access_edges, "meet_pb_done_reset": done_reset}
+# START and STOP accepted near B and E
+
+def count_cfg(count):
+    return 3 | (SKEW << 4) | (count << 16)
 
 
-def write_case(name, path):
-    path.write_text(json.dumps(BUILDERS[name](), indent=2) + "\n")
+def ctrl_edges():
+    actions = []
+    slot = 10
+
+    # START in B - 3 + i and E - 2 + i of a three-crossing run. One accepted
+    # near E arms a second run, which plays out before the next.
+    for position in range(5):
+        actions.append(timed(slot, 3, "pb_start", ahead=4, expect="OKAY"))
+        actions.append(timed(slot + 4, B_PHASE + position - 3, "pb_start", ahead=6, expect="SLVERR"))
+        accepted = position >= 2
+        actions.append(timed(slot + 7, E_PHASE + position - 2, "pb_start", ahead=6,
+                             expect="OKAY" if accepted else "SLVERR"))
+        if accepted:
+            actions.append(read("PB_CTRL", slot=slot + 9, phase=3))
+            slot += 9
+        after, slot = placed(slot + 8, 8, [read("PB_CTRL")] + clear_errors())
+        actions += after
+        slot += 4
+
+    # STOP in E - 2 + i of a three-crossing run, after the end set by COUNT
+    for position in range(5):
+        actions.append(timed(slot, 3, "pb_start", ahead=4, expect="OKAY"))
+        actions.append(timed(slot + 7, E_PHASE + position - 2, "pb_stop", ahead=6,
+                             expect="OKAY" if position < 2 else "SLVERR"))
+        after, slot = placed(slot + 8, 8, [read("PB_CTRL")] + clear_errors())
+        actions += after
+        slot += 4
+
+    # STOP in B - 3 + i of a COUNT = 0 run, then a second STOP that ends the
+    # run in the same crossing. It is refused when the first was accepted.
+    actions += placed(slot - 3, 3, [write("PB_CFG", count_cfg(0))])[0]
+    for position in range(5):
+        first_taken = position >= 2
+        actions.append(timed(slot, 3, "pb_start", ahead=4, expect="OKAY"))
+        actions.append(timed(slot + 4, B_PHASE + position - 3, "pb_stop", ahead=6,
+                             expect="OKAY" if first_taken else "SLVERR"))
+        actions.append(read("PB_CTRL", slot=slot + 5, phase=6))
+        actions.append(timed(slot + 6, 6, "pb_stop", ahead=4, expect="SLVERR" if first_taken else "OKAY"))
+        after, slot = placed(slot + 11, 3, [read("PB_CTRL")] + clear_errors())
+        actions += after
+        slot += 4
+
+    actions += placed(slot - 3, 3, [write("PB_CFG", CFG_WORD), read("PB_CFG")])[0]
+    return base_spec(813, slot + 30, actions)
 
 
-def main():
-    arguments = sys.argv[1:]
-    if arguments == ["--all"]:
-        for name in BUILDERS:
-            write_case(name, CASES / f"{name}.json")
-        return 0
-    if len(arguments) not in (1, 2) or arguments[0] not in BUILDERS:
-        print(__doc__.strip())
-        return 2
-    name = arguments[0]
-    write_case(name, pathlib.Path(arguments[1]) if len(arguments) == 2 else CASES / f"{name}.json")
-    return 0
+def casc_done_reset():
+    # The cascade setup loads no image, so chip a loads one frame by timed
+    # writes, which take about 300 slots before the first run can start.
+    cfg = dict(PLAIN_CFG, frames=1)
+    load = [timed(2, 4, "pb_load", image="P"), {"do": "pb_cfg", **cfg, "expect": "OKAY"}]
+    actions, slot = done_reset_runs(("soft_reset", "relock", "hrst"), 330, cfg)
+    model = {"kind": "random", "depth": 4, "windows": "mixed", "classes": 2, "generation": 88}
+    chips = {"a": {"live": "A", "wait": 2, "irq_enable": IRQ_ALL, "actions": load + actions},
+             "b": {"live": "B", "ignore": 1, "irq_enable": IRQ_ALL}}
+    return {"seed": 814, "slots": slot + 20, **{k: v for k, v in STREAM.items() if k != "irq_enable"},
+            "images": {"P": {"frames": 1, "mix": {"signal": 0.5, "background": 0.5}}},
+            "cascade": {"mode": "pair", "stages": [1, 1]},
+            "models": {"A": model, "B": dict(model, base=[0, 0, 0, 0])}, "chips": chips}
+
+
+BUILDERS = {"meet_pb_access_edges": access_edges, "meet_pb_done_reset": done_reset,
+            "meet_pb_ctrl_edges": ctrl_edges, "casc_meet_pb_done_reset": casc_done_reset}
+
+
+def case_text(name):
+    return lambda: json.dumps(BUILDERS[name](), indent=2) + "\n"
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(case_cli.main({name: case_text(name) for name in BUILDERS}, __doc__))
