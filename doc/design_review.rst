@@ -324,13 +324,13 @@ The cases below came up after the RTL was written.
      - The injector gates ``PB_DONE`` with both resets. The specification
        says that ``PB_DONE`` is set only when no reset is active in that
        cycle.
-     - ``meet_pb_done_reset``
+     - ``meet_pb_done_reset``, ``casc_meet_pb_done_reset``
    * - A ``PB_CTRL`` read or a playback register write accepted next to the
        first or last played cycle had no stated outcome.
      - low
      - The access sees the injector's state in ``A + 1``. The specification
        gives the three ranges of ``A`` in a table.
-     - ``meet_pb_access_edges``
+     - ``meet_pb_access_edges``, ``meet_pb_ctrl_edges``
    * - A ``MODEL_DATA`` read accepted in ``M - 2`` of a swap slot is judged
        in the swap cycle, and the model store sent it to the bank that was
        becoming active, which the pipeline reads. The checker's

@@ -1,9 +1,9 @@
 Ashland-BDT functional coverage plan
 ====================================
 
-The block is checked by the 142 top-level cases of ``dv/tests/cases`` and by
+The block is checked by the 144 top-level cases of ``dv/tests/cases`` and by
 the 11 unit testbenches under ``dv/unit``. The cases run on two testbenches,
-102 on ``tb_top`` for the standalone top and 40 on ``tb_casc_top`` for a
+103 on ``tb_top`` for the standalone top and 41 on ``tb_casc_top`` for a
 cascade pair or one cascade chip facing a partner model. Every case compares
 each decision, monitoring beat and partial-score beat with the reference
 model, and ``irq_o`` in every cycle, so a cover point only says that a

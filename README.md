@@ -316,7 +316,7 @@ loaded by other runs, `make lint` took 3.6 minutes, `make elab` 4.7,
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers, and Verilator `-Wall` on every synthesis shell and layout slice alone |
 | `make elab` | Yosys elaboration of both tops, which fails on a latch, a loop, or an undriven or multiply driven net |
-| `make test` | model self-test, 11 unit testbenches, 142 top-level cases (102 on the standalone testbench, 40 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
+| `make test` | model self-test, 11 unit testbenches, 144 top-level cases (103 on the standalone testbench, 41 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
 | `make unit-NAME`, `make unit-tests` | one unit testbench (NAME is one of `secded rx sort feat tree xform lat regs casc mon play`), or all eleven |
 | `make model-selftest` | the reference model's own checks, the Padé coefficients against SciPy among them |
 | `make tb-build`, `make tb-casc-build` | the standalone and cascade testbenches |
