@@ -167,6 +167,7 @@ class tb_axi_host;
     bit answered = 0;
     int delay = $urandom_range(3, 0);
     int cycles = 0;
+    string outcome;
 
     vif.s_axi_awvalid = 1;
     vif.s_axi_awaddr  = op.addr;
@@ -191,7 +192,8 @@ class tb_axi_host;
       if (vif.s_axi_bvalid && vif.s_axi_bready && !answered) begin
         answered = 1;
         if (vif.s_axi_bresp != op.resp)
-          report_error($sformatf("%s: bresp %0d, expected %0d", where(op), vif.s_axi_bresp, op.resp));
+          report_error($sformatf("%s: bresp %0d, expected %0d", where(op), vif.s_axi_bresp, op.resp
+                       ));
       end
       if (++cycles > AXI_TIMEOUT) begin
         report_error($sformatf("%s: write not accepted within %0d cycles", where(op), AXI_TIMEOUT));
@@ -215,6 +217,11 @@ class tb_axi_host;
       if (op.accepted >= 0 && now_cycle >= op.accepted + reset.phase) break;
     end
 
+    if (answered)
+      outcome = $sformatf("response taken, presented in A + %0d", op.responded - op.accepted);
+    else if (op.responded >= 0)
+      outcome = $sformatf("response in A + %0d, not taken", op.responded - op.accepted);
+    else outcome = "no response";
     report_info($sformatf(
                 "%s: accepted in %0d, reset low from A + %0d, %s",
                 where(
@@ -222,9 +229,7 @@ class tb_axi_host;
                 ),
                 op.accepted,
                 now_cycle - op.accepted,
-                answered ? $sformatf("response taken, presented in A + %0d", op.responded - op.accepted) :
-                (op.responded >= 0) ? $sformatf("response presented in A + %0d and not taken",
-                                                op.responded - op.accepted) : "no response"
+                outcome
                 ));
     run_hard_reset(reset);
   endtask

@@ -269,7 +269,7 @@ class tb_case;
         tb_extra_frame extra = new();
         logic [63:0] hex;
         if (current == null || lanes_left != 0 || words.size() != 6 + FRAME_WORDS) begin
-          file.error("expected 'E <lane> <offset> <xid> <crc> <valid> <words>' after the lane lines");
+          file.error("expected 'E <lane> <offset> <xid> <crc> <valid> <words>' after lanes");
           break;
         end
         if (!parse_dec(words[1], extra.lane) || extra.lane < 0 || extra.lane >= int'(NUM_LANES))
