@@ -420,6 +420,7 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
 | broadcast slice (entry register and the filter of one engine) | 14,828 | +625.9 | +17.7 | 0 | 0 of 17,814 | `make pnr` |
 | feature former slice (two feature units with their items) | 20,447 | +611.3 | +21.1 | 0 | 0 of 22,854 | `make pnr` |
 | transform slice (one class lane with its divider) | 35,107 | +251.5 | +23.8 | 0 | 0 of 34,600 | `make pnr` |
+| sorter type (the sorter of one object type) | 32,373 | +303.8 | +25.2 | 0 | 0 of 30,931 | `make pnr` |
 ## Known issues
 
 - `make pnr` has laid out eleven pieces, and all eleven meet sign-off: the
