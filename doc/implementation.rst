@@ -894,6 +894,15 @@ synthesized count before buffering.
      - 0
      - 30,931 of 30,931
      - ``make pnr`` (``syn/pnr.sh``), third run
+   * - ``ashl_mon_syn``
+     - 33,859
+     - 24
+     - 42%
+     - +159.4
+     - +15.8
+     - 0
+     - 42,621 of 42,621
+     - ``make pnr`` (``syn/pnr.sh``), second run
 
 The model store meets sign-off. Its die is 28.9 um square at the default
 utilization, and its 521 pins fill almost half of the pin slots, so the
@@ -929,17 +938,18 @@ since. The register block was laid out before the identification registers
 The register block and latency controller were also laid out through their
 flat-port shells before the shell fix (see Not run yet).
 
-The transform slice, the feature former slice, the broadcast slice and the
-sorter type ran one after another, each the only layout on the machine with
+The transform slice, the feature former slice, the broadcast slice, the
+sorter type and the monitor ran one after another, each the only layout on the machine with
 eight threads (``NUM_CORES=8``), while unit testbenches, small builds and
 single top-level cases ran beside them at low priority. The three slices took
 42 to 49 minutes each from synthesis to the final report, about half of it in
 detailed routing, which reached zero violations in five to seven iterations.
 The sorter type took 87 minutes, with about four times the slices' violations
 after the first detailed-route pass and testbench builds beside it that kept the load
-average near 20. The router was the largest step of each run, at 11.3 GB for
-the transform slice, 8.3 GB for the feature former slice, 7.9 GB for the
-broadcast slice and 13.7 GB for the sorter type.
+average near 20, and the monitor 80 minutes. The router was the largest step
+of each run, at 11.3 GB for the transform slice, 8.3 GB for the feature former
+slice, 7.9 GB for the broadcast slice, 13.7 GB for the sorter type and 18.4 GB
+for the monitor.
 
 .. list-table::
    :header-rows: 1
@@ -969,6 +979,11 @@ broadcast slice and 13.7 GB for the sorter type.
      - 26.4
      - 20,335, 5,714, 5,029, 220, 8, 0
      - 87 min
+   * - ``ashl_mon_syn``
+     - 14,661
+     - 37.7
+     - 10,821, 1,368, 1,059, 73, 7, 7, 0
+     - 80 min
 
 The worst WC setup paths in the flow's finish report (``6_finish.rpt``)
 match the figures above. In the transform slice (+251.5 ps) the path runs
@@ -983,7 +998,12 @@ added 1,709 hold buffers, against 208 in the feature former slice and 39 in
 the transform slice. In the sorter type (+303.8 ps) the worst path runs from the
 register ``u_final.ahead_q`` into the output port ``top_o``, so it
 ends at a port with a fifth of the period taken by the output delay, and
-clock tree synthesis added 391 hold buffers.
+clock tree synthesis added 391 hold buffers. The monitor holds its spy
+buffer and playback images in 24 ``fakeram7_128x64`` macros. Its worst setup
+path (+159.4 ps) runs from the ``rst_ni`` input through the playback select
+to the ``link_data_o`` output, a port-to-port path that takes two fifths of
+the period in input and output delay and ends at the receiver's input
+register in the core. Clock tree synthesis added 3,707 hold buffers.
 
 Runs that did not reach the end of the flow:
 
@@ -1015,8 +1035,9 @@ Runs that did not reach the end of the flow:
        second reached the end of the flow and meets sign-off.
    * - ``ashl_mon_syn``
      - 33,252
-     - The run was stopped in its first minutes to leave memory for the CI
-       run, and has not been run again.
+     - The first run was stopped in its first minutes to leave memory for the
+       CI run. The second, from the current RTL (33,859 cells after
+       synthesis), reached the end of the flow and meets sign-off.
    * - ``ashl_sort_type``
      - 32,373
      - The first run was stopped in its first minutes when the layout runs
