@@ -421,26 +421,25 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
 | feature former slice (two feature units with their items) | 20,447 | +611.3 | +21.1 | 0 | 0 of 22,854 | `make pnr` |
 | transform slice (one class lane with its divider) | 35,107 | +251.5 | +23.8 | 0 | 0 of 34,600 | `make pnr` |
 | sorter type (the sorter of one object type) | 32,373 | +303.8 | +25.2 | 0 | 0 of 30,931 | `make pnr` |
+| monitor, whole, with its 24 RAM macros | 33,859 | +159.4 | +15.8 | 0 | 0 of 42,621 | `make pnr` |
 ## Known issues
 
-- `make pnr` has laid out eleven pieces, and all eleven meet sign-off: the
-  model store, decision unit, receiver slice, register block, both score
+- `make pnr` has laid out thirteen pieces, and all thirteen meet sign-off:
+  the model store, decision unit, receiver slice, register block, both score
   accumulator builds, latency controller, tree engine, transform slice,
-  feature former slice and broadcast slice. The tree engine
-  met it in its fourth run (3 h 27 min, +424.6 ps WC setup, +17.6 ps BC hold,
-  41% of a 182.3 um square die, 12 macros along its left and right edges),
-  which peaked at 23.6 GB in detailed routing, so nothing larger than a unit
-  testbench fits beside it on a 24 GB machine. Its pins are on all four
-  sides, as the flow placed them, because the one flow configuration gives
-  a piece no pin constraint. The floorplan of the 24 copies with the
-  broadcast in three channels is planned (Implementation, Layout, Engine as
-  a hard block) but not tried. The slices took 42 to 49 minutes each as the
-  only layout on the machine, the transform slice with the least setup slack
-  (+251.5 ps). The sorter type and the monitor have not been laid out. None
-  of their runs failed in the flow. The sorter type's last run, the only layout
-  on the machine, was stopped in its first detailed-route pass to leave the
-  machine to CI, and the monitor's only run was stopped in its first minutes
-  while CI shared the machine. The figures of the register block, latency controller
+  feature former slice, broadcast slice, sorter type and monitor. The tree
+  engine met it in its fourth run (3 h 27 min, +424.6 ps WC setup, +17.6 ps
+  BC hold, 41% of a 182.3 um square die, 12 macros along its left and right
+  edges), which peaked at 23.6 GB in detailed routing, so nothing larger than
+  a unit testbench fits beside it on a 24 GB machine. Its pins are on all four
+  sides, as the flow placed them, because the one flow configuration gives a
+  piece no pin constraint. The floorplan of the 24 copies with the broadcast
+  in three channels is planned (Implementation, Layout, Engine as a hard
+  block) but not tried. The slices took 42 to 49 minutes each as the only
+  layout on the machine, the sorter type 87 minutes and the monitor 80, and
+  the monitor has the least setup slack (+159.4 ps, a path from `rst_ni`
+  through its playback select to `link_data_o`, with a fifth of the period
+  taken at each port). The figures of the register block, latency controller
   and decision unit are older than fixes to their shells (see below), and
   those three have not been laid out again.
 - `make synth` times a stitched top with a timing model per unit, so paths
