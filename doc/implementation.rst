@@ -796,14 +796,14 @@ synthesized count before buffering.
      - 3,125 of 3,125
      - ``make pnr`` (``syn/pnr.sh``)
    * - ``ashl_dec_syn``
-     - 6,352
+     - 6,503
      - 0
-     - 44%
-     - +707.7
-     - +3.3
+     - 45%
+     - +718.3
+     - +17.2
      - 0
-     - 7,442 of 7,442
-     - ``make pnr`` (``syn/pnr.sh``, flow resumed after global routing)
+     - 7,831 of 7,831
+     - ``make pnr`` (``syn/pnr.sh``), third run, after the shell fix
    * - ``ashl_rx_slice``
      - 4,860
      - 0
@@ -913,11 +913,14 @@ the stricter ideal-edge constraints (449 hold buffers) and the figures
 above are those of the committed constraints on the routed database. Area
 and utilization include those buffers. Power is 0.33 mW at WC.
 
-The decision unit meets sign-off as well, with 1.07 mW at WC. Its second
-run stopped in detailed routing when the process that started it ended, and
-it was resumed from the global route database with the same flow and
-constraints. Its BC hold slack of +3.3 ps is small but not negative, and at WC
-the hold slack is +11.6 ps.
+The decision unit meets sign-off as well. Its second run stopped in detailed
+routing when the process that started it ended, and was resumed from the
+global route database, and ended at +707.7 ps WC setup and +3.3 ps BC hold
+with 6,352 cells. That run predated the fix of its shell, which now brings out
+the candidate bits. The third run, of the fixed shell and the only layout on
+the machine, took 12 minutes with 411 hold buffers and 1.1 mW at WC, and its
+figures are those of the table. The worst setup path runs from the score input
+into the first stage register of the decision unit.
 
 The receiver slice, register block, both score accumulator builds and the
 latency controller ran side by side, three or four at a time, on a machine

@@ -410,7 +410,7 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
 | piece | cells | WC setup slack (ps) | BC hold slack (ps) | router violations | unrouted nets | measured by |
 |---|---|---|---|---|---|---|
 | model store, whole | 2,067 | +750.7 | +49.6 | 0 | 0 of 3,125 | `make pnr` |
-| decision unit, whole, before the shell fix | 6,352 | +707.7 | +3.3 | 0 | 0 of 7,442 | `make pnr` |
+| decision unit, whole | 6,503 | +718.3 | +17.2 | 0 | 0 of 7,831 | `make pnr` |
 | receiver slice (sequencer and one lane) | 4,860 | +852.2 | +17.3 | 0 | 0 of 4,977 | `make pnr` |
 | register block, whole, before the identification registers | 11,244 | +984.4 | +10.6 | 0 | 0 of 11,747 | `make pnr` |
 | score accumulator, standalone, whole | 12,842 | +787.0 | +20.0 | 0 | 0 of 16,997 | `make pnr` |
@@ -439,9 +439,10 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   layout on the machine, the sorter type 87 minutes and the monitor 80, and
   the monitor has the least setup slack (+159.4 ps, a path from `rst_ni`
   through its playback select to `link_data_o`, with a fifth of the period
-  taken at each port). The figures of the register block, latency controller
-  and decision unit are older than fixes to their shells (see below), and
-  those three have not been laid out again.
+  taken at each port). The decision unit was laid out again after the fix of
+  its shell. The figures of the register block and latency controller are
+  older than fixes to their shells (see below), and those two have not been
+  laid out again.
 - `make synth` times a stitched top with a timing model per unit, so paths
   inside units come from the unit runs, and constants tied at the top are not
   carried into the units. The stitched figures above are older than the
@@ -517,7 +518,8 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
 - The synthesis and layout figures of some units are older than changes to
   their flat-port shells or their RTL. `make lint` now lints every shell, and
   found that the decision unit's shell had no output for the candidate bits,
-  so the decision unit's figures miss that logic. The latency controller's
+  so the decision unit's synthesis figure misses that logic (its layout was
+  run again with the fixed shell). The latency controller's
   shell left the candidate inputs undriven and the register block's shell
   three monitor interrupt events, both fixed, and the register block figures
   also predate the identification registers and the `RELOCK` fix of the
