@@ -787,14 +787,14 @@ synthesized count before buffering.
      - routed nets
      - measured by
    * - ``ashl_model_syn``
-     - 2,067
+     - 2,030
      - 0
-     - 50%
-     - +750.7
-     - +49.6
+     - 45%
+     - +924.8
+     - +20.1
      - 0
-     - 3,125 of 3,125
-     - ``make pnr`` (``syn/pnr.sh``)
+     - 2,629 of 2,629
+     - ``make pnr`` (``syn/pnr.sh``), second run
    * - ``ashl_dec_syn``
      - 6,503
      - 0
@@ -904,14 +904,18 @@ synthesized count before buffering.
      - 42,621 of 42,621
      - ``make pnr`` (``syn/pnr.sh``), second run
 
-The model store meets sign-off. Its die is 28.9 um square at the default
-utilization, and its 521 pins fill almost half of the pin slots, so the
-detailed router took 44 minutes and four iterations to reach zero
-violations on a machine with a load average of about 30 on 8 cores. Its run had
-started before the change of the input delays, so its hold repair answered
-the stricter ideal-edge constraints (449 hold buffers) and the figures
-above are those of the committed constraints on the routed database. Area
-and utilization include those buffers. Power is 0.33 mW at WC.
+The model store meets sign-off. Its die is about 29 um square at the default
+utilization, and its 521 pins fill almost half of the pin slots. Its first
+run took 44 minutes on a machine with a load average of about 30 on 8 cores
+and ended at +750.7 ps WC setup and +49.6 ps BC hold with 2,067 cells, 449
+hold buffers from the stricter ideal-edge input constraints of that time, and
+3,125 nets. The second run is of the current RTL, in which a ``MODEL_DATA``
+read judged in the swap cycle is refused and a swap arm takes the sequencer
+lock through two more flops (``locked_delay_q``). It was the only layout on
+the machine and took 7 minutes, with four detailed-route iterations (579, 26,
+19 and 0 violations), 2 hold buffers, a 3.0 GB peak and 0.31 mW at WC. Its
+worst setup path runs from the ``bank_seq_locked_i`` input into that delay
+register, and the table gives its figures.
 
 The decision unit meets sign-off as well. Its second run stopped in detailed
 routing when the process that started it ended, and was resumed from the

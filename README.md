@@ -409,7 +409,7 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
 
 | piece | cells | WC setup slack (ps) | BC hold slack (ps) | router violations | unrouted nets | measured by |
 |---|---|---|---|---|---|---|
-| model store, whole | 2,067 | +750.7 | +49.6 | 0 | 0 of 3,125 | `make pnr` |
+| model store, whole | 2,030 | +924.8 | +20.1 | 0 | 0 of 2,629 | `make pnr` |
 | decision unit, whole | 6,503 | +718.3 | +17.2 | 0 | 0 of 7,831 | `make pnr` |
 | receiver slice (sequencer and one lane) | 4,860 | +852.2 | +17.3 | 0 | 0 of 4,977 | `make pnr` |
 | register block, whole, before the identification registers | 11,244 | +984.4 | +10.6 | 0 | 0 of 11,747 | `make pnr` |
@@ -527,9 +527,10 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   figures predate the single load request port. That change was proved equal
   at the item bank wrappers, the feature former slice and both score
   accumulator shells, and not at the sorter, feature former and transform
-  shells. The model store figures predate two small changes to it: a
-  `MODEL_DATA` read judged in the swap cycle is refused, and a swap arm takes
-  the sequencer lock of cycle `A` through two more flops.
+  shells. The model store was laid out again after two small changes to it
+  (a `MODEL_DATA` read judged in the swap cycle is refused, and a swap arm
+  takes the sequencer lock of cycle `A` through two more flops), but its
+  synthesis figure predates them.
 - Mutants M13 and M48 are waived (reasons in `dv/mutants/waived.tsv`). M48
   sets the broadcast's file copy bit to 1 in reset, where `ffile.valid` is
   low, and every reader of the bit qualifies it with `ffile.valid`. An eqy
