@@ -904,9 +904,9 @@ synthesized count before buffering.
      - 42,621 of 42,621
      - ``make pnr`` (``syn/pnr.sh``), second run
 
-The model store meets sign-off. Its die is about 29 um square at the default
-utilization, and its 521 pins fill almost half of the pin slots. Its first
-run took 44 minutes on a machine with a load average of about 30 on 8 cores
+The model store meets sign-off. In its first run the die was 28.9 um square
+at the default utilization, and its 521 pins filled almost half of the pin
+slots. That run took 44 minutes on a machine with a load average of about 30 on 8 cores
 and ended at +750.7 ps WC setup and +49.6 ps BC hold with 2,067 cells, 449
 hold buffers from the stricter ideal-edge input constraints of that time, and
 3,125 nets. The second run is of the current RTL, in which a ``MODEL_DATA``
