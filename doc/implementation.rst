@@ -939,8 +939,8 @@ controller runs had passed clock tree synthesis before that change and met
 hold without it. The latency controller keeps +425.4 ps of WC setup slack
 after routing, the least of the pieces, against +1253.3 ps after synthesis.
 
-Every run above except the register block's is of RTL that has not changed
-since. The register block was laid out before the identification registers
+Every run above except the register block's and the latency controller's is
+of RTL and shells that have not changed since. The register block was laid out before the identification registers
 (``VERSION`` and the new ``CONFIG`` fields, constant read data) were added.
 The register block and latency controller were also laid out through their
 flat-port shells before the shell fix (see Not run yet).
@@ -1542,11 +1542,11 @@ built into the cascade testbench.
 Not run yet
 -----------
 
-Layout sign-off exists for eleven pieces, the tree engine and the
-transform, feature former and broadcast slices among them (see Results
-above). The sorter type and the monitor were started and stopped, and the
-register block, latency controller and decision unit have not been laid out
-again since their shell fixes.
+Layout sign-off exists for all thirteen pieces (see Results above). The
+register block and latency controller have not been laid out again since
+their shell fixes. A third run of the register block was started after the
+monitor, decision unit and model store runs and stopped in global placement
+so that a CI run could have the machine.
 
 The flat-port shells through which ``make synth-units`` and ``make pnr`` take
 the latency controller and the register block left inputs undriven. These
