@@ -274,7 +274,7 @@ make ci
 
 `make ci` runs `make lint` and `make elab` side by side, then `make test`,
 `make coverage`, `make formal` and `make mutants`, and prints the time of
-each stage. The whole of `.ci/run` took 24.9 minutes on 8 cores.
+each stage. The whole of `.ci/run` took about 25 minutes on 8 cores.
 
 The simulation builds write their C++ with Verilator and compile it in a
 sub-make through ccache, so every build shares the job limit of the calling
@@ -359,18 +359,18 @@ other runs.
 | order-4 logistic error over \|x\| < 8 | within 2^-10 | 1.53e-4 (0.156 of 2^-10), constant outside the range | `make test` (`unit-xform`, model self-test) | met |
 | scores and trigger bits | bit-exact with the model | bit-exact in every passing case, the 528-tree pair sums included | `make test` (`casc_pair_random`, `casc_pair_trained`) | met |
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case and of both chips of every cascade case | `make test` | met |
-| RTL line and branch coverage | at least 90% each | 99.4% of lines (2300 of 2314), 97.9% of branches (703 of 718), merged over the 11 unit benches and 125 top-level cases | `make coverage` | met |
+| RTL line and branch coverage | at least 90% each | 99.4% of lines (2302 of 2316), 97.9% of branches (703 of 718), merged over the 11 unit benches and 144 top-level cases | `make coverage` | met |
 | functional cover points | every bin hit or listed | 378 of 383 bins hit, the 5 `MISSING` bins listed as misses with their reason | `make coverage` | met |
 | formal proofs | every proof decided | 12 proofs pass: 10 full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer, and the latency controller by k-induction at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs), and the latency controller's 24-step bounded check and cover task at that size, in 74 s in the 8-core CI pass | `make formal` | met, the latency controller at reduced size only |
 | random soak | every seed passes | all 200 seeds (150 standalone, 50 cascade), 35,001 crossings, 39 redraws, all passed, in 9 min 19 s at `JOBS=8` with nothing else running, on commit a833d24, whose RTL differs from the RTL that ships in comments only, and before the reference model took four new timing rules, the longest seed 88 s (seed 91, cascade) | `make soak` | met |
-| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed, run all six at once (`JOBS=8`) in the 8-core CI pass on commit d0bdfbd, in 21 s from the first generation to the last result (the longest seed, 39 on the cascade testbench) | `make soak-ci` (in `make test`) | met |
+| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed, run all six at once (`JOBS=8`) in the 8-core CI pass on commit 20662e9, in 17 s from the first generation to the last result (the longest seed, 39 on the cascade testbench) | `make soak-ci` (in `make test`) | met |
 | control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 15 unit netlists, the tree engine, the feature former and the cascade builds of the score accumulator, model store, register block and monitor among them. The broadcast netlist (351,952 cells) was prepared but not run | `make gate` | not run in full |
 | `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, with the score accumulator netlist, and with the decision unit, latency controller, model store and register block netlists together. The broadcast build was stopped at 6.5 GB in Verilator while a layout routed, and the other units were not run | `make gate` | not run in full |
 | tree unit testbench with the engine netlist | every check passes | pass with six engine netlists in the array, 858 checks passed and 0 failed. Builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` | not run in full (6 of 24 engines) |
 | cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats, and `casc_pair_random` passes on the same build | `make gate` | met |
 | mutants | every one killed, at most two waived | 52 rows (27 control, 25 data), among them the two rows planted for the latency controller proof: 47 killed, 3 proved equivalent (`make mutant-equiv`), 2 waived | `make mutants` | met |
 | mutants, top-level column | measured outside CI | all 50 drawn rows measured (M36 again after the spy buffer fix). 44 are killed by a top-level case, 3 are equivalent, and no case catches the waived M13 and M48 or M29. The proof rows M56 and M57 are not run at the top level | `dv/mutants/top.sh` | met for the 50 drawn rows |
-| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 24.9 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit d0bdfbd (`make lint` and `make elab` 3.7, `make test` 13.8, `make coverage` 0.06, `make formal` 1.2, `make mutants` 6.0, 156 CPU-min in all). Held to 2 cores it has not been measured on this commit, and about 80 minutes are expected (see known issues) | `.ci/run` (`make ci`) | met on 8 cores, not measured on 2 |
+| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 21.9 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit 20662e9 (`make lint` and `make elab` 2.9, `make test` 12.9, `make coverage` 0.06, `make formal` 0.7, `make mutants` 5.0), in which two mutant rows of the model store failed to apply because their line numbers had moved. With the line numbers fixed (commit a957fda), `make mutants` passed again on the same clone in 8.5 min, 47 killed. Held to 2 cores it has not been measured on this commit (see known issues) | `.ci/run` (`make ci`) | met on 8 cores, not measured on 2 |
 
 Worst setup slack of every unit alone after synthesis, at the slow corner
 (WC) and 2273 ps, without wires and with every port given a fifth of the
@@ -450,15 +450,16 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   Horner multiply, which moved the transform's worst path from +426.3 ps to
   +626.0 ps (`make synth-units`). The stitched timing of the RTL that ships,
   with its hold check, has not been run. These are timing figures only.
-- The CI time held to 2 cores has not been measured on the current commit.
+- The CI time held to 2 cores has not been measured on the current commit,
+  which added 19 top-level cases. The 8-core pass of commit 20662e9 used about
+  145 CPU-min (user and system time), 94 of them in `make test`.
   An earlier pass held to cores 0 and 1 (`JOBS` 2), on commit 3a5e2f2, took
   5.2 minutes for lint and elab, 49.6 for `make test` (86.6 CPU-min), 0.04 for
   coverage and 0.8 for formal, all passing, and was stopped in `make mutants`.
-  The 8-core pass of the current commit used 156 CPU-min in all (user and
-  system time), 99 of them in `make test` and 47 in `make mutants`, after the
-  tree unit testbench moved to `-O0` and the top-level mutant row dropped
-  coverage. From those figures we expect about 80 minutes on 2 cores, and
-  that figure is an estimate, not a measurement.
+  An 8-core pass of an earlier commit used 156 CPU-min in all, and about 80
+  minutes were expected from it on 2 cores. From the figures of the current
+  commit we expect about 80 minutes on 2 cores again, and that figure is an
+  estimate, not a measurement.
 - Verilator 5.052 never counts the `if` arm of an `if` whose body is a
   `return`, even when the arm runs. The unhit branches in `is_valid_item` of
   `ashl_model` and `count_next` of `ashl_regs` are of this kind and stay in
