@@ -36,7 +36,8 @@ ashl_mon ashl_mon_syn syn/mon/mon.f 1" ;;
 esac
 mkdir -p "$work"
 
-# Two yosys runs of this worktree at a time, and only with 8 GB free
+# SYNTH_JOBS yosys runs of this worktree at a time (two unless set), each of two
+# threads, and a new one only with 8 GB free
 available_gb() { awk '/^MemAvailable:/ {print int($2 / 1048576)}' /proc/meminfo; }
 running() {
   for pid in $(pgrep -f 'yosys.bin .*synth'); do
@@ -44,7 +45,7 @@ running() {
   done | grep -c "^$root/build/" || true
 }
 wait_for_slot() {
-  while [ "$(running)" -ge 2 ] || [ "$(available_gb)" -le 8 ]; do sleep 20; done
+  while [ "$(running)" -ge "${SYNTH_JOBS:-2}" ] || [ "$(available_gb)" -le 8 ]; do sleep 20; done
 }
 
 # Glue: the top with every unit as a black box. The engine has flat ports and
