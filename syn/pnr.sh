@@ -1,6 +1,10 @@
 #!/usr/bin/env bash
 # Place and route one piece with the stock ASAP7 flow, then tabulate its sign-off figures
 set -euo pipefail
+
+# A variable set on the command line of our make (TOP=...) would reach the
+# flow make through MAKEFLAGS and override the piece being built, so we drop them.
+unset MAKEFLAGS MAKEOVERRIDES MFLAGS
 top=${1:?usage: syn/pnr.sh TOP FILELIST [TARGET]}
 filelist=${2:?usage: syn/pnr.sh TOP FILELIST [TARGET]}
 target=${3:-finish}

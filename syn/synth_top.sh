@@ -1,6 +1,10 @@
 #!/usr/bin/env bash
 # Full-size synthesis and slow-corner timing of a top, stitched from one netlist per unit
 set -euo pipefail
+
+# A variable set on the command line of our make (TOP=...) would reach the
+# flow make through MAKEFLAGS and override the piece being built, so we drop them.
+unset MAKEFLAGS MAKEOVERRIDES MFLAGS
 top=${1:?usage: syn/synth_top.sh TOP FILELIST [glue]}
 filelist=${2:?usage: syn/synth_top.sh TOP FILELIST [glue]}
 root=$(cd "$(dirname "$0")/.." && pwd)

@@ -1,6 +1,10 @@
 #!/usr/bin/env bash
 # Synthesize one unit with the ASAP7 flow and time it at the slow corner
 set -euo pipefail
+
+# A variable set on the command line of our make (TOP=...) would reach the
+# flow make through MAKEFLAGS and override the piece being built, so we drop them.
+unset MAKEFLAGS MAKEOVERRIDES MFLAGS
 top=${1:?usage: syn/unit_timing.sh TOP FILELIST [UNIT]}
 filelist=${2:?usage: syn/unit_timing.sh TOP FILELIST [UNIT]}
 root=$(cd "$(dirname "$0")/.." && pwd)
