@@ -1,16 +1,15 @@
 Design review
 =============
 
-The plan was reviewed before any RTL was written, by reviewers who had only
-the requirements and the plan and who worked concrete cases through it. A
-second set of cases came from a later reading of the plan. Every case below
-held for the plan, and the design carries the fix.
+Before any RTL was written, the plan was checked by working concrete cases
+through it, with only the requirements and the plan at hand. A later reading
+of the plan gave a second set of cases. Every case below broke the plan as it
+stood, and the design carries the fix.
 
-The last column names the tests that exercise the fix. Top-level cases are
-named as in ``dv/tests/cases``, unit testbenches by their make target
-(``unit-tree``), and formal proofs by their task name. ``make test`` runs the
-cases and unit testbenches, ``make formal`` the proofs, and ``make
-synth-units`` the unit timing runs.
+The tests column names top-level cases as in ``dv/tests/cases``, unit
+testbenches by their make target (``unit-tree``) and formal proofs by their
+task name. ``make test`` runs the cases and unit testbenches, ``make formal``
+the proofs, and ``make synth-units`` the unit timing runs.
 
 .. list-table::
    :header-rows: 1
@@ -96,8 +95,8 @@ synth-units`` the unit timing runs.
        period, and one level per stage makes the sorter too slow for the
        budget.
      - medium
-     - Rank sorter: all pairwise compares in one stage, placement by win
-       count in the next.
+     - A rank sorter, with all pairwise compares in one stage and placement
+       by win count in the next.
      - ``unit-sort``, ``make synth-units`` (sorter timed alone)
    * - A divider with a carry-propagate remainder retires one bit per cycle,
        so the two divides of the softmax path take 50 cycles instead of 34.
@@ -161,10 +160,10 @@ synth-units`` the unit timing runs.
 Cascade variant and monitor
 ---------------------------
 
-The specification of the cascade variant and the monitor was reviewed in the
-same way before their RTL was written, by a reviewer who had only the
-requirements and the specification. Each case below held for the text as it
-stood, and the specification now carries the fix.
+The specification of the cascade variant and the monitor was checked the same
+way before their RTL was written, with only the requirements and the
+specification at hand. Each case below broke the text as it then stood, and
+the specification now carries the fix.
 
 .. list-table::
    :header-rows: 1
@@ -238,7 +237,7 @@ stood, and the specification now carries the fix.
 Later cases
 -----------
 
-The cases below came up after the RTL was written.
+These cases came up after the RTL was written.
 
 .. list-table::
    :header-rows: 1
@@ -300,14 +299,15 @@ The cases below came up after the RTL was written.
      - low
      - A table under Soft datapath reset gives each source for ``E = F`` and
        ``E > F``, and the swap slot that a reset cancels.
-     - ``meet_soft_reset_events``
+     - ``meet_soft_reset_events_link``, ``meet_soft_reset_events_model``,
+       ``meet_soft_reset_events_monitor``, ``casc_meet_soft_reset_events``
    * - A partner word whose beat 0 came before the locking marker and whose
        beat 2 came after it had no stated outcome, and the deadline rule alone
        would have kept it.
      - low
      - The alignment buffer takes beats from the locking marker's cycle on, so
-       such a word is dropped. The specification now gives the bound: beat 0
-       in ``M`` or later.
+       such a word is dropped. The specification now gives the bound, which
+       is beat 0 in ``M`` or later.
      - ``casc_meet_partner_lock``
    * - With two frame starts in one receive window, which words of the cut
        frame the crossing used and which checks the cut frame had were not
