@@ -108,14 +108,30 @@ Standalone top ``ashl_bdt_top``
      - 0
      - level interrupt, active high
 
-The AXI4-Lite port has the usual channels: ``s_axi_awvalid``,
-``s_axi_awready``, ``s_axi_awaddr[15:0]``, ``s_axi_awprot[2:0]``,
-``s_axi_wvalid``, ``s_axi_wready``, ``s_axi_wdata[31:0]``,
-``s_axi_wstrb[3:0]``, ``s_axi_bvalid``, ``s_axi_bready``,
-``s_axi_bresp[1:0]``, ``s_axi_arvalid``, ``s_axi_arready``,
-``s_axi_araddr[15:0]``, ``s_axi_arprot[2:0]``, ``s_axi_rvalid``,
-``s_axi_rready``, ``s_axi_rdata[31:0]`` and ``s_axi_rresp[1:0]``. The
-protection bits are ignored.
+The AXI4-Lite port has the usual five channels. The protection bits are
+ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - inputs
+     - outputs
+   * - write address
+     - ``s_axi_awvalid``, ``s_axi_awaddr[15:0]``, ``s_axi_awprot[2:0]``
+     - ``s_axi_awready``
+   * - write data
+     - ``s_axi_wvalid``, ``s_axi_wdata[31:0]``, ``s_axi_wstrb[3:0]``
+     - ``s_axi_wready``
+   * - write response
+     - ``s_axi_bready``
+     - ``s_axi_bvalid``, ``s_axi_bresp[1:0]``
+   * - read address
+     - ``s_axi_arvalid``, ``s_axi_araddr[15:0]``, ``s_axi_arprot[2:0]``
+     - ``s_axi_arready``
+   * - read data
+     - ``s_axi_rready``
+     - ``s_axi_rvalid``, ``s_axi_rdata[31:0]``, ``s_axi_rresp[1:0]``
 
 The reset column gives an output's value while ``rst_ni`` is low, from the
 second cycle of the reset on (see `Hardware reset`_), and it applies to every
@@ -1212,7 +1228,7 @@ A write of ``PB_CTRL`` with ``START`` set arms playback at crossing ID
 ``XID``, so ``XID - 1`` is the last played. The injector judges a ``PB_CTRL``
 write accepted in cycle ``A`` in ``A + 1`` and acts on it at the end of that
 cycle. The ``XID`` of either must be ahead under the same rule as a swap arm
-(see `Bank swap`_): the write is refused unless the sequencer is locked in
+(see `Bank swap`_). The write is refused unless the sequencer is locked in
 cycle ``A`` and ``(XID - S) mod 4096`` is 4 to 2047, where ``S`` is the
 sequencer ID of the slot that holds ``A + 1``. Playback is armed from the
 cycle the ``START`` write takes effect until the first cycle of the first
