@@ -200,13 +200,12 @@ design. Their bins are listed with that reason in
 Collecting coverage
 -------------------
 
-Every simulation build of ``make test`` is instrumented with
-``--coverage-line --coverage-user``. ``dv/tb/run_case.sh`` passes
-``+verilator+coverage+file+build/cases/<case>/coverage.dat`` to every run
-through ``dv/tb/simulate.sh``, and a cascade case writes one file for both
-chips. ``make coverage`` merges these files with those of the unit benches,
-leaving out the cases listed in ``dv/tests/known_issues.txt``, and checks the
-bins of the merged file::
+Every simulation build of ``make test`` is instrumented for coverage, and
+each case writes its own ``coverage.dat``, one file for both chips of a
+cascade case. ``make coverage`` merges these files with those of the unit
+benches, leaving out the cases listed in ``dv/tests/known_issues.txt`` (see
+Reference model and top-level test cases, Coverage), and checks the bins of
+the merged file::
 
    dv/coverage/cover_points.py build/coverage/merged.dat
 
