@@ -990,9 +990,9 @@ longer by up to 19 cycles. Then ``SWAP_STATUS.DRAINING`` clears and the
 A write to ``MODEL_DATA`` while a swap is armed or draining is refused
 (SLVERR), writes nothing, does not increment the address, disarms an armed
 swap, and sets ``ERR_STICKY.SHADOW_WRITE``. So a partly loaded bank never
-becomes active. A read of ``MODEL_DATA`` judged in the swap cycle or during the drain
-is refused as well (without the other effects), because the pipeline reads
-the bank it would reach.
+becomes active. A read of ``MODEL_DATA`` judged in the swap cycle or during
+the drain is refused as well (without the other effects), because the pipeline
+reads the bank it would reach.
 
 The model store judges a ``MODEL_DATA`` write or read and a ``SWAP_CTRL``
 write in cycle ``A + 3`` (see `AXI4-Lite behaviour`_). The swap itself takes
@@ -2160,11 +2160,11 @@ whose beat 0 comes in ``M - 1`` or earlier is dropped, even when its beats 1
 and 2 arrive after the lock, because they continue no word in progress. The
 same holds after ``SOFT_RESET`` is cleared and after ``RELOCK``, with ``M``
 the marker that locks the sequencer again, and a word with a beat presented
-during a reset is dropped. From ``M`` on, every later crossing has its deadline in the
-sequencer's schedule, so the four crossings can include crossings that have
-not started yet. For example, a word whose beat 0 is presented in ``M`` is
-complete in ``M + 2`` and is kept when it carries the ID of the locking
-marker's crossing or one of the three after it.
+during a reset is dropped. From ``M`` on, every later crossing has its
+deadline in the sequencer's schedule, so the four crossings can include
+crossings that have not started yet. For example, a word whose beat 0 is
+presented in ``M`` is complete in ``M + 2`` and is kept when it carries the ID
+of the locking marker's crossing or one of the three after it.
 
 At its deadline a crossing takes its kept word, if any. Unless
 ``CASCADE_CFG.IGNORE`` is set, the crossing is flagged ``CASCADE`` when:
