@@ -108,14 +108,30 @@ Standalone top ``ashl_bdt_top``
      - 0
      - level interrupt, active high
 
-The AXI4-Lite port has the usual channels: ``s_axi_awvalid``,
-``s_axi_awready``, ``s_axi_awaddr[15:0]``, ``s_axi_awprot[2:0]``,
-``s_axi_wvalid``, ``s_axi_wready``, ``s_axi_wdata[31:0]``,
-``s_axi_wstrb[3:0]``, ``s_axi_bvalid``, ``s_axi_bready``,
-``s_axi_bresp[1:0]``, ``s_axi_arvalid``, ``s_axi_arready``,
-``s_axi_araddr[15:0]``, ``s_axi_arprot[2:0]``, ``s_axi_rvalid``,
-``s_axi_rready``, ``s_axi_rdata[31:0]`` and ``s_axi_rresp[1:0]``. The
-protection bits are ignored.
+The AXI4-Lite port has the usual five channels. The protection bits are
+ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - inputs
+     - outputs
+   * - write address
+     - ``s_axi_awvalid``, ``s_axi_awaddr[15:0]``, ``s_axi_awprot[2:0]``
+     - ``s_axi_awready``
+   * - write data
+     - ``s_axi_wvalid``, ``s_axi_wdata[31:0]``, ``s_axi_wstrb[3:0]``
+     - ``s_axi_wready``
+   * - write response
+     - ``s_axi_bready``
+     - ``s_axi_bvalid``, ``s_axi_bresp[1:0]``
+   * - read address
+     - ``s_axi_arvalid``, ``s_axi_araddr[15:0]``, ``s_axi_arprot[2:0]``
+     - ``s_axi_arready``
+   * - read data
+     - ``s_axi_rready``
+     - ``s_axi_rvalid``, ``s_axi_rdata[31:0]``, ``s_axi_rresp[1:0]``
 
 The reset column gives an output's value while ``rst_ni`` is low, from the
 second cycle of the reset on (see `Hardware reset`_), and it applies to every
@@ -974,9 +990,9 @@ longer by up to 19 cycles. Then ``SWAP_STATUS.DRAINING`` clears and the
 A write to ``MODEL_DATA`` while a swap is armed or draining is refused
 (SLVERR), writes nothing, does not increment the address, disarms an armed
 swap, and sets ``ERR_STICKY.SHADOW_WRITE``. So a partly loaded bank never
-becomes active. A read of ``MODEL_DATA`` judged in the swap cycle or during the drain
-is refused as well (without the other effects), because the pipeline reads
-the bank it would reach.
+becomes active. A read of ``MODEL_DATA`` judged in the swap cycle or during
+the drain is refused as well (without the other effects), because the pipeline
+reads the bank it would reach.
 
 The model store judges a ``MODEL_DATA`` write or read and a ``SWAP_CTRL``
 write in cycle ``A + 3`` (see `AXI4-Lite behaviour`_). The swap itself takes
@@ -1212,7 +1228,7 @@ A write of ``PB_CTRL`` with ``START`` set arms playback at crossing ID
 ``XID``, so ``XID - 1`` is the last played. The injector judges a ``PB_CTRL``
 write accepted in cycle ``A`` in ``A + 1`` and acts on it at the end of that
 cycle. The ``XID`` of either must be ahead under the same rule as a swap arm
-(see `Bank swap`_): the write is refused unless the sequencer is locked in
+(see `Bank swap`_). The write is refused unless the sequencer is locked in
 cycle ``A`` and ``(XID - S) mod 4096`` is 4 to 2047, where ``S`` is the
 sequencer ID of the slot that holds ``A + 1``. Playback is armed from the
 cycle the ``START`` write takes effect until the first cycle of the first
@@ -2144,11 +2160,11 @@ whose beat 0 comes in ``M - 1`` or earlier is dropped, even when its beats 1
 and 2 arrive after the lock, because they continue no word in progress. The
 same holds after ``SOFT_RESET`` is cleared and after ``RELOCK``, with ``M``
 the marker that locks the sequencer again, and a word with a beat presented
-during a reset is dropped. From ``M`` on, every later crossing has its deadline in the
-sequencer's schedule, so the four crossings can include crossings that have
-not started yet. For example, a word whose beat 0 is presented in ``M`` is
-complete in ``M + 2`` and is kept when it carries the ID of the locking
-marker's crossing or one of the three after it.
+during a reset is dropped. From ``M`` on, every later crossing has its
+deadline in the sequencer's schedule, so the four crossings can include
+crossings that have not started yet. For example, a word whose beat 0 is
+presented in ``M`` is complete in ``M + 2`` and is kept when it carries the ID
+of the locking marker's crossing or one of the three after it.
 
 At its deadline a crossing takes its kept word, if any. Unless
 ``CASCADE_CFG.IGNORE`` is set, the crossing is flagged ``CASCADE`` when:
