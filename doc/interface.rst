@@ -472,8 +472,10 @@ through two windows, given by the model item ``WINDOWS`` of the engine
 * feature ``(baseB + i - lenA) mod 64`` for ``lenA <= i < lenA + lenB``,
 * zero for every other entry.
 
-Lengths are 0 to 64. Entries at 64 or above are dropped, so windows with
-``lenA + lenB > 64`` behave as if ``lenB`` were ``64 - lenA``.
+Each length field holds 0 to 127. The file has only entries 0 to 63, so
+the part of a window past entry 63 is dropped. A ``lenA`` of 64 or more fills
+the whole file from window A, and with ``lenA + lenB > 64`` window B fills
+entries ``lenA`` to 63 only.
 
 Trees
 ~~~~~
@@ -1594,8 +1596,10 @@ An increment in cycle ``E`` is therefore returned by a read accepted in cycle
 ``E`` or later, and a read accepted in ``E - 1`` returns the old value.
 
 Registers marked "soft reset only" can be written only while
-``CTRL.SOFT_RESET`` is 1. A write at other times, or one whose value is out
-of range, is refused. They always read back.
+``CTRL.SOFT_RESET`` is 1. A write at other times is refused. So is a write
+whose field, taken from its listed bits alone, is outside the range in the
+table, so a write of 72 to ``RX_OFFSET`` is accepted and sets ``R`` to 8.
+They always read back.
 
 Identification
 ~~~~~~~~~~~~~~
