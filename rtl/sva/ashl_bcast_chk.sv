@@ -14,7 +14,7 @@ module ashl_bcast_chk
     input logic [ENGINES-1:0][NUM_FEATURES-1:0] file_wr
 );
 
-  // Beats arrive as a pair, beat 0 first
+  // Beat pairs, beat 0 first
   a_beat_pair :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
     feat_valid && !feat_beat |=> feat_valid && feat_beat);
@@ -24,7 +24,7 @@ module ashl_bcast_chk
       feat_valid && !feat_beat
   ));
 
-  // At most one crossing per slot
+  // One crossing per slot
   for (genvar d = 1; d < SLOT_CYCLES; d++) begin : g_spacing
     a_spacing :
     assert property (@(posedge clk_i) disable iff (!dp_rst_ni) feat_valid && !feat_beat |-> !$past(
@@ -32,7 +32,7 @@ module ashl_bcast_chk
     ));
   end
 
-  // Both beats of a crossing go to one copy
+  // One file copy per crossing
   a_copy_held :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
     file_valid && file_beat |-> file_copy == $past(

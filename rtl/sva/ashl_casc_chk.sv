@@ -73,7 +73,7 @@ module ashl_casc_chk
       out_valid_i |-> out_data_i[CASC_BEAT_LSB-1:2*XSUM_W] == '0
       && (beat != 2'd0 || out_data_i[2*XSUM_W-1:CASC_GEN_LSB+GEN_W] == '0));
 
-  // Deadlines
+  // Deadline timing
   logic [HistLen-1:0] own_history;
 
   always_ff @(posedge clk_i) begin
@@ -119,7 +119,7 @@ module ashl_casc_chk
       slot_due
   )]);
 
-  // Kept words taken or dropped once
+  // Kept word accounting
   int unsigned kept_count;
   int unsigned done_count;
 
@@ -140,7 +140,7 @@ module ashl_casc_chk
       held_i
   )));
 
-  // The word taken belongs to the crossing of the deadline
+  // Taken word matches deadline
   a_take_own_crossing :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
       take_valid_i |-> (take_xid_i[0] ? ring_xid1_i : ring_xid0_i) == take_xid_i);

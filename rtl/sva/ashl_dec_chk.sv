@@ -38,7 +38,7 @@ module ashl_dec_chk
       acc_i
   ));
 
-  // Every accumulator stays below its factor
+  // Accumulators below their factor
   for (genvar b = 0; b < NUM_TRIG; b++) begin : g_acc
     logic [PRESCALE_W:0] factor;
 

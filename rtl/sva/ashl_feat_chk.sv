@@ -17,18 +17,19 @@ module ashl_feat_chk
     input logic [CHECK_W-1:0] load_rcheck_i
 );
 
-  // Datapath out of reset in each of the last five cycles
+  // Datapath run history
   logic [LAT_FEAT-1:0] run_q;
 
   always_ff @(posedge clk_i) begin
     run_q <= {run_q[LAT_FEAT-2:0], dp_rst_ni};
   end
 
-  // The held crossing must survive until the second beat is picked
+  // Sorted crossings must come at least two cycles apart, because the held crossing
+  // is needed until beat 1 is picked.
   a_sorted_spacing :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) sorted_valid_i |=> !sorted_valid_i);
 
-  // The look-ahead decodes for the crossing that the sorter then delivers
+  // Look-ahead matches the sorter
   a_ahead_valid :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) sorted_valid_i == ahead_valid_i);
 
@@ -77,7 +78,7 @@ module ashl_feat_chk
       feat_ctx_i.sbe
   )));
 
-  // Read-back only in its own cycle
+  // Read-back timing
   a_read_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
       load_rd_valid_i, LOAD_RD_LAT

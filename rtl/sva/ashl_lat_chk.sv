@@ -26,7 +26,7 @@ module ashl_lat_chk
     input logic [      5:0] events_i
 );
 
-  // T0 strobes and IDs of the last L_MAX cycles
+  // T0 and ID history
   logic [L_MAX-1:0]            t0_history;
   logic [L_MAX-1:0][XID_W-1:0] xid_history;
   logic [LAT_W-1:0]            back;
@@ -42,7 +42,7 @@ module ashl_lat_chk
 
   assign back = latency_i - LAT_W'(1);
 
-  // Queues, with occupancy kept here from the requests
+  // Queue occupancy
   int slot_count;
   int dec_count;
 
@@ -76,10 +76,10 @@ module ashl_lat_chk
   a_dec_empty_flag :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) dec_empty_i == (dec_count == 0));
 
-  // Queued decisions never run ahead of their slots
-  // A decision pushed in cycle c belongs to the T0 of cycle c - PushAt, or
-  // later in the cascade build. A newer ID would hold the head back and
-  // release every crossing behind it as missing, so that is what we rule out.
+  // Decisions behind their slots
+  // We rule out a decision pushed in cycle c whose ID is newer than the T0 of cycle
+  // c - PushAt. It would hold the head back and release the crossings behind it as
+  // missing. The cascade build pushes later, which is allowed.
   localparam int unsigned PushAt = L_MIN - LAT_LAT;
 
   logic             ref_valid;
@@ -102,9 +102,9 @@ module ashl_lat_chk
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
       dec_push_i |-> ref_valid && (push_ahead == '0 || push_ahead[XID_W-1]));
 
-  // A slot whose own decision has arrived is released with it
-  // We keep the ID of the last decision pushed for each low ID nibble, which
-  // is unique among the slots waiting.
+  // Matched release
+  // We index the pushed decisions by the low ID nibble, which is unique among the
+  // waiting slots.
   logic [SLOT_DEPTH-1:0]            decided;
   logic [SLOT_DEPTH-1:0][XID_W-1:0] decided_xid;
 
@@ -123,7 +123,7 @@ module ashl_lat_chk
       slot_pop_i && decided[slot_head_xid_i[3:0]]
       && decided_xid[slot_head_xid_i[3:0]] == slot_head_xid_i |-> matched_i);
 
-  // One release per T0, exactly L cycles later, with its own ID
+  // Release time and ID
   a_release_at_latency :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) dec_valid_i == t0_history[back]);
 
@@ -131,7 +131,7 @@ module ashl_lat_chk
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
       dec_valid_i |-> dec_xid_i == xid_history[back]);
 
-  // Monitoring beats come in threes, back to back
+  // Monitoring beat framing
   a_mon_sop_with_release :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) mon_sop_i == dec_valid_i);
 

@@ -21,7 +21,7 @@ module ashl_model_chk
     else if (mreq.ack) model_open <= 1'b0;
   end
 
-  // Requests
+  // Window requests
   a_ack_after_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mreq.ack |-> model_open);
   a_write_lands :
@@ -53,7 +53,7 @@ module ashl_model_chk
       bank.tag
   ) && mreq.swap_draining);
 
-  // Swap only at the armed crossing or by SWAP_CTRL.NOW
+  // Swap timing
   logic armed_slot;
 
   assign armed_slot = mreq.swap_armed && !soft_reset_i && bank.slot_start
@@ -73,7 +73,7 @@ module ashl_model_chk
       now_taken_i
   ));
 
-  // A shadow write while armed or draining is refused and disarms
+  // Refused shadow writes
   a_write_refused_disarms :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       data_write_i && (mreq.swap_armed || mreq.swap_draining) |=>

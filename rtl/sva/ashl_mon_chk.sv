@@ -1,4 +1,4 @@
-// Assertions for the monitor's register pages
+// Assertions for the monitor register pages
 module ashl_mon_chk
   import ashl_pkg::*;
 (
@@ -10,7 +10,7 @@ module ashl_mon_chk
     ashl_rreq_if.mon play_req
 );
 
-  // The register block waits at most this long for an answer
+  // Register block answer timeout
   localparam int unsigned AnswerMax = 6;
 
   logic                       open_q;

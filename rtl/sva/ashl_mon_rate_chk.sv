@@ -28,7 +28,7 @@ module ashl_mon_rate_chk
   a_done_counts :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> counting_i);
 
-  // A release in the first cycle of a soft reset opens the new interval
+  // Release at soft reset
   a_restart_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       soft_reset_start_i && counting_i && !done_i && !write_i |=> elapsed_i == RATE_W'(1));

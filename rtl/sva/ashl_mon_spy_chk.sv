@@ -41,9 +41,10 @@ module ashl_mon_spy_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tail_write_i |-> state_i == Armed || state_i == Triggered || arm_i);
 
-  // The feature ring keeps one crossing per ID nibble and half. Its beats
-  // come in pairs, before the release of their crossing and after the
-  // release of the crossing 16 slots earlier.
+  // Feature ring
+  // Beat pairs of a crossing must land after the release of the crossing 16 slots
+  // earlier and before their release, because the ring holds one crossing per
+  // ID nibble and half.
   logic [SPY_RECORDS-1:0] live_q;
   logic [3:0] feat_nibble;
   logic [3:0] rel_nibble;

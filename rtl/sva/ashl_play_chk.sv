@@ -60,7 +60,7 @@ module ashl_play_chk
   a_read_while_on :
   assert property (@(posedge clk_i) disable iff (any_reset) issue_i |-> armed_i || out_sel_i);
 
-  // Frames follow each other with no gap
+  // Back-to-back frames
   a_frames_back_to_back :
   assert property (@(posedge clk_i) disable iff (any_reset)
       frame_go_i && issue_i |-> issue_word_i == LAST_WORD);
@@ -99,8 +99,8 @@ module ashl_play_chk
   assert property (@(posedge clk_i) disable iff (any_reset) !(armed_i && out_sel_i));
 
   // Nothing played in reset
-  // We check the select rather than the ports, because the links change on
-  // the clock edge and a combinational compare would race with them.
+  // We check the select rather than the ports, because the links change on the
+  // clock edge and a compare against them would race.
   a_reset_no_play :
   assert property (@(posedge clk_i) any_reset |-> !play_sel_i && !done_i);
 

@@ -77,13 +77,13 @@ module ashl_regs_chk
   a_one_response :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(axi.bvalid && axi.rvalid));
 
-  // The other half of a write is taken in either order
+  // Write halves in either order
   a_w_after_aw :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_open && !w_open |-> axi.wready);
   a_aw_after_w :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_open && !aw_open |-> axi.awready);
 
-  // SLVERR for partial strobes and refused accesses
+  // SLVERR cases
   logic [3:0] strb_open;
 
   always_ff @(posedge clk_i) begin

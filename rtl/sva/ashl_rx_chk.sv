@@ -35,7 +35,7 @@ module ashl_rx_chk
   localparam int unsigned DEPTH = 2 ** PTR_W;
   localparam logic [WORD_IDX_W-1:0] LAST_WORD = WORD_IDX_W'(FRAME_WORDS - 1);
 
-  // Slots
+  // Slot timing
   a_slot_period :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
       slot_start_i |=> !slot_start_i [* SLOT_CYCLES - 1] ##1 slot_start_i);
@@ -77,7 +77,7 @@ module ashl_rx_chk
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
       marker_error_i |=> !marker_error_i [* SLOT_CYCLES - 1]);
 
-  // Beats
+  // Beat framing
   a_sof_word :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
       beat_sof_i |-> beat_valid_i && beat_word_i == '0);
@@ -121,7 +121,7 @@ module ashl_rx_chk
   a_eof_after_t0 :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) beat_eof_i |-> $past(t0_i, LAT_RX));
 
-  // Lane events leave with the last beat of their crossing
+  // Lane events on last beat
   logic [NUM_LANES-1:0] lane_any;
   logic lane_event;
 
@@ -132,8 +132,8 @@ module ashl_rx_chk
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) lane_event |-> beat_eof_i);
 
   // Elastic buffers
-  // We keep a shadow of every entry with the crossing base that wrote it,
-  // which the design itself does not store.
+  // We shadow each entry with the crossing base that wrote it, because the design
+  // does not store the base.
   logic [DEPTH-1:0] held_q[NUM_LANES];
   logic [PTR_W-1:0] owner_q[NUM_LANES][DEPTH];
   logic [PTR_W-1:0] rd_ptr;

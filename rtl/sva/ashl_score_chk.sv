@@ -64,8 +64,8 @@ module ashl_score_chk
     assign unused_wait = ^wait_i;
     /* verilator lint_on UNUSEDSIGNAL */
   end else begin : g_cascade
-    // The partner add moves the scores 4 + W cycles later than the standalone
-    // stage, and flags may only be added to the crossing's own.
+    // The partner add takes the place of the standalone stage and leaves the scores
+    // 4 + W cycles later. Flags can only be added to those of the crossing.
     localparam int unsigned HistLen = LAT_SCORE + 4 + CASC_WAIT_MAX;
 
     logic      [HistLen-1:0] valid_history;
@@ -101,7 +101,7 @@ module ashl_score_chk
         score_valid_i && ctx_history[back].sbe |-> score_ctx_i.sbe);
   end
 
-  // One saturation of the exact sum
+  // Exact sum saturation
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
     a_saturated_once :
     assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
@@ -110,7 +110,7 @@ module ashl_score_chk
     ));
   end
 
-  // Read-back only in its slot
+  // Read-back timing
   a_readback_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (rdata_i != '0 || rcheck_i != '0) |-> $past(

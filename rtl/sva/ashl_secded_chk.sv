@@ -12,7 +12,7 @@ module ashl_secded_chk
     input logic               dbe_o
 );
 
-  // Check bits of the corrected data
+  // Corrected data check bits
   logic        [CHECK_W-1:0] fixed_check;
   int unsigned               distance;
 
@@ -25,9 +25,7 @@ module ashl_secded_chk
 
   assign distance = $countones({fixed_check ^ check_i, data_o ^ data_i});
 
-  // The decoder has no clock, so these are deferred immediate assertions. A
-  // clean word passes unchanged, a single error is one flip away from the
-  // corrected codeword, and a double error leaves the data alone.
+  // We use deferred immediate assertions because the decoder has no clock.
   always_comb begin
     a_one_verdict : assert final (!(sbe_o && dbe_o));
     if (!sbe_o && !dbe_o) begin

@@ -16,7 +16,7 @@ module ashl_sort_chk
     input logic [CHECK_W-1:0] load_rcheck_i
 );
 
-  // Ranks fall in pT and empty ranks are zero
+  // Rank order and empty ranks
   function automatic logic ranks_ordered(obj_t [NUM_TYPES-1:0][TOP_N-1:0] top);
     logic ordered;
     ordered = 1'b1;
@@ -31,7 +31,7 @@ module ashl_sort_chk
     return ordered;
   endfunction
 
-  // Datapath out of reset in each of the last four cycles
+  // Datapath run history
   logic [LAT_SORT-1:0] run_q;
   logic ran_four;
 
@@ -72,7 +72,7 @@ module ashl_sort_chk
       sorted_top_i
   ));
 
-  // Read-back only in its own cycle
+  // Read-back timing
   a_read_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
       load_rd_valid_i, LOAD_RD_LAT

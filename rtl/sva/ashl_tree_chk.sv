@@ -26,10 +26,10 @@ module ashl_tree_chk
 
   localparam logic [TREE_SLOT_W-1:0] LAST_SLOT = TREE_SLOT_W'(TREES_PER_ENGINE - 1);
 
-  // Issue to sum, the slots, decode, levels, leaf pick and add
+  // Issue to class sum latency
   localparam int unsigned ENGINE_LAT = TREES_PER_ENGINE + TREE_DEPTH + 3;
 
-  // One tree per cycle, slots in order
+  // Tree issue order
   a_slot_order :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
     issue_valid && (issue_slot != LAST_SLOT) |=> issue_valid && (issue_slot == $past(
@@ -42,7 +42,7 @@ module ashl_tree_chk
   a_start_slot :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) start |-> issue_slot == '0);
 
-  // Sums leave a fixed time after the first beat
+  // Fixed sum latency
   logic [ENGINE_LAT-1:0] start_history;
 
   always_ff @(posedge clk_i) begin
@@ -57,14 +57,14 @@ module ashl_tree_chk
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
     sum_valid_o == start_history[ENGINE_LAT-1]);
 
-  // A copy is never loaded while a level stage still reads it
+  // File copy load hazard
   for (genvar k = 0; k < TREE_DEPTH; k++) begin : g_copy
     a_copy_free :
     assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
       file_valid_i && (file_wr_i != '0) |-> !(level_valid[k] && (level_copy[k] == file_copy_i)));
   end
 
-  // The load bus never reaches a bank that a token is reading
+  // Load bus and token banks
   a_issue_port :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
     (load_wr_q || load_rd_q) |-> !(issue_valid && (issue_bank == load_bank_q)));

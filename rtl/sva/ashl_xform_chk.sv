@@ -19,7 +19,7 @@ module ashl_xform_chk
     input logic      [CHECK_W-1:0] rcheck
 );
 
-  // Input history, kept here because a long $past is slow in simulation
+  // We keep the input history in registers, because a long $past is slow in simulation.
   logic [LAT_XFORM:1] valid_hist;
   logic [ST_NORM:1] bank_hist;
   xing_ctx_t ctx_hist[LAT_XFORM+1];
@@ -36,7 +36,7 @@ module ashl_xform_chk
     end
   end
 
-  // Fixed latency, one output per crossing
+  // Fixed latency per crossing
   a_latency :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
     score_valid |-> ##LAT_XFORM xout_valid);
@@ -55,20 +55,20 @@ module ashl_xform_chk
     xout_valid |-> (xout_ctx.flags & ctx_hist[LAT_XFORM].flags) == ctx_hist[LAT_XFORM].flags
                    && (xout_ctx.sbe || !ctx_hist[LAT_XFORM].sbe));
 
-  // Every stage works for the bank its crossing came in with
+  // Stage banks follow crossings
   for (genvar n = 1; n <= ST_NORM; n++) begin : g_stage
     a_stage_bank :
     assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
       stage_valid[n] |-> stage_ctl[n].bank == bank_hist[n]);
   end
 
-  // A new crossing must find a free side-buffer slot
+  // Free side-buffer slot
   a_slots :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) score_valid |-> $countones(
       stage_valid[ST_NORM-1:1]
   ) < XING_SLOTS);
 
-  // Read-back is zero except exactly LOAD_RD_LAT cycles after a read
+  // Read-back timing
   a_read_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (rdata != '0 || rcheck != '0) |-> $past(
       rd_valid, LOAD_RD_LAT
