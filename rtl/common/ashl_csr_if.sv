@@ -2,13 +2,13 @@
 interface ashl_csr_if;
   import ashl_pkg::*;
 
-  // Register block
+  // Register block outputs
   cfg_t                      cfg;
   trig_cfg_t [ NUM_TRIG-1:0] menu;
   logic                      menu_commit;
   logic                      soft_reset;
 
-  // Link receiver
+  // Link receiver events
   logic      [NUM_LANES-1:0] lane_crc;
   logic      [NUM_LANES-1:0] lane_length;
   logic      [NUM_LANES-1:0] lane_timing;
@@ -19,11 +19,11 @@ interface ashl_csr_if;
   logic                      seq_locked;
   logic      [NUM_LANES-1:0] lane_locked;
 
-  // Decision unit
+  // Decision unit status
   logic                      menu_pending;
   logic      [    XID_W-1:0] menu_first_xid;
 
-  // Latency controller strobes
+  // Latency controller events
   logic                      link_flagged;
   logic                      model_sbe;
   logic                      model_dbe;
@@ -31,7 +31,7 @@ interface ashl_csr_if;
   logic                      xform_flagged;
   logic                      cascade_error;
 
-  // Monitor
+  // Monitor events
   logic                      rate_done;
   logic                      spy_frozen;
   logic                      pb_done;

@@ -1,5 +1,5 @@
 // Two banks of 32-bit model items held as SECDED codewords in flip-flops.
-// The load bus writes the bank it names and reads it back at the bus's fixed
+// The load bus writes the bank it names and reads it back at the fixed bus
 // latency. Items sit in one or more address ranges and are numbered in range
 // order, so a unit sees its items as one array per bank.
 module ashl_item_bank
@@ -56,7 +56,7 @@ module ashl_item_bank
     wcheck_q <= request_i.wcheck;
   end
 
-  // Items are one word, so the upper half of a pair carries nothing here.
+  // Unused upper half
   logic unused_wdata;
   assign unused_wdata = ^request_i.wdata[PAIR_W-1:ITEM_W];
 
@@ -86,7 +86,7 @@ module ashl_item_bank
 
   assign cw_o = cw_q;
 
-  // Read-back, taken when the request arrives and delayed to its slot
+  // Read-back delay line
   logic [READ_STAGES-1:0][WORD_CW_W-1:0] read_q;
 
   always_ff @(posedge clk_i) begin

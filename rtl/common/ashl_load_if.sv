@@ -1,8 +1,8 @@
-// Model load bus to every unit holding a banked item, with read-back
+// Model load bus with read-back
 interface ashl_load_if;
   import ashl_pkg::*;
 
-  // Request, always to the shadow bank
+  // Request to the shadow bank
   logic                        wr_valid;
   logic                        rd_valid;
   logic                        bank;
@@ -10,14 +10,14 @@ interface ashl_load_if;
   logic      [     PAIR_W-1:0] wdata;
   logic      [    CHECK_W-1:0] wcheck;
 
-  // Request as one word, as the units with item banks see it
+  // Request word
   load_req_t                   request;
 
   assign request = '{wr_valid, rd_valid, bank, addr, wdata, wcheck};
 
-  // Read-back of each unit
-  // A unit answers LOAD_RD_LAT cycles after rd_valid and drives zero when it is
-  // not addressed.
+  // Read-back per unit
+  // Every unit drives zero when it is not addressed, because the model store
+  // ORs the answers. An addressed unit answers LOAD_RD_LAT cycles after rd_valid.
   logic [ PAIR_W-1:0] rdata_sort;
   logic [CHECK_W-1:0] rcheck_sort;
   logic [ PAIR_W-1:0] rdata_feat;
@@ -29,7 +29,7 @@ interface ashl_load_if;
   logic [ PAIR_W-1:0] rdata_xform;
   logic [CHECK_W-1:0] rcheck_xform;
 
-  // Corrected generation item of the active bank
+  // Active bank generation
   logic [  GEN_W-1:0] gen_active;
 
   modport store(

@@ -12,7 +12,7 @@ package ashl_pkg;
   localparam logic [CRC_W-1:0] CRC_INIT = 16'hFFFF;
   localparam int unsigned SLIP_MAX = 8;
 
-  // Objects
+  // Object types and slots
   localparam int unsigned NUM_TYPES = 4;
   localparam int unsigned LANES_PER_TYPE = 4;
   localparam int unsigned SLOTS_PER_TYPE = LANES_PER_TYPE * FRAME_WORDS;
@@ -28,7 +28,7 @@ package ashl_pkg;
   localparam int unsigned COUNT_W = 6;
   localparam int unsigned SORT_KEY_W = 1 + PT_W + SLOT_IDX_W;
 
-  // Features
+  // Feature geometry
   localparam int unsigned NUM_FEATURES = 64;
   localparam int unsigned FEAT_IDX_W = 6;
   localparam int unsigned FEAT_W = 16;
@@ -37,7 +37,7 @@ package ashl_pkg;
   localparam int unsigned RAW_W = 24;
   localparam int unsigned WIN_LEN_W = 7;
 
-  // Trees
+  // Engines and trees
   localparam int unsigned NUM_ENGINES = 24;
   localparam int unsigned TREES_PER_ENGINE = 11;
   localparam int unsigned NUM_TREES = NUM_ENGINES * TREES_PER_ENGINE;
@@ -62,7 +62,7 @@ package ashl_pkg;
   localparam int unsigned ORDER_MAX = 6;
   localparam int unsigned GEN_W = 16;
 
-  // Decision
+  // Trigger menu
   localparam int unsigned NUM_TRIG = 8;
   localparam int unsigned NUM_VETO = 4;
   localparam int unsigned PRESCALE_W = 16;
@@ -72,7 +72,7 @@ package ashl_pkg;
   localparam int unsigned MON_BEATS = 3;
   localparam int unsigned CASC_W = 64;
 
-  // Crossings
+  // Crossing IDs and slots
   localparam int unsigned XID_W = 12;
   localparam int unsigned FLAG_W = 8;
   localparam int unsigned SLOT_CYCLES = 11;
@@ -178,7 +178,7 @@ package ashl_pkg;
   localparam logic [AXI_ADDR_W-1:0] REG_MENU_COMMIT = 16'h0280;
   localparam logic [AXI_ADDR_W-1:0] REG_MENU_STATUS = 16'h0284;
 
-  // Identification
+  // Identification values
   localparam logic [31:0] BLOCK_ID = 32'h4153_4244;
   localparam int unsigned VERSION_MAJOR = 1;
   localparam int unsigned VERSION_MINOR = 0;
@@ -212,7 +212,7 @@ package ashl_pkg;
   localparam int unsigned PB_FRAMES = 8;
   localparam int unsigned PB_LANE_WORDS = PB_FRAMES * FRAME_WORDS;
 
-  // Cascade
+  // Cascade partial scores
   localparam int unsigned CASC_BEATS = 3;
   localparam int unsigned CASC_WAIT_MAX = 15;
   localparam int unsigned CASC_DEADLINE = 39;
@@ -249,7 +249,7 @@ package ashl_pkg;
   localparam int unsigned IRQ_SPY_FROZEN = 12;
   localparam int unsigned IRQ_PB_DONE = 13;
 
-  // Object slot as carried on a link word
+  // Link word object slot
   typedef struct packed {
     logic                    valid;
     logic [PT_W-1:0]         pt;
@@ -258,7 +258,7 @@ package ashl_pkg;
     logic [QUAL_W-1:0]       quality;
   } obj_t;
 
-  // Context that travels with every crossing
+  // Crossing context
   // The flags are final only on the last beat.
   typedef struct packed {
     logic [XID_W-1:0]  xid;
@@ -275,7 +275,7 @@ package ashl_pkg;
     logic [NUM_CLASSES-1:0][XSUM_W-1:0] xsum;
   } casc_word_t;
 
-  // Node as stored in the tree memories
+  // Stored tree node
   typedef struct packed {
     logic                       leaf;
     logic [FEAT_IDX_W-1:0]      feature;
@@ -289,7 +289,7 @@ package ashl_pkg;
     logic [FEAT_IDX_W-1:0] base_a;
   } windows_t;
 
-  // One trigger bit of the menu
+  // Trigger bit settings
   typedef struct packed {
     logic [NUM_VETO-1:0]   veto_mask;
     logic                  source;
@@ -315,7 +315,7 @@ package ashl_pkg;
     logic [7:0]  minor;
   } version_reg_t;
 
-  // Request on the model load bus, as the item banks take it
+  // Load bus request word
   typedef struct packed {
     logic                   wr_valid;
     logic                   rd_valid;
@@ -325,7 +325,7 @@ package ashl_pkg;
     logic [CHECK_W-1:0]     wcheck;
   } load_req_t;
 
-  // Configuration held by the register block
+  // Register block configuration
   typedef struct packed {
     logic [RX_OFFSET_W-1:0] rx_offset;
     logic [LAT_W-1:0]       latency;
@@ -338,7 +338,7 @@ package ashl_pkg;
     logic [3:0]             casc_wait;
   } cfg_t;
 
-  // Hamming position of a SECDED data bit, skipping the powers of two
+  // SECDED data bit position
   function automatic int unsigned secded_position(int unsigned index);
     int unsigned count;
     int unsigned position;

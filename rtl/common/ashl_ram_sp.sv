@@ -37,7 +37,7 @@ module ashl_ram_sp #(
     assign macro_wdata = MACRO_W'(wdata_i);
     assign rdata_o = macro_rdata[WIDTH-1:0];
 
-    // Only the shapes below exist as macros, and any other shape stops elaboration.
+    // Any shape other than those below stops elaboration, because only they exist as macros.
     if (DEPTH <= 128 && WIDTH <= MACRO_W) begin : g_128x64
       fakeram7_128x64 u_macro (
           .clk    (clk_i),

@@ -25,7 +25,8 @@ module ashl_secded_dec #(
   assign syndrome = expected[5:0] ^ check_i[5:0];
   assign odd = expected[6] ^ check_i[6] ^ (^syndrome);
 
-  // Syndromes past the last data position name no bit of this width.
+  // We count a syndrome past the last data position as a double error, because it
+  // names no bit of this width.
   assign sbe_o = odd && (int'(syndrome) <= LastPosition);
   assign dbe_o = (syndrome != '0) && (!odd || (int'(syndrome) > LastPosition));
 

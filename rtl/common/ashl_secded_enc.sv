@@ -6,7 +6,7 @@ module ashl_secded_enc #(
     output logic [ashl_pkg::CHECK_W-1:0] check_o
 );
 
-  // Data bits under one Hamming check bit
+  // Hamming check bit mask
   function automatic logic [DATA_W-1:0] check_mask(int unsigned bit_index);
     logic [DATA_W-1:0] mask;
     for (int unsigned i = 0; i < DATA_W; i++) begin

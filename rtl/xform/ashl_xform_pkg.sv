@@ -26,7 +26,7 @@ package ashl_xform_pkg;
   localparam int unsigned DIV_LAT = 9;
   localparam int unsigned EXP_SUM_W = OUT_W + CLASS_W;
 
-  // First register stage of each result
+  // First stage per result
   localparam int unsigned ST_MAG = 1;
   localparam int unsigned ST_S = 2;
   localparam int unsigned ST_PADE = ST_S + 2 * MAC_STEPS;
@@ -41,7 +41,7 @@ package ashl_xform_pkg;
 
   typedef logic signed [COEF_W-1:0] coef_t;
 
-  // Settings of one bank, decoded and gated by its own order and mode
+  // Decoded settings of one bank
   typedef struct packed {
     logic                              softmax;
     logic [NUM_CLASSES-1:0]            active;
@@ -53,7 +53,7 @@ package ashl_xform_pkg;
     logic                              dbe;
   } xf_model_t;
 
-  // Control that travels with a crossing through the stages
+  // Per-stage crossing control
   typedef struct packed {
     logic                   bank;
     logic                   softmax;
@@ -63,7 +63,7 @@ package ashl_xform_pkg;
     logic                   xform;
   } xf_ctl_t;
 
-  // Per-crossing fields parked until the output stage
+  // Fields parked for output
   typedef struct packed {
     xing_ctx_t                           ctx;
     logic [GEN_W-1:0]                    gen;
