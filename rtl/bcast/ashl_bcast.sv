@@ -17,7 +17,7 @@ module ashl_bcast
 
   typedef logic [FEAT_UNITS-1:0][FEAT_W-1:0] beat_t;
 
-  // Lane k of the result is lane k + amount of the beat
+  // Beat rotation
   function automatic beat_t rotate(beat_t lanes, logic [LANE_IDX_W-1:0] amount);
     beat_t result;
     for (int unsigned k = 0; k < FEAT_UNITS; k++) begin

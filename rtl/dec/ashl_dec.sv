@@ -72,7 +72,7 @@ module ashl_dec
       end
     end
 
-    // Stage 2 adds 256 - factor, which we precompute here to leave it one add.
+    // Precompute 256 - factor here to leave stage 2 a single add.
     assign step_down[b] = StepW'(PRESCALE_ONE) - StepW'(factor);
   end
 
@@ -141,7 +141,7 @@ module ashl_dec
     end
   end
 
-  // Outputs
+  // Decision outputs
   logic [NUM_TRIG-1:0] trig;
 
   assign trig = s1_clean ? (passed & fire) : '0;

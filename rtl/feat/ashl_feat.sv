@@ -1,7 +1,7 @@
 // Feature former. Each of the 32 units computes one feature of each beat, one
 // cycle apart, so we hold the sorted crossing for the second beat. The units
 // decode their definitions a cycle ahead of each pick, with the bank taken from
-// the receiver's last word, and beat 1 carries the crossing's final flags.
+// the last receiver word, and beat 1 carries the final flags of the crossing.
 module ashl_feat
   import ashl_pkg::*;
 (
@@ -63,8 +63,8 @@ module ashl_feat
   assign src_count = second_q ? hold_count_q : sorted.count;
 
   // Bank look-ahead
-  // The receiver's last word comes exactly LAT_SORT cycles ahead of the sorted
-  // crossing, so its bank tag is known in time for the decode.
+  // We take the bank tag from the last receiver word, which comes LAT_SORT cycles
+  // ahead of the sorted crossing and is early enough for the decode.
   logic [LAT_SORT-1:0] ahead_valid_q;
   logic [LAT_SORT-1:0] ahead_bank_q;
   logic def_en;
@@ -83,8 +83,8 @@ module ashl_feat
     ahead_bank_q <= {ahead_bank_q[LAT_SORT-2:0], obj.ctx.bank};
   end
 
-  // Beat 1 is decoded in the cycle the sorter presents the crossing. We use our
-  // own copy of that valid for the select to keep the port off the path.
+  // The select uses a local copy of the sorter valid to keep the port off the
+  // timing path. Beat 1 is decoded in the cycle the sorter presents the crossing.
   assign def_beat = ahead_valid_q[LAT_SORT-1];
   assign def_en   = ahead_valid_q[LAT_SORT-2] || def_beat;
   assign def_bank = def_beat ? ahead_bank_q[LAT_SORT-1] : ahead_bank_q[LAT_SORT-2];

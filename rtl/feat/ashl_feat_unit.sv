@@ -154,7 +154,7 @@ module ashl_feat_unit
     end
   end
 
-  // Product
+  // Product join
   logic signed [ProductW-1:0] product_q;
   logic [ShiftW-1:0] add_shift_q;
   def_b_t add_def_b_q;

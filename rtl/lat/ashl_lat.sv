@@ -22,9 +22,9 @@ module ashl_lat
     ashl_rel_if.src rel
 );
 
-  // A slot waits from T0 to T0 + L - 1, so at most 16 slots wait at L = 176
-  // with one T0 every 11 cycles. A queued decision always has its slot
-  // waiting, so the decision queue needs no more entries than the slot queue.
+  // A slot waits from T0 to T0 + L - 1, which at L = 176 and one T0 every 11 cycles
+  // means at most 16 slots. The decision queue needs no more entries, because a
+  // queued decision always has its slot waiting.
   localparam int unsigned SlotsWaiting = (LATENCY_MAX + SLOT_LEN - 2) / SLOT_LEN;
   localparam int unsigned SlotDepth = 2 ** $clog2(SlotsWaiting);
   localparam int unsigned DecDepth = SlotDepth;
@@ -119,7 +119,7 @@ module ashl_lat
       .empty_o(dec_empty)
   );
 
-  // Match
+  // Head match
   logic [ID_W-1:0] id_behind;
   logic            matched;
   logic            stale;
@@ -127,8 +127,8 @@ module ashl_lat
   assign id_behind = slot_head.xid - dec_head.xid;
   assign matched   = !slot_empty && !dec_empty && (id_behind == '0);
 
-  // A head decision for an older crossing can never match, so we drop it, one
-  // per cycle, whether or not a slot is due.
+  // We drop a head decision for an older crossing, one per cycle and whether or
+  // not a slot is due, because it cannot match.
   assign stale     = !slot_empty && !dec_empty && (id_behind != '0) && !id_behind[ID_W-1];
   assign dec_pop   = (slot_pop && matched) || stale;
 
@@ -174,7 +174,7 @@ module ashl_lat
   assign word = {XID_W'(slot_head.xid), flags, 2'b00, bank, accept, trig};
   assign beat_head = {16'h0000, gen, 8'h00, flags, 3'b000, bank, XID_W'(slot_head.xid)};
 
-  // Outputs
+  // Output registers
   logic [         1:0][MON_W-1:0] beat_rest_q;
   logic [         1:0]            beat_left_q;
   logic [NUM_TRIG-1:0]            rel_candidate_q;

@@ -16,7 +16,7 @@ module ashl_model
 );
 
   localparam int unsigned WaitW = $clog2(LOAD_RD_LAT + 1);
-  // The cascade pipeline is longer, so its drain takes two slots more.
+  // The drain takes two slots more in the cascade build, because its pipeline is longer.
   localparam int unsigned DrainCycles = CASCADE ? DRAIN_CYCLES_CASC : DRAIN_CYCLES;
   localparam int unsigned DrainW = $clog2(DrainCycles);
   localparam int unsigned HiW = PAIR_W - ITEM_W;
@@ -142,7 +142,7 @@ module ashl_model
       .check_o(check_word)
   );
 
-  // Narrow items keep their upper bits zero, so the upper flip mask only reaches pairs.
+  // Apply the upper flip mask to pairs only, because narrow items keep their upper bits zero.
   assign inject_data = {item_pair ? inject_hi_q : {HiW{1'b0}}, inject_lo_q};
 
   // Request decode
@@ -150,7 +150,7 @@ module ashl_model
   assign data_access = decode && op_addr_q == REG_MODEL_DATA;
   assign write_refused = data_access && op_we_q && (armed_q || draining_q || !item_valid);
   assign write_issue = data_access && op_we_q && !write_refused;
-  // A read judged in the swap cycle would reach the bank that turns active, so it is refused too.
+  // Refuse a read judged in the swap cycle too, because it would reach the bank that turns active.
   assign read_refused = data_access && !op_we_q && (draining_q || slot_match || !item_valid);
   assign read_issue = data_access && !op_we_q && !read_refused;
 
@@ -254,7 +254,7 @@ module ashl_model
           end
         end
 
-        // Ack once the item is in its memory
+        // Ack after the write lands
         StLoadWrite: begin
           wait_q <= wait_q - 1'b1;
           if (wait_q == '0) begin
@@ -344,12 +344,12 @@ module ashl_model
 
       if (bank.slot_start) slot_xid_q <= bank.slot_xid;
 
-      // A new lock's first ID reaches slot_xid_q only in M + 2, and before that an arm
-      // would be judged against the ID from before the reset. So we take the lock as it
-      // was two cycles before the judgement, which is cycle A + 1 of the write.
+      // We judge an arm against the lock as it was two cycles earlier (cycle A + 1 of the
+      // write). The first ID of a new lock reaches slot_xid_q only in M + 2, and until then
+      // slot_xid_q still holds the ID from before the reset.
       locked_delay_q <= {locked_delay_q[0], bank.seq_locked};
 
-      // Requests
+      // Swap requests
       if (swap_arm && !arm_refused) begin
         armed_q   <= 1'b1;
         arm_xid_q <= op_wdata_q[XID_W-1:0];
@@ -360,7 +360,7 @@ module ashl_model
         shadow_refused_q <= 1'b1;
       end
 
-      // A matching slot has already been given the new bank, so it wins over a disarm.
+      // A matching slot wins over a disarm, because it has already been given the new bank.
       if (csr.soft_reset) begin
         if (armed_q) cancelled_q <= 1'b1;
         if (draining_q) done_q <= 1'b1;
@@ -382,7 +382,7 @@ module ashl_model
     end
   end
 
-  // The tag is combinational so that the matching slot gets the new bank as it starts.
+  // Keep the tag combinational so that the matching slot gets the new bank as it starts.
   assign bank.tag = active_q ^ slot_match;
   assign bank.active = active_q;
 

@@ -112,7 +112,7 @@ module ashl_mon
       .frozen_o (csr.spy_frozen)
   );
 
-  // Playback injector in front of the receiver
+  // Playback injector
   ashl_mon_play u_play (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -1,8 +1,8 @@
 // Playback injector. It holds an image of frames per lane and, once armed at a
 // crossing ID, plays one frame per slot into the receiver in place of the
-// links. We decide each frame a few cycles ahead from the sequencer's slot
-// phase, read the images of all lanes in lockstep and rewrite the crossing ID
-// and the CRC.
+// links. We decide each frame a few cycles ahead from the slot phase of the
+// sequencer, read the images of all lanes in lockstep and rewrite the crossing
+// ID and the CRC.
 module ashl_mon_play
   import ashl_pkg::*;
 (
@@ -21,7 +21,7 @@ module ashl_mon_play
     output logic                                     done_o
 );
 
-  // Cycles from a frame's decision to its word 0 on the outputs
+  // Decision to word 0 delay
   localparam int unsigned LEAD = 4;
 
   localparam int unsigned ADDR_W = $clog2(PB_LANE_WORDS);
@@ -73,7 +73,7 @@ module ashl_mon_play
   logic [PB_COUNT_W-1:0] remain_q;
   logic out_sel_q;
 
-  // Answer
+  // Answer registers
   logic ack_q;
   logic err_q;
   logic [AXI_DATA_W-1:0] rdata_q;
@@ -81,7 +81,7 @@ module ashl_mon_play
   logic busy;
   assign busy = armed_q || out_sel_q;
 
-  // Slot phase, 0 in the slot start cycle
+  // Slot phase from slot start
   logic [PHASE_W-1:0] phase_q;
   logic [PHASE_W-1:0] phase;
 
@@ -114,8 +114,8 @@ module ashl_mon_play
   logic refuse;
   logic [AXI_DATA_W-1:0] read_data;
 
-  // The sequencer's slot ID changes one cycle after the marker cycle, so in
-  // the last phase we count the slot that starts with that marker.
+  // In the last phase we count the slot that starts with the marker, because the
+  // sequencer slot ID changes one cycle after the marker cycle.
   logic [XID_W-1:0] current_xid;
 
   assign take = req.req && !ack_q;
@@ -179,7 +179,7 @@ module ashl_mon_play
   assign do_stop  = write_ok && is_ctrl && req_stop;
   assign do_load  = write_ok && is_data_hi;
 
-  // Answer
+  // Page answer
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ack_q   <= 1'b0;
@@ -196,7 +196,7 @@ module ashl_mon_play
   assign req.err   = err_q;
   assign req.rdata = rdata_q;
 
-  // Registers, kept across a soft reset
+  // Registers kept over soft reset
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       cfg_frames_q <= '0;
@@ -250,7 +250,7 @@ module ashl_mon_play
     end
   end
 
-  // Schedule
+  // Frame schedule
   // Word 0 of crossing x leaves at S + R - K - 1, where S is the slot start of
   // x (marker cycle + 1), so its decision falls D = R - K + 10 - LEAD cycles
   // after the slot start of x - 1. We split D into the phase and the number of
@@ -342,7 +342,7 @@ module ashl_mon_play
     end
   end
 
-  // Image issue, all lanes at one address
+  // Image issue to all lanes
   logic issue_q;
   logic [WORD_IDX_W-1:0] issue_word_q;
   logic [ADDR_W-1:0] issue_addr_q;
@@ -416,7 +416,7 @@ module ashl_mon_play
     rewrite_last_q <= read_last_q;
   end
 
-  // Armed until word 0 of the first played crossing is presented
+  // Armed until first word 0
   always_ff @(posedge clk_i) begin
     if (!rst_ni || !dp_rst_ni) begin
       armed_q <= 1'b0;
@@ -427,7 +427,7 @@ module ashl_mon_play
     end
   end
 
-  // Lanes
+  // Playback lanes
   logic [LANE_W-1:0] play_word[NUM_LANES];
   logic xid_write;
   logic crc_first;
@@ -457,8 +457,8 @@ module ashl_mon_play
   end
 
   // Receiver input
-  // The select is a flop gated by both resets, so the path from the ports gains
-  // no cycle and nothing is played or ended while in reset.
+  // The select comes straight from a flop and is gated by both resets. The path
+  // from the ports gains no cycle, and nothing is played or ended in reset.
   logic play_sel;
 
   assign play_sel = out_sel_q && rst_ni && dp_rst_ni;

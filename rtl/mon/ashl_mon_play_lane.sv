@@ -19,7 +19,7 @@ module ashl_mon_play_lane
   localparam int unsigned CTRL_LSB = LANE_W - CTRL_W;
   localparam int unsigned XID_LSB = OBJ_W;
 
-  // Image
+  // Frame image
   logic [LANE_W-1:0] ram_rdata;
 
   ashl_ram_sp #(
@@ -44,7 +44,7 @@ module ashl_mon_play_lane
     end
   end
 
-  // CRC over the frame, with the CRC field of word 10 taken as zero
+  // CRC with its field zeroed
   logic [ CRC_W-1:0] crc_q;
   logic [ CRC_W-1:0] crc_in;
   logic [LANE_W-1:0] crc_data;

@@ -19,8 +19,8 @@ module ashl_mon_rate
   localparam int unsigned Flagged = 2 * NUM_TRIG + 2;
   localparam int unsigned StatusW = 16;
 
-  // Counts in register order, PRE and POST of each trigger bit, then accept
-  // and flagged
+  // The counts are kept in register order, with PRE and POST of each trigger bit
+  // followed by ACCEPT and FLAGGED.
   logic [NumCounts-1:0][RATE_W-1:0] live_q;
   logic [NumCounts-1:0][RATE_W-1:0] live_base;
   logic [NumCounts-1:0][RATE_W-1:0] live_next;
@@ -38,9 +38,9 @@ module ashl_mon_rate
   logic                             running_q;
   logic                             soft_reset_start;
 
-  // The crossing released in the first cycle of a soft reset still leaves the
-  // block, so it is counted as the first crossing of the new interval. The
-  // live counts still hold the old interval in that cycle, so we add to zero.
+  // We count the crossing released in the first cycle of a soft reset as the first
+  // of the new interval, because it still leaves the block. Its increment is added
+  // to zero, because the live counts still hold the old interval in that cycle.
   assign soft_reset_start = running_q && !dp_rst_ni;
   assign live_base = soft_reset_start ? '0 : live_q;
   assign elapsed_base = soft_reset_start ? '0 : elapsed_q;
@@ -70,8 +70,8 @@ module ashl_mon_rate
   assign interval_end = counting && elapsed_base == last_q;
   assign done_o = interval_end;
 
-  // A write of RATE_INTERVAL restarts the counts after the crossing released
-  // in its own cycle has been counted under the old interval.
+  // A write of RATE_INTERVAL restarts the counts after the crossing released in
+  // the same cycle has been counted under the old interval.
   assign interval_write = req.req && req.we && req.addr == REG_RATE_INTERVAL;
 
   always_ff @(posedge clk_i) begin

@@ -1,9 +1,9 @@
-// Spy buffer. While armed or triggered we record every released crossing, and
+// Spy buffer. While armed or triggered we record each released crossing, and
 // the buffer freezes after the trigger crossing and SPY_POST more. The features
-// arrive long before the rest of their record, so every crossing's beats go
-// into a ring of two halves per crossing-ID nibble, and the half toggles from
-// one crossing of a nibble to the next. While frozen, the ring writes the half
-// the frozen record does not hold, so crossings in flight keep their features.
+// arrive long before the rest of their record, so their beats go into a ring of
+// two halves per crossing-ID nibble, and the half toggles from one crossing of a
+// nibble to the next. While frozen, the ring writes the half that the frozen
+// record does not hold, which keeps the features of crossings in flight.
 module ashl_mon_spy
   import ashl_pkg::*;
 (
@@ -75,7 +75,7 @@ module ashl_mon_spy
   assign addr_write = req.req && req.we && req.addr == REG_SPY_ADDR && !addr_refused;
 
   // A SPY_CTRL command is held for a cycle and applied in the cycle after its
-  // request, behind that cycle's release. The capture it replaces can still
+  // request, behind the release of that cycle. The capture it replaces can still
   // freeze on that release, and an ARM takes the release as its first record.
   logic                    arm_cmd_q;
   logic                    force_cmd_q;
@@ -100,18 +100,18 @@ module ashl_mon_spy
   assign recording = rel.valid && (capture_state == SpyArmed || capture_state == SpyTriggered);
   assign hit = trig_match || (forced && !arm_cmd_q);
 
-  // Freeze of the capture that an ARM discards in the same cycle
+  // Freeze discarded by ARM
   assign discard_freeze = arm_cmd_q && rel.valid
                           && ((state_q == SpyArmed && (trig_match || force_q) && post_q == '0)
                               || (state_q == SpyTriggered && remaining_q == PostW'(1)));
 
-  // A soft reset stops a recording at its first cycle, after that cycle's
-  // release. A buffer armed while the datapath is held in reset stays armed.
+  // A soft reset stops a recording at its first cycle, after the release of that
+  // cycle. A buffer armed while the datapath is held in reset stays armed.
   logic soft_reset_start;
 
   assign soft_reset_start = running_q && !dp_rst_ni;
 
-  // State
+  // Capture state
   always_comb begin
     state_d     = state_q;
     force_d     = force_q;
@@ -352,7 +352,7 @@ module ashl_mon_spy
     endcase
   end
 
-  // Answers
+  // Page answers
   // Register reads and all writes are answered a cycle after the request, and
   // data reads a cycle after their RAM read.
   logic                  reg_answer_q;

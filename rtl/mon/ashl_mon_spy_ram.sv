@@ -29,7 +29,7 @@ module ashl_mon_spy_ram
   localparam int unsigned MacroDepth = 128;
   localparam int unsigned TailWords = TailW / AXI_DATA_W + 1;
 
-  // Feature ring, macros side by side
+  // Feature ring in macros
   logic [Macros-1:0][LANE_W-1:0] macro_rdata;
   logic [Macros-1:0]             macro_read;
   logic [       2:0]             read_macro;
@@ -70,7 +70,7 @@ module ashl_mon_spy_ram
       .rdata_o(tail_rdata)
   );
 
-  // Word select, a cycle after the read
+  // Delayed word select
   logic [5:0] word_q;
 
   always_ff @(posedge clk_i) begin

@@ -21,7 +21,7 @@ module ashl_regs
   localparam logic [1:0] RespSlvErr = 2'b10;
   localparam logic [COUNTER_W-1:0] CountMax = '1;
 
-  // Identification
+  // Identification values
   localparam config_reg_t ConfigWord = '{
       lanes: 8'(NUM_LANES),
       features: 8'(NUM_FEATURES),
@@ -55,7 +55,7 @@ module ashl_regs
   } state_e;
 
   // Address classes
-  // Most classes are decided by the page bits alone.
+  // Most classes look at the page bits alone, which leaves the low address bits unused.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic is_model_addr(logic [AXI_ADDR_W-1:0] addr);
     return addr >= REG_MODEL_ADDR && addr <= REG_GEN_ACTIVE && addr[1:0] == 2'b00;
@@ -400,8 +400,8 @@ module ashl_regs
   assign mreq.wdata = model_wdata_q;
 
   // Monitor page requests
-  // A request leaves in the execute cycle, so a monitor register takes a write
-  // at the end of that cycle like a local one. The answer comes later.
+  // We send the request in the execute cycle, so that a monitor register takes a
+  // write at the end of that cycle like a local one. The answer comes later.
   assign rreq.req   = (state_q == StWrite && wr_mon) || (state_q == StRead && rd_mon);
   assign rreq.we    = state_q == StWrite;
   assign rreq.addr  = (state_q == StWrite) ? aw_addr_q : ar_addr_q;
@@ -416,7 +416,7 @@ module ashl_regs
     end
   end
 
-  // Responses
+  // AXI responses
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       bvalid_q <= 1'b0;
@@ -489,7 +489,7 @@ module ashl_regs
   assign dp_rst_no = dp_rst_nq;
   assign csr.soft_reset = in_soft_reset_q;
 
-  // Configuration
+  // Configuration register
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       cfg_q.rx_offset      <= RX_OFFSET_W'(RX_OFFSET_MIN);

@@ -21,7 +21,7 @@ module ashl_rx
   localparam int unsigned PTR_W = 4;
   localparam logic [WORD_IDX_W-1:0] LAST_WORD = WORD_IDX_W'(FRAME_WORDS - 1);
 
-  // Sequencer
+  // Crossing sequencer
   logic locked;
   logic locked_evt;
   logic slot_start;
@@ -187,7 +187,7 @@ module ashl_rx
     end
   end
 
-  // Ports
+  // Beat port
   assign obj.valid = beat_valid_q;
   assign obj.sof = beat_sof_q;
   assign obj.eof = beat_eof_q;

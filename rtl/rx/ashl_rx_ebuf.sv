@@ -26,14 +26,14 @@ module ashl_rx_ebuf
   assign wr_ptr = wr_base_i + PTR_W'(wr_word_i);
   assign rd_ptr = rd_base_i + PTR_W'(rd_word_i);
 
-  // Storage
+  // Entry storage
   always_ff @(posedge clk_i) begin
     if (wr_en_i) begin
       entry_q[wr_ptr] <= wr_obj_i;
     end
   end
 
-  // An entry is held from its write until it is read, so a word that never
+  // We hold an entry from its write until its read, so that a word that never
   // arrives reads as an empty slot.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

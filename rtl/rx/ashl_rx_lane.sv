@@ -1,7 +1,7 @@
 // One link lane of the receiver. Each word is registered, placed against the
-// receive window, checked and written to the lane's elastic buffer. Errors
+// receive window, checked and written to the elastic buffer of the lane. Errors
 // collect per crossing in two alternating sets, and the read-out judges and
-// clears a set once the crossing's last word has been read.
+// clears a set once the last word of the crossing has been read.
 module ashl_rx_lane
   import ashl_pkg::*;
 #(
@@ -65,7 +65,7 @@ module ashl_rx_lane
     data_q <= link_data_i;
   end
 
-  // Place the word against the window
+  // Window placement
   logic frame_start;
   logic in_window;
   logic is_late;
@@ -116,7 +116,7 @@ module ashl_rx_lane
     end
   end
 
-  // CRC, with the CRC field of word 10 taken as zero
+  // CRC with its field zeroed
   logic [CRC_W-1:0] crc_in;
   logic [LANE_W-1:0] crc_data;
   logic [CRC_W-1:0] crc_next;
@@ -180,7 +180,7 @@ module ashl_rx_lane
   assign wr_word_o = frame_start ? '0 : word_q;
   assign wr_obj_o  = data_q[OBJ_W-1:0];
 
-  // Judgement
+  // Crossing judgement
   lane_err_t judged;
   logic [NUM_LANE_ERR_KINDS-1:0] kinds;
 
@@ -195,8 +195,8 @@ module ashl_rx_lane
   end
 
   // Lane lock
-  // The threshold compares are registered. That is safe because the counts
-  // last moved at least one slot before the judgement that uses them.
+  // We register the threshold compares. This is safe because the counts last moved
+  // at least one slot before the judgement that uses them.
   logic locked_q;
   logic locked_next;
   logic good;

@@ -2,7 +2,7 @@
 // then runs the slots on its own and only checks later markers. The receive
 // window and the read-out are both timed from that lock, so the lanes, the
 // beats and T0 all count from one slot. The counters run a cycle behind the
-// marker to line up with the lanes' input registers.
+// marker to line up with the input registers of the lanes.
 module ashl_rx_seq
   import ashl_pkg::*;
 #(
@@ -41,8 +41,8 @@ module ashl_rx_seq
   localparam logic [WORD_IDX_W-1:0] T0_WORD = WORD_IDX_W'(FRAME_WORDS - 4);
   localparam logic [PTR_W-1:0] BASE_STEP = PTR_W'(FRAME_WORDS);
 
-  // A slot's context is read up to R + 12 cycles after the slot starts, which
-  // is under seven slots, so eight entries indexed by the crossing ID are enough.
+  // Eight entries indexed by the crossing ID are enough, because a context is read
+  // at most R + 12 cycles after its slot starts, which is under seven slots.
   localparam int unsigned CTX_W = 3;
   localparam int unsigned CTX_DEPTH = 2 ** CTX_W;
 
@@ -196,7 +196,7 @@ module ashl_rx_seq
     end
   end
 
-  // Read-out
+  // Read-out counter
   logic rd_start;
   logic rd_active_q;
   logic [WORD_IDX_W-1:0] rd_word_q;
@@ -245,7 +245,7 @@ module ashl_rx_seq
     t0_xid_q <= rd_xid_q;
   end
 
-  // Outputs
+  // Output assignments
   assign locked_o = locked_q;
   assign locked_evt_o = locked_evt_q;
   assign slot_start_o = slot_start_q;

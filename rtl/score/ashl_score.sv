@@ -1,7 +1,7 @@
 // Score accumulator. Each class score is the exact sum of the engine sums and
 // the class base score, reduced in a carry-save tree, resolved by one
 // carry-propagate add and saturated once. The cascade build also sends the
-// exact sums to the partner and puts the partner add in place of our own
+// exact sums to the partner and puts the partner add in place of our
 // saturation stage.
 module ashl_score
   import ashl_pkg::*;
@@ -203,7 +203,7 @@ module ashl_score
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Upper bits of the base items
+  // Unused base item bits
   logic unused_bits;
   always_comb begin
     unused_bits = 1'b0;

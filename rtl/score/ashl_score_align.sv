@@ -1,4 +1,4 @@
-// Alignment buffer for the partner's partial scores. We assemble the beats into
+// Alignment buffer for the partner partial scores. We assemble the beats into
 // words and keep a finished word in one of four entries, indexed by the low
 // crossing ID bits, when its crossing is among the next four deadlines. At each
 // deadline the crossing takes its entry, or the word finishing in that cycle.
@@ -29,8 +29,8 @@ module ashl_score_align
     AsmFirst
   } asm_e;
 
-  // Deadlines
-  // A deadline follows each of our own crossings by 2 + W cycles.
+  // Deadline strobe
+  // A deadline comes 2 + W cycles after each of our crossings.
   logic [DueLen-1:0] due_q;
   logic              deadline;
 
@@ -44,7 +44,7 @@ module ashl_score_align
 
   assign deadline = due_q[5'(wait_i)+5'd1];
 
-  // Crossing of the next deadline, counted from the locking marker
+  // Next deadline crossing
   logic             lock_now;
   logic [XID_W-1:0] next_xid_q;
 
@@ -73,7 +73,7 @@ module ashl_score_align
   logic       [       1:0][XSUM_W-1:0] first_sum_q;
   casc_word_t                          word;
 
-  // The sequencer locks in the marker's own cycle, so beats count from there.
+  // Take beats from the marker cycle on, because the sequencer locks in that cycle.
   assign beat_take = casc_in_valid_i && (seq_locked_i || marker_i);
   assign beat = casc_in_data_i[CASC_BEAT_LSB+:2];
   assign beat_head = beat_take && beat == 2'd0;
@@ -125,9 +125,9 @@ module ashl_score_align
   assign slot_new = head_xid_q[SlotW-1:0];
   assign slot_due = next_xid_q[SlotW-1:0];
 
-  // Entries
-  // A word finishing at its own deadline goes straight out, so an entry is
-  // never written and emptied in the same cycle.
+  // Entry registers
+  // A word that finishes at its deadline goes straight out, so that no entry is
+  // written and emptied in the same cycle.
   logic       [CASC_KEEP-1:0] held_q;
   casc_word_t                 entry_q[CASC_KEEP];
 

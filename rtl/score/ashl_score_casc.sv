@@ -1,6 +1,6 @@
 // Cascade part of the score accumulator, with the partial-score output and the
-// partner add. Our exact sums wait until the crossing's deadline, when the
-// alignment buffer hands over the partner's word. We check the word and add the
+// partner add. Our exact sums wait until the deadline of their crossing, when the
+// alignment buffer hands over the partner word. We check the word and add the
 // two sums exactly in one cycle, and saturate once in the next.
 module ashl_score_casc
   import ashl_pkg::*;
@@ -52,7 +52,7 @@ module ashl_score_casc
       .casc_out_data_o (casc_out_data_o)
   );
 
-  // Own sums
+  // Waiting exact sums
   // At most two crossings wait between T0 + 37 and T0 + 40 + W.
   own_t own_q[2];
 
@@ -118,10 +118,10 @@ module ashl_score_casc
     end
   end
 
-  // Saturation
-  // The exact sum on the score bus is clamped to its own width too. Only a
-  // malformed partner word can reach that limit, and the saturated score is
-  // the same either way.
+  // Final saturation
+  // We clamp the exact sum on the score bus to its width too. Only a malformed
+  // partner word can reach that limit, and the saturated score is the same either
+  // way.
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
       score.valid <= 1'b0;
@@ -152,7 +152,7 @@ module ashl_score_casc
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Crossing IDs, compared by the bound checker
+  // Crossing IDs for the checker
   logic unused_xid;
   assign unused_xid = ^{take_xid[XID_W-1:1], take_word.xid};
   /* verilator lint_on UNUSEDSIGNAL */

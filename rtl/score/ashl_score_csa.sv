@@ -8,7 +8,7 @@ module ashl_score_csa #(
     output logic [WIDTH-1:0] carry_o
 );
 
-  // Terms left after a number of 3:2 levels
+  // Terms left after 3:2 levels
   function automatic int unsigned terms_after(int unsigned levels);
     int unsigned count;
     count = TERMS;

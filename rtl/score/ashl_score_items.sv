@@ -1,4 +1,4 @@
-// Banked base scores and generation of the score accumulator, with their load port
+// Banked base scores and generation of the score accumulator
 module ashl_score_items
   import ashl_pkg::*;
 #(
@@ -27,7 +27,8 @@ module ashl_score_items
       .cw_o     (item_cw_o)
   );
 
-  // Generation of the active bank, which is the one the load bus does not name
+  // Active bank generation
+  // We decode the bank that the load bus does not name, which is the active one.
   logic              shadow_q;
   logic [ITEM_W-1:0] gen_item;
   logic [ GEN_W-1:0] gen_active_q;
@@ -55,7 +56,7 @@ module ashl_score_items
 
   assign load.gen_active = gen_active_q;
 
-  // The generation is the low GEN_W bits of its item.
+  // Unused generation bits
   logic unused_gen;
   assign unused_gen = ^gen_item[ITEM_W-1:GEN_W];
 

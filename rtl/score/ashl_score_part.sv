@@ -13,8 +13,8 @@ module ashl_score_part
     output logic      [     CASC_W-1:0]             casc_out_data_o
 );
 
-  // Beats
-  // All four sums are sent because the summing chip applies its own class count.
+  // Beat assembly
+  // We send all four sums because the summing chip applies its own class count.
   logic              p1_valid;
   logic              p2_valid;
   logic              p3_valid;
@@ -56,7 +56,7 @@ module ashl_score_part
     p3_beat[2*XSUM_W-1:XSUM_W] <= xsum_i[3];
   end
 
-  // Port
+  // Partial-score port
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
       casc_out_valid_o <= 1'b0;

@@ -1,6 +1,6 @@
-// Unpacker and sorter. We register the receiver's beats, zero the empty
-// slots and hand each object type to its own ashl_sort_type, which ranks the
-// objects and sums them against the thresholds of the crossing's bank.
+// Unpacker and sorter. We register the receiver beats, zero the empty slots
+// and hand each object type to an ashl_sort_type, which ranks the objects and
+// sums them against the thresholds in the bank of the crossing.
 module ashl_sort
   import ashl_pkg::*;
 (
@@ -40,7 +40,7 @@ module ashl_sort
     end
   end
 
-  // Thresholds
+  // Threshold items
   logic [1:0][NUM_TYPES-1:0][WORD_CW_W-1:0] thresh_cw;
   logic [NUM_TYPES-1:0][ITEM_W-1:0] thresh;
   logic [NUM_TYPES-1:0] thresh_sbe;

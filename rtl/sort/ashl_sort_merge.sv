@@ -23,7 +23,7 @@ module ashl_sort_merge
   localparam int unsigned Pairs = Candidates * (Candidates - 1) / 2;
   localparam int unsigned RankW = $clog2(Candidates);
 
-  // Pair (a, b) with a < b in the flat vector
+  // Flat pair index
   function automatic int unsigned pair_index(int unsigned a, int unsigned b);
     return a * Candidates - a * (a + 1) / 2 + (b - a - 1);
   endfunction
@@ -38,7 +38,8 @@ module ashl_sort_merge
   obj_t [Candidates-1:0] sel_obj;
   logic [Candidates-1:0][SLOT_IDX_W-1:0] sel_slot;
 
-  // The lists are read in both cycles, so a cleared list must read as empty in both.
+  // Gate a cleared list to empty here and in the second cycle, because both cycles
+  // read the lists.
   always_comb begin
     for (int unsigned l = 0; l < LISTS; l++) begin
       for (int unsigned i = 0; i < TOP_N; i++) begin
@@ -62,7 +63,7 @@ module ashl_sort_merge
 
   for (genvar a = 0; a < Candidates; a++) begin : g_row
     for (genvar b = a + 1; b < Candidates; b++) begin : g_col
-      // Pairs within one sorted list are known
+      // Known order within a list
       if (a < ListCandidates && b < ListCandidates && (a / TOP_N) == (b / TOP_N)) begin : g_known
         assign ahead_d[pair_index(a, b)] = 1'b1;
       end else begin : g_cmp
@@ -86,7 +87,7 @@ module ashl_sort_merge
     end
   end
 
-  // Rank
+  // Rank count
   logic [Candidates-1:0][RankW-1:0] rank;
 
   always_comb begin
@@ -102,7 +103,7 @@ module ashl_sort_merge
   end
 
   // One-hot placement
-  // Empty candidates are all zero, so they can share a rank.
+  // Empty candidates can share a rank because they are all zero.
   always_comb begin
     top_obj_o  = '0;
     top_slot_o = '0;

@@ -1,7 +1,7 @@
 // Top-8 selection, pT sum and count of one object type. Even and odd words
 // feed two running lists, which gives each list two cycles per update, and the
 // last word is merged with both lists in one wide merge. The sum and count run
-// on the same beats in a short pipeline of their own.
+// on the same beats in a short pipeline beside the lists.
 module ashl_sort_type
   import ashl_pkg::*;
 (
@@ -77,7 +77,7 @@ module ashl_sort_type
     end
   end
 
-  // Last word
+  // Last word of the crossing
   logic tail_valid_q;
   obj_t [LANES_PER_TYPE-1:0] tail_obj_q;
   logic [LANES_PER_TYPE-1:0][SLOT_IDX_W-1:0] tail_slot_q;
@@ -98,9 +98,9 @@ module ashl_sort_type
   end
 
   // Final merge
-  // The lists are read live in both cycles of the merge. This is safe for
-  // back-to-back crossings because the next crossing writes the even list at
-  // the end of the placement cycle at the earliest, and the odd list later.
+  // We read the lists live in both cycles of the merge. This is safe for
+  // back-to-back crossings because the next crossing writes the even list at the
+  // end of the placement cycle at the earliest, and the odd list later.
   logic [TOP_N-1:0][SLOT_IDX_W-1:0] final_slot;
 
   ashl_sort_merge #(
@@ -188,7 +188,7 @@ module ashl_sort_type
     end
   end
 
-  // Slots are only needed inside the merge loop.
+  // Unused final slots
   logic unused_final_slot;
   assign unused_final_slot = ^final_slot;
 

@@ -1,6 +1,6 @@
 // Ashland-BDT datapath and control, shared by the standalone and cascade tops.
-// The units are chained by strobes on a fixed schedule counted from each
-// crossing's T0, so nothing here can stall. The register block owns the soft
+// The units are chained by strobes on a fixed schedule counted from the T0 of
+// each crossing, so nothing here can stall. The register block owns the soft
 // datapath reset, and the banked model storage and the load bus stay on the
 // hardware reset.
 module ashl_bdt_core
@@ -55,7 +55,7 @@ module ashl_bdt_core
   // Datapath reset
   assign dp_rst_n = rst_ni && dp_rst_request_n;
 
-  // Control
+  // Control units
   ashl_regs #(
       .CASCADE(CASCADE)
   ) u_regs (
@@ -114,7 +114,7 @@ module ashl_bdt_core
       .feat     (feat)
   );
 
-  // Trees
+  // Broadcast and tree engines
   ashl_bcast u_bcast (
       .clk_i    (clk_i),
       .dp_rst_ni(dp_rst_n),
@@ -199,7 +199,7 @@ module ashl_bdt_core
       .rel        (released)
   );
 
-  // Monitor, with the playback injector in front of the receiver
+  // Monitor and playback injector
   ashl_mon #(
       .CASCADE(CASCADE)
   ) u_mon (

@@ -1,4 +1,4 @@
-// Cascade build's decisions, taken straight from the transform
+// Decisions of the cascade build, taken straight from the transform
 module ashl_casc_result
   import ashl_pkg::*;
 (

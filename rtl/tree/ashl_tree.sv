@@ -1,5 +1,5 @@
 // Tree engine array. We register the load bus once and fan it out to the
-// engines, each engine walks its own trees over its feature file, and the
+// engines, each engine walks its trees over its feature file, and the
 // class sums leave with the crossing context delayed to match.
 module ashl_tree
   import ashl_pkg::*;
@@ -20,7 +20,7 @@ module ashl_tree
   localparam int unsigned GROUP = 6;
   localparam int unsigned GROUPS = (ENGINES + GROUP - 1) / GROUP;
 
-  // From the beat-1 file load to the last sum stage
+  // File load to last sum
   localparam int unsigned CTX_DELAY = LAT_TREE;
 
   // Load bus entry
@@ -48,7 +48,7 @@ module ashl_tree
     load_wcheck_q <= load.wcheck;
   end
 
-  // Engines
+  // Tree engines
   logic [ENGINES-1:0]                              sum_valid;
   logic [ENGINES-1:0][NUM_CLASSES-1:0][ESUM_W-1:0] sum;
   logic [ENGINES-1:0]                              sum_sbe;
@@ -162,7 +162,7 @@ module ashl_tree
     end
   end
 
-  // Sums and model errors of all engines
+  // Engine sums and model errors
   logic      [ENGINES-1:0][NUM_CLASSES-1:0][ESUM_W-1:0] sum_q;
   logic                                                 sbe_q;
   logic                                                 dbe_q;

@@ -155,8 +155,8 @@ module ashl_tree_engine
   end
 
   // Root and level 1 reads
-  // Level 1 is read a cycle after the root, so that its pair is corrected in
-  // the cycle of the root compare.
+  // We read level 1 a cycle after the root, so that its pair is corrected in the
+  // cycle of the root compare.
   item_word_t                   root_word;
   pair_word_t                   l1_word;
   logic                         decode_valid;
@@ -212,7 +212,7 @@ module ashl_tree_engine
     decode_copy <= issue_copy;
   end
 
-  // Token stages, the levels and then the leaf pick
+  // Token stages to leaf pick
   logic                    level_valid [      STAGES];
   logic  [TREE_SLOT_W-1:0] level_slot  [      STAGES];
   logic                    level_bank  [      STAGES];
@@ -440,8 +440,8 @@ module ashl_tree_engine
   end
 
   // Leaf pairs
-  // We split the leaf pairs by the last level-4 direction, so both halves are
-  // read with the registered path and the direction only picks a half.
+  // We split the leaf pairs by the last level-4 direction. Both halves are then
+  // read with the registered path, and the direction only picks a half.
   item_word_t              leaf_word  [2];
   item_word_t              leaf_pick;
   logic       [ITEM_W-1:0] leaf_data;
@@ -527,7 +527,7 @@ module ashl_tree_engine
     value_dbe <= level_dbe[VALUE_STAGE] || (leaf_used && leaf_dbe_q);
   end
 
-  // Windows
+  // Window items
   logic window_sbe_q[2];
   logic window_dbe_q[2];
 
@@ -563,8 +563,8 @@ module ashl_tree_engine
     end
   end
 
-  // SECDED events count only for words the walk used, and the windows of the
-  // bank count once per crossing with the first tree.
+  // Count SECDED events only for words the walk used, and count the windows of
+  // the bank once per crossing, with the first tree.
   assign total_sbe = (first ? window_sbe_q[value_bank] : sum_sbe_q) || value_sbe;
   assign total_dbe = (first ? window_dbe_q[value_bank] : sum_dbe_q) || value_dbe;
 

@@ -71,7 +71,7 @@ module ashl_tree_load
   assign pair_word_o = {load_wcheck_q, load_wdata_q};
   assign item_word_o = {load_wcheck_q, load_wdata_q[ITEM_W-1:0]};
 
-  // Item decode within the engine
+  // Engine item decode
   always_comb begin
     hit_window = load_offset_q == ENG_WINDOWS;
     hit_root = (load_offset_q[10:4] == 7'(ENG_ROOT >> 4)) && (load_offset_q[3:0] < 4'(SLOTS));
@@ -85,7 +85,7 @@ module ashl_tree_load
     hit_leaf_odd = hit_leaf && load_offset_q[0];
   end
 
-  // Read-back of the stored codeword, a cycle after the memories
+  // Delayed codeword read-back
   typedef enum logic [3:0] {
     READ_NONE,
     READ_WINDOW,

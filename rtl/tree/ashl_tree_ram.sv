@@ -17,17 +17,17 @@ module ashl_tree_ram #(
     output logic [ WIDTH-1:0] load_rdata_o
 );
 
-  // Only the root and level 1 stay in flops. Levels 2 and 3 in flops, with
-  // their enables and read multiplexers, take 2.5 and 5 times the area of a
-  // 128x64 macro.
+  // Keep only the root and level 1 in flops. Levels 2 and 3 in flops, with their
+  // enables and read multiplexers, take 2.5 and 5 times the area of a 128x64
+  // macro.
   localparam int unsigned FLOP_LIMIT = 1024;
 
   logic             pipe_bank_q;
   logic             load_bank_q;
   logic [WIDTH-1:0] rdata       [2];
 
-  // The load bus only reaches the shadow bank and the pipeline only the banks
-  // of its tokens, so the two never meet on one memory.
+  // The load bus and the pipeline cannot meet on one memory, because the bus
+  // reaches only the shadow bank and the pipeline only the banks of its tokens.
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic load_hit;
     logic pipe_hit;

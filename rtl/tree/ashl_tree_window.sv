@@ -21,17 +21,17 @@ module ashl_tree_window
     end
   end
 
-  // Read-back in step with the memories
-  // Registering the bank alone is enough because a window write never comes in
-  // the same cycle as a read.
+  // Read-back with the memories
+  // We register only the bank, because a window write never comes in the same
+  // cycle as a read.
   always_ff @(posedge clk_i) begin
     read_bank_q <= load_bank_i;
   end
 
   assign read_word_o = window_word[read_bank_q];
 
-  // Both banks are decoded all the time because the broadcast filters each
-  // crossing with the windows of its own bank.
+  // We decode both banks all the time, because the broadcast filters each
+  // crossing with the windows of its bank.
   for (genvar b = 0; b < 2; b++) begin : g_window
     logic [ITEM_W-1:0] data;
     logic              sbe;

@@ -135,8 +135,7 @@ module ashl_xform
     end
   end
 
-  // Magnitudes
-  // The logistic takes |score|, and softmax the distance below the largest score.
+  // Class magnitudes
   always_comb begin
     logic signed [MAG_W-1:0] diff[NUM_CLASSES][NUM_CLASSES];
     logic [NUM_CLASSES-1:0] winner;
@@ -251,7 +250,7 @@ module ashl_xform
     );
   end
 
-  // Sum of the exps, or the logistic symmetry
+  // Exp sum or logistic symmetry
   always_comb begin
     exp_sum = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -272,7 +271,7 @@ module ashl_xform
     norm_den_q <= ctl_q[ST_RATIO].softmax ? DIV_W'(exp_sum) : UnitDen;
   end
 
-  // Output
+  // Output register
   assign side_out = side_q[ctl_q[ST_NORM].slot];
 
   always_ff @(posedge clk_i) begin

@@ -13,8 +13,8 @@ module ashl_xform_div
     output logic                    flag_o
 );
 
-  // Remainder in units of 2**-(DIV_W-1) of the normalized divisor, with two
-  // guard bits so that twice the remainder never wraps
+  // The remainder is kept in units of 2**-(DIV_W-1) of the normalized divisor, with
+  // two guard bits so that twice the remainder cannot wrap.
   localparam int unsigned MAG_BITS = DIV_W - 1;
   localparam int unsigned REM_W = DIV_W + 2;
   localparam int unsigned QUOT_W = OUT_W + 1;

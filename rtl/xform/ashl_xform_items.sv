@@ -1,6 +1,6 @@
 // Banked transform items, held as SECDED codewords in flops and written and
 // read back over the load bus. Every cycle both banks are decoded into
-// registers, already gated by their own order and mode, so the datapath only
+// registers, already gated by their order and mode, so the datapath only
 // picks a bank per stage. The sbe and dbe bits of a bank cover only the items
 // that its crossings use (XF_CTRL, the shape of the mode and the coefficients
 // up to the order).
@@ -16,7 +16,7 @@ module ashl_xform_items
 
   logic      [           1:0][ITEM_COUNT-1:0][WORD_CW_W-1:0] cw;
 
-  // Coefficients use bits 19:0 and the control item a few fields
+  // Coefficients use bits 19:0 and the control item only a few fields.
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [    ITEM_W-1:0]                                item_data[2] [ITEM_COUNT];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -25,7 +25,7 @@ module ashl_xform_items
   xf_model_t [           1:0]                                model_d;
   xf_model_t [           1:0]                                model_q;
 
-  // XF_CTRL and the two shapes, then the four coefficient sets
+  // XF_CTRL, shapes, coefficient sets
   ashl_item_bank #(
       .NUM_RANGES(COEF_SETS + 1),
       .RANGE_BASE({COEF_BASE, ITEM_XF_CTRL}),
@@ -54,7 +54,7 @@ module ashl_xform_items
       );
     end
 
-    // Settings of the bank
+    // Bank settings
     always_comb begin
       logic        [      ORDER_W-1:0] order;
       logic        [CLASS_COUNT_W-1:0] classes;
@@ -104,7 +104,7 @@ module ashl_xform_items
     end
   end
 
-  // Decoded settings are data and follow the codewords every cycle.
+  // The decoded settings need no reset because they follow the codewords every cycle.
   always_ff @(posedge clk_i) begin
     model_q <= model_d;
   end

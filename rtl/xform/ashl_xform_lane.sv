@@ -18,7 +18,7 @@ module ashl_xform_lane
   logic signed [COEF_W-1:0] p_num[MAC_STEPS+1];
   logic signed [COEF_W-1:0] p_den[MAC_STEPS+1];
 
-  // Input held two cycles per step
+  // Input held two cycles
   always_ff @(posedge clk_i) begin
     s_q[0] <= s_i;
     for (int i = 1; i < S_DELAY; i++) begin
