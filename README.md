@@ -27,12 +27,39 @@ stall.
                  └─► ashl_mon register pages
 ```
 
+## Features
+
+- Crossing sequencer locked to the crossing marker. A missing, mistimed or
+  wrong-ID marker flags its crossing and never moves the schedule.
+- Per-lane CRC-16-CCITT, elastic buffers that absorb up to 8 cycles of skew,
+  frame length, timing and crossing-ID checks, lane lock and per-lane error
+  counters.
+- Rank sorter for the top 8 by pT of 44 slots per object type, ties broken
+  by slot, with per-type pT sums and counts above programmed thresholds.
+- 64 programmable features, each an object field, a sum or a count with a
+  signed scale, a rounding shift, an offset and saturation, broadcast through
+  two windows per engine into a 64-entry local feature file.
+- 24 tree engines of 11 trees, one level per pipeline stage, with early
+  leaves, shallow trees and up to 4 classes.
+- Active and shadow model banks with SECDED on every item, checked where it
+  is used, an indirect load window and a swap at a programmed crossing ID.
+- Padé logistic, or exp followed by normalization, of order 3 to 6.
+- Eight trigger bits with thresholds, enables, veto masks and fractional
+  prescalers, and a staged menu committed at a crossing boundary.
+- A default decision for every crossing with an error flag, in the same
+  cycle `T0 + L`.
+- Per-bit rate counters, a spy buffer that keeps the 16 newest crossings
+  around a trigger, and a playback injector that stands in for the 16 links
+  in self-test.
+- A soft datapath reset that keeps the model, the registers and the menus,
+  so the links can relock without a reload.
+
 ## The two tops
 
-Both tops wrap the same core, `ashl_bdt_core`, and have flat ports. Their
-file lists are relative to the repository root. The bound checkers of
-`rtl/sva/` have lists of their own, which lint and simulation add after the
-design's list.
+Both tops wrap the same core, `ashl_bdt_core`, and have flat ports. The file
+lists are relative to the repository root. The bound checkers of `rtl/sva/`
+have lists of their own, which lint and simulation add after the design's
+list.
 
 | top | file list | checkers | what it is |
 |---|---|---|---|
@@ -40,18 +67,15 @@ design's list.
 | `ashl_bdt_cascade_top` | `rtl/ashl_bdt_cascade_top.f` | `rtl/ashl_bdt_cascade_sva.f` | one chip of a pair that sums a 528-tree ensemble, with a 64-bit partial-score input and output, no `veto_i` and no decision unit |
 
 The cascade chips send each other their exact class sums in cycles
-`T0 + 37` to `T0 + 39`, and the chip that adds its partner's sums waits until
-`T0 + 39 + W`, where `W` is the programmed wait point. Its result word, with
-the decision word's layout and no trigger bits, leaves at `T0 + L` like the
-decision word.
+`T0 + 37` to `T0 + 39`. The chip that adds its partner's sums waits until
+`T0 + 39 + W`, where `W` is the programmed wait point. Its result word has
+the decision word's layout without trigger bits and leaves at `T0 + L`.
 
 ## Integration
 
-### Ports
-
-Both tops have flat ports. The table sums them up, and the full port tables
-with their reset values are in the Ashland-BDT interface specification,
-Clock, reset and ports.
+Both tops have the ports below. The full port tables with their reset
+values, and the exact rules behind the rest of this section, are in the
+Ashland-BDT interface specification.
 
 | port | dir | width | use |
 |---|---|---|---|
@@ -70,46 +94,41 @@ Clock, reset and ports.
 
 ### Clock, reset and macros
 
-There is one clock, `clk_i`, and one clock domain. Every input is sampled on
-the rising edge, every output comes from a flop, and resets are synchronous.
-The block has no reset synchronizer, so `rst_ni` must come from one in the
+There is one clock domain. Every input is sampled on the rising edge of
+`clk_i`, every output comes from a flop, and resets are synchronous. The
+block has no reset synchronizer, so `rst_ni` must come from one in the
 `clk_i` domain. The testbenches hold it low for 10 cycles at the start of a
-case and for 11 to 32 cycles in a reset under traffic, and shorter resets
-have not been run.
+case and for 11 to 32 cycles in a reset under traffic. Shorter resets have
+not been run.
 
 The RTL instantiates two RAM macros of the ASAP7 platform,
 `fakeram7_128x64` and `fakeram_256x64`, through `ashl_ram_sp`. Their
-simulation models are in `dv/macros`, which lint and simulation add after a
-top's file list, and `syn/config.mk` adds their LEF and Liberty files to the
-flow. The cascade list includes the standalone one, so a tool must be given
-the top's name.
+simulation models in `dv/macros` go after a top's file list, and
+`syn/config.mk` adds their LEF and Liberty files to the flow. The cascade
+list includes the standalone one, so a tool must be given the top's name.
 
-### Crossing marker and frame timing
+### Marker and latency
 
-The crossing clock arrives on `marker_i`, a one-cycle strobe every 11 cycles
-with the crossing's ID on `marker_xid_i`. The sequencer locks to the first
-marker after a reset and then runs free, checking each later marker. A
-missing, mistimed or wrong-ID marker flags its crossing `MARKER` and never
-moves the schedule. Only a reset or `CTRL.RELOCK` moves the phase.
+`marker_i` is a one-cycle strobe every 11 cycles, with the crossing ID on
+`marker_xid_i`. The sequencer locks to the first marker after a reset and
+then runs free. A bad marker flags its crossing `MARKER`, and only a reset or
+`CTRL.RELOCK` moves the phase.
 
-The receive offset `R` (`RX_OFFSET`, 8 to 63) places the frames against the
-marker. For a marker in cycle `M`, word 0 of every enabled lane must arrive
-in cycles `M + R - 8` to `M + R`. So `R` must be at least the word-0 delay
-of the latest lane and at most 8 more than that of the earliest. For example,
-links whose word 0 arrives 3 to 9 cycles after the marker work with `R` from
-9 to 11.
-The crossing's reference cycle is `T0 = M + R + 10`, the last cycle in which
-its frames can end, and its decision leaves in cycle `T0 + L`.
+For a marker in cycle `M`, word 0 of every enabled lane must arrive in cycles
+`M + R - 8` to `M + R`, where `R` is `RX_OFFSET` (8 to 63). So `R` must be at
+least the word-0 delay of the latest lane and at most 8 more than that of the
+earliest. For example, links whose word 0 arrives 3 to 9 cycles after the
+marker work with `R` from 9 to 11. The crossing's reference cycle is
+`T0 = M + R + 10`, and its decision leaves in `T0 + L`.
 
 `L` (`LATENCY`) runs from the intrinsic latency `L_MIN` to 176. `L_MIN` is 76
 in the standalone top and `78 + W` in the cascade top, and the `LMIN`
-register reads it back. At `L` of 80 or less every frame's last word is
-within 88 cycles of its decision.
+register reads it back.
 
 ### Bring-up
 
 A hardware reset leaves `CTRL.SOFT_RESET` at 1, so the datapath waits, and
-the model banks are not reset. We bring the standalone top up with the
+it does not reset the model banks. We bring the standalone top up with the
 steps below, and the top-level testbench makes the same writes in the same
 order.
 
@@ -118,8 +137,8 @@ order.
 2. Write `RX_OFFSET`, `LATENCY`, `LOCK_CFG`, `LANE_ENABLE`,
    `DEFAULT_DECISION` and `IRQ_ENABLE`. `RX_OFFSET` and `LATENCY` are taken
    only in soft reset.
-3. Load the model into the shadow bank, as described below. After a hardware
-   reset bank 0 is active, so the load goes to bank 1.
+3. Load the model into bank 1, which is the shadow bank after a hardware
+   reset.
 4. Write `0x8000_0000` (`NOW`) to `SWAP_CTRL`, which makes bank 1 active.
 5. Write `TRIG_CTRL`, `TRIG_THRESH` and `TRIG_PRESCALE` of every trigger bit
    in use, then 1 to `MENU_COMMIT`. The commit stays pending until the first
@@ -139,148 +158,95 @@ decision with the `LOCK` flag until every enabled lane has sent
 links, the fourth crossing is the first one scored by the model (the `smoke`
 case shows this), and `LANE_LOCKED` then reads `0xFFFF`.
 
-### Loading and swapping a model
+### Model loads and swaps
 
-Loads reach only the shadow bank, through an indirect window. Software
-writes the item address to `MODEL_ADDR`, the upper 14 bits of a 46-bit node
-pair to `MODEL_WDATA_HI`, and then the lower 32 bits to `MODEL_DATA`. The
-block adds the SECDED code, stores the item and increments `MODEL_ADDR`, so a
-run of consecutive items needs one address write. The write response comes
-only after the item is stored. The items and their addresses are listed in
-the specification (Model store) and in the register header.
+Software sees the block through the C header `sw/ashl_bdt_regs.h`, which names
+every register and field, every model item address and item field, and the
+fields of the decision word. Loads reach only the shadow bank. For each item,
+software writes bits 45:32 to `MODEL_WDATA_HI` (used only by 46-bit node
+pairs) and then bits 31:0 to `MODEL_DATA`. The block adds the SECDED code,
+stores the item, answers the write and increments `MODEL_ADDR`, so a run of
+consecutive items needs one address write. A swap is armed with a crossing ID
+4 to 2047 crossings ahead, and that crossing and every later one use the new
+bank. With `reg_write` standing for the system's own AXI4-Lite write:
 
-While the block runs, a new model is loaded into the shadow bank and swapped
-in at a crossing boundary. Software writes `SWAP_CTRL` with `ARM` (bit 30)
-and a crossing ID 4 to 2047 crossings ahead of the current one in bits 11:0.
-That crossing and every later one use the new bank, and no crossing mixes
-banks. The arm is refused while the sequencer is unlocked or another swap is
-armed or draining. For a write accepted in cycle `A`, the current crossing is
-the one whose slot holds cycle `A + 1`, so a write in the last cycle of a slot
-is judged against the next one. After the swap the old
-bank drains for 13 slots (15 in the cascade top), and then
-`SWAP_STATUS.DRAINING` clears and `SWAP_DONE` is raised. A `MODEL_DATA` write
-while a swap is armed is refused, disarms the swap and sets
-`ERR_STICKY.SHADOW_WRITE`, so a partly loaded bank never goes live. One that
-meets the swap slot itself or the drain is refused and sets the same bit,
-and the swap goes ahead (the specification, Bank swap, gives the cycles). A
-`MODEL_DATA` read is refused from the swap cycle to the end of the drain. Bit 9 of
-the decision word gives the bank that scored the crossing, and the first
-monitoring beat carries that bank's `GENERATION` item. `GEN_ACTIVE` reads the
-`GENERATION` item of the active bank.
+```c
+#include "ashl_bdt_regs.h"
 
-### Interrupt
+extern void reg_write(uint32_t offset, uint32_t value);
+
+void load_and_swap(uint32_t first, const uint64_t *items, unsigned count,
+                   uint32_t xid)
+{
+  reg_write(ASHL_BDT_MODEL_ADDR, first);
+  for (unsigned i = 0; i < count; i++) {
+    reg_write(ASHL_BDT_MODEL_WDATA_HI,
+              (uint32_t)(items[i] >> 32) & ASHL_BDT_MODEL_HI_DATA_MASK);
+    reg_write(ASHL_BDT_MODEL_DATA, (uint32_t)items[i]);
+  }
+  reg_write(ASHL_BDT_SWAP_CTRL,
+            ASHL_BDT_SWAP_CTRL_ARM | (xid & ASHL_BDT_SWAP_CTRL_XID_MASK));
+}
+```
+
+After the swap the old bank drains for 13 slots (15 in the cascade top), and
+then `SWAP_STATUS.DRAINING` clears and `SWAP_DONE` is raised. Software waits
+for either before the next load, because a `MODEL_DATA` write while a swap is
+armed or draining is refused and sets `ERR_STICKY.SHADOW_WRITE`. One refused
+before the swap slot also disarms the swap, so a partly loaded bank never
+goes live. Bit 9 of the decision word gives the bank that scored the
+crossing, and `GEN_ACTIVE` reads the `GENERATION` item of the active bank.
+The exact cycles are given in the specification, Bank swap.
 
 `irq_o` is high while any bit of `IRQ_STATUS & IRQ_ENABLE` is set, and reset
-leaves `IRQ_ENABLE` at 0. Each source sets its status bit, which stays set
-until software writes 1 to it. The counters (`LANE_ERR`, `MARKER_ERRORS`,
-`SBE_COUNT`, `DBE_COUNT` and the others) and the flags in each decision word
-tell which crossing and lane an error hit.
-
-| bit | source | raised when |
-|---|---|---|
-| 0 | `LINK_ERROR` | a crossing is flagged `LINK` (a lane check failed) |
-| 1 | `LOCK_LOST` | a locked lane became unlocked |
-| 2 | `MARKER_ERROR` | a marker was missing, mistimed or had another ID |
-| 3 | `MODEL_SBE` | a crossing used a model word with a corrected error |
-| 4 | `MODEL_DBE` | a crossing used a model word with an uncorrectable error |
-| 5 | `SWAP_DONE` | the drain after a swap ended |
-| 6 | `MISSING` | a crossing was released without its decision |
-| 7 | `CASCADE_ERROR` | a crossing was flagged `CASCADE` (cascade top) |
-| 8 | `REFUSED` | an AXI access was answered SLVERR |
-| 9 | `XFORM` | a transform division had an operand out of range |
-| 10 | `SEQ_LOCKED` | the sequencer locked to a marker |
-| 11 | `RATE_DONE` | a rate counter interval ended (standalone top) |
-| 12 | `SPY_FROZEN` | the spy buffer froze |
-| 13 | `PB_DONE` | playback ended |
-
-Software uses the C register header `sw/ashl_bdt_regs.h`, which names every
-register and register field, every model item address and item field, and the
-fields of the decision word.
-
-## Features
-
-- Crossing sequencer locked to the crossing marker. Missing, mistimed and
-  wrong-ID markers flag their crossing and never move the schedule.
-- Per-lane CRC-16-CCITT, elastic buffers that absorb up to 8 cycles of skew,
-  frame length, timing and crossing-ID checks, lane lock and per-lane error
-  counters.
-- Rank sorter for the top 8 by pT of 44 slots per object type, ties broken
-  by slot, and per-type pT sums and counts above programmed thresholds.
-- 64 programmable features, each an object field, a sum or a count with a
-  signed scale, a rounding shift, an offset and saturation.
-- Feature broadcast through two windows per engine into a 64-entry local
-  feature file.
-- 24 tree engines of 11 trees, one level per pipeline stage, with early
-  leaves, shallow trees and up to 4 classes.
-- Active and shadow model banks. Every model item carries SECDED and is
-  checked where it is used. Loads go through an indirect window, and a swap
-  happens at a programmed crossing ID.
-- Padé logistic, or exp followed by normalization, of order 3 to 6.
-- Eight trigger bits with thresholds, enables, veto masks and fractional
-  prescalers, and a staged menu that is committed at a crossing boundary.
-- A default decision for every crossing with an error flag, in the same
-  cycle `T0 + L`.
-- Monitor with per-bit rate counters over a programmed interval, a spy buffer
-  that keeps the 16 newest crossings around a trigger, and a playback
-  injector that stands in for the 16 links in self-test.
-- A soft datapath reset that keeps the model, the registers and the menus,
-  so the links can relock without a reload.
-
-## Documents
-
-| document | where | contents |
-|---|---|---|
-| Ashland-BDT interface specification | [doc/interface.rst](doc/interface.rst) | ports, frames, timing, registers, resets, the cascade variant |
-| Implementation | [doc/implementation.rst](doc/implementation.rst) | synthesis, the layout plan and its pieces, constraints, gate-level checks |
-| Design review | [doc/design_review.rst](doc/design_review.rst) | the cases worked through the plan, the specification and the RTL, their fixes and the tests that exercise them |
-| Ashland-BDT functional coverage plan | [doc/test_plan.rst](doc/test_plan.rst) | the covergroups of the top-level testbenches and the cases that hit them |
-| Reference model and top-level test cases | [dv/README.rst](dv/README.rst) | the reference model, the case files, the formal proofs, coverage, the soak and the mutants |
-
-## Layout
-
-| folder | contents |
-|---|---|
-| `rtl/` | RTL by unit, the file lists of both tops and of their checkers, and the bound checkers in `rtl/sva/` |
-| `dv/model/` | Python and NumPy reference model and case generator |
-| `dv/tb/` | top-level testbenches of the standalone block and of a cascade pair |
-| `dv/unit/` | unit testbenches |
-| `dv/tests/cases/` | top-level case definitions, and `dv/tests/known_issues.txt` |
-| `dv/formal/` | SymbiYosys proofs and their harnesses |
-| `dv/coverage/` | coverage scripts, exclusions and the known covergroup misses |
-| `dv/mutants/` | deliberate test bugs and their runner |
-| `dv/gate/` | gate-level checks of the unit netlists |
-| `dv/macros/` | simulation models of the RAM macros |
-| `doc/` | specification, implementation, design review, coverage plan |
-| `syn/` | flow configuration, constraints, and the synthesis, timing and layout scripts |
-| `sw/` | C register header |
-| `dv/lint/` | Verilator waivers of `make lint`, each with its reason |
-| `.ci/` | the CI entry point, which installs what the checks use and runs `make ci` |
+leaves `IRQ_ENABLE` at 0. A status bit stays set until software writes 1 to
+it. The error counters (`LANE_ERR`, `MARKER_ERRORS`, `SBE_COUNT`,
+`DBE_COUNT` and others) and the flags in each decision word tell which
+crossing and lane an error hit.
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`,
+The checks use Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`,
 SymbiYosys with Yices 2.7, Python 3.11 with NumPy and SciPy, GNU make, g++
 and ccache. The targets outside CI also need the OpenROAD flow scripts with
-the ASAP7 platform (`FLOW_HOME`), eqy (`make mutant-equiv`) and Icarus
-Verilog 13 (`make gate`).
-
-CI calls `.ci/run`, which installs NumPy and SciPy with pip, and ccache with
-apt-get when it is missing, so it needs the package registries and, for
-apt-get, root. It then runs the test command:
+the ASAP7 platform (`FLOW_HOME`), eqy and Icarus Verilog 13. The Python
+packages are installed with pip:
 
 ```
-make ci
+python3 -m pip install 'numpy>=1.24' 'scipy>=1.10'
 ```
 
-`make ci` runs `make lint` and `make elab` side by side, then `make test`,
+CI calls `.ci/run`, which makes the same install, installs ccache with
+apt-get when it is missing (so it needs the package registries and, for
+apt-get, root), fails on any other missing tool and then runs `make ci`.
+That runs `make lint` and `make elab` side by side, then `make test`,
 `make coverage`, `make formal` and `make mutants`, and prints the time of
-each stage. The whole of `.ci/run` took about 25 minutes on 8 cores.
+each stage.
 
-The simulation builds write their C++ with Verilator and compile it in a
-sub-make through ccache, so every build shares the job limit of the calling
-make and one cache in `build/ccache` (or `CCACHE_DIR` when it is set).
-`JOBS` (the number of cores by default) also sets how many cases run at once.
-Give the test targets `-j`, or they compile one file at a time:
+A first run on a fresh clone can be as short as this:
+
+```
+make lint
+make model-selftest
+make tb-build
+dv/tb/run_case.sh smoke
+```
+
+On a fresh clone at `-j2`, with a compiler cache that other trees had filled
+and a machine loaded by other runs, `make lint` took 3.6 minutes, `make elab`
+4.7, `make model-selftest` 18 s, a unit testbench from 6 s (`secded`) to
+8 minutes (`lat`), `make tb-build` 5.1 minutes and `dv/tb/run_case.sh smoke`
+5 s. A case writes its files and `sim.log` to `build/cases/NAME`, and
+`run_case.sh` exits with its result. Cases whose names begin with `casc_`,
+and cases whose file holds a `cascade` object, run on the cascade testbench
+of `make tb-casc-build`.
+
+Every simulation build compiles its C++ in a sub-make through ccache
+(`build/ccache`, or `CCACHE_DIR` when it is set), so it shares the job limit
+of the calling make. `JOBS` (by default the number of cores) also sets how
+many cases run at once. The test targets need `-j`, or they compile one file
+at a time. `make coverage` reads the data that `make test` leaves, and
+`make mutants` is fast only after `make test` has filled the compiler cache.
 
 ```
 make -j8 test
@@ -288,64 +254,39 @@ make coverage
 make -j8 mutants
 ```
 
-`make coverage` reads the data that `make test` leaves, and `make mutants`
-is fast only after `make test` has filled the compiler cache. To run one
-top-level case after the testbench is built:
-
-```
-make tb-build
-dv/tb/run_case.sh smoke
-```
-
-The case's files and `sim.log` are written to `build/cases/smoke`. Cases
-whose names begin with `casc_` run on the cascade testbench, which
-`make tb-casc-build` builds. `run_case.sh` exits with the case's result. The
-unit and case targets (`make unit-NAME`, `make top-tests`, `make top-case-NAME`,
-`make model-selftest`) leave a `passed, failed` line in `build/results/` and
-do not stop on a failure, and `make test` fails when any of those lines
+The unit and case targets leave a `passed, failed` line in `build/results/`
+and do not stop on a failure. `make test` fails when any of those lines
 counts one.
-
-The short targets need nothing beyond the tools above. On a fresh clone at
-`-j2`, with a compiler cache that other trees had filled and a machine
-loaded by other runs, `make lint` took 3.6 minutes, `make elab` 4.7,
-`make model-selftest` 18 s, a unit testbench from 6 s (`secded`) to
-8 minutes (`lat`), `make tb-build` 5.1 minutes and `dv/tb/run_case.sh smoke`
-5 s.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers, and Verilator `-Wall` on every synthesis shell and layout slice alone |
-| `make elab` | Yosys elaboration of both tops, which fails on a latch, a loop, or an undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers, and Verilator `-Wall` on every synthesis shell and layout slice |
+| `make elab` | Yosys elaboration of both tops, failing on a latch, a loop, or an undriven or multiply driven net |
 | `make test` | model self-test, 11 unit testbenches, 144 top-level cases (103 on the standalone testbench, 41 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
 | `make unit-NAME`, `make unit-tests` | one unit testbench (NAME is one of `secded rx sort feat tree xform lat regs casc mon play`), or all eleven |
 | `make model-selftest` | the reference model's own checks, the Padé coefficients against SciPy among them |
 | `make tb-build`, `make tb-casc-build` | the standalone and cascade testbenches |
 | `make top-tests`, `make top-case-NAME` | every top-level case, or one standalone case |
-| `make coverage` | merged line, branch and covergroup coverage of the runs of `make test`, which fails below 90% of the lines or branches of `rtl/`, or on an unhit covergroup bin that is not a listed miss |
+| `make soak-ci` | six fixed soak seeds on both testbenches, run by `make test` |
+| `make coverage` | merged line, branch and covergroup coverage of `make test`, which fails below 90% of the lines or branches of `rtl/`, or on an unhit covergroup bin that is not a listed miss |
 | `make formal` | SymbiYosys proofs of SECDED, the model store, the register block, the cascade alignment buffer, the spy buffer, the elastic buffer and the latency controller at a reduced size |
 | `make formal-lat` | the latency controller's three proof tasks alone |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
-| `make soak-ci` | six fixed soak seeds on both testbenches, run by `make test` |
-| `make soak` | random cases from `SEEDS` seeds (200) starting at `SEED0` (1), one in four on the cascade testbench (outside CI) |
-| `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent (outside CI) |
-| `make synth-units` | synthesis and slow-corner timing of every unit alone, with a timing model of each (outside CI) |
-| `make synth` | timing of a whole top (`TOP=ashl_bdt_top` or `TOP=ashl_bdt_cascade_top`), stitched from the unit netlists and timing models and a netlist of the glue (outside CI) |
-| `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures (outside CI) |
-| `make gate` | unit netlists of `make synth-units` from reset with X in Icarus, the tree unit testbench with six engine netlists, the `smoke` case with netlists in the top-level testbench, and `casc_saturation` with the cascade score accumulator netlist in both chips (outside CI) |
 
-The targets outside CI need more of the machine. These are the times and
-memory we have seen on an 8-core machine with 24 GB, usually shared with
-other runs.
+The targets below are outside CI and need more of the machine. The times and
+memory are those we have seen on an 8-core machine with 24 GB, usually
+shared with other runs. Implementation describes synthesis and layout, and
+Reference model and top-level test cases describes the soak and the mutants.
 
-| target | needs | time and memory |
-|---|---|---|
-| `make soak` | both testbenches (built if missing) | 9 min 19 s for 200 seeds at `JOBS=8` (67 CPU-min) |
-| `make synth-units` | `FLOW_HOME` | about 4 hours of yosys in all, 0.6 to 60 minutes a unit, the broadcast the largest at 3.5 GB |
-| `make synth` | `FLOW_HOME`, and the unit netlists and timing models of `make synth-units`, which it makes first where they are missing or older than the RTL | the stitch itself not timed on the current RTL, and up to the 4 hours of `make synth-units` from a clean clone |
-| `make pnr` | `FLOW_HOME`, and one piece at a time with nothing else large beside it | 45 minutes to 4 hours a piece, the tree engine 3 h 27 min and 23.6 GB |
-| `make gate` | Icarus Verilog, `FLOW_HOME` and the netlists of `make synth-units` | reset checks of a few minutes each (the feature former 37), testbench builds with netlists of 10 to 25 minutes and 2 to 6.5 GB |
-| `make mutant-equiv` | eqy | up to 30 minutes a row, where `dv/mutants/equiv.sh` stops a proof |
-| `dv/mutants/top.sh` | its own unmutated builds of both testbenches, made first | about 8 (standalone) and 17 minutes (cascade) for those builds with an empty compiler cache at `JOBS=2`, then 1 to 2.5 minutes a row, and 3.5 for a row that recompiles every file |
+| target | what it does | needs | time and memory |
+|---|---|---|---|
+| `make soak` | random cases from `SEEDS` seeds (200) starting at `SEED0` (1), one in four on the cascade testbench | both testbenches (built if missing) | 9 min 19 s for 200 seeds at `JOBS=8` (67 CPU-min) |
+| `make synth-units` | synthesis and slow-corner timing of every unit alone, with a timing model of each | `FLOW_HOME` | about 4 hours of yosys in all, 0.6 to 60 minutes a unit, the broadcast the largest at 3.5 GB |
+| `make synth` | timing of a top (`TOP=ashl_bdt_top`, the default, or `TOP=ashl_bdt_cascade_top`), stitched from the unit netlists and timing models and a netlist of the glue | `FLOW_HOME`, and the unit netlists and models of `make synth-units`, which it makes first where they are missing or older than the RTL | the stitch itself not timed on the current RTL, and up to the 4 hours of `make synth-units` from a clean clone |
+| `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures | `FLOW_HOME`, and one piece at a time with nothing else large beside it | 45 minutes to 4 hours a piece, the tree engine 3 h 27 min and 23.6 GB |
+| `make gate` | unit netlists from reset with X in Icarus, the tree unit testbench with six engine netlists, `smoke` with netlists in the top-level testbench, and `casc_saturation` with the cascade score accumulator netlist in both chips | Icarus Verilog, `FLOW_HOME` and the netlists of `make synth-units` | reset checks of a few minutes each (the feature former 37), testbench builds with netlists of 10 to 25 minutes and 2 to 6.5 GB |
+| `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent | eqy | up to 30 minutes a row, where `dv/mutants/equiv.sh` stops a proof |
+| `dv/mutants/top.sh ID...` | the first top-level case that kills each given mutant, for the `top` column of `dv/mutants/mutants.tsv` | its own unmutated builds of both testbenches, made first | about 8 (standalone) and 17 minutes (cascade) for those builds with an empty compiler cache at `JOBS=2`, then 1 to 2.5 minutes a row, and 3.5 for a row that recompiles every file |
 
 ## Measured results
 
@@ -361,21 +302,24 @@ other runs.
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case and of both chips of every cascade case | `make test` | met |
 | RTL line and branch coverage | at least 90% each | 99.4% of lines (2302 of 2316), 97.9% of branches (703 of 718), merged over the 11 unit benches and 144 top-level cases | `make coverage` | met |
 | functional cover points | every bin hit or listed | 378 of 383 bins hit, the 5 `MISSING` bins listed as misses with their reason | `make coverage` | met |
-| formal proofs | every proof decided | 12 proofs pass: 10 full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer, and the latency controller by k-induction at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs), and the latency controller's 24-step bounded check and cover task at that size, in 74 s in the 8-core CI pass | `make formal` | met, the latency controller at reduced size only |
-| random soak | every seed passes | all 200 seeds (150 standalone, 50 cascade), 35,001 crossings, 39 redraws, all passed, in 9 min 19 s at `JOBS=8` with nothing else running, on commit a833d24, whose RTL differs from the RTL that ships in comments only, and before the reference model took four new timing rules, the longest seed 88 s (seed 91, cascade) | `make soak` | met |
-| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed, run all six at once (`JOBS=8`) in the 8-core CI pass on commit 20662e9, in 17 s from the first generation to the last result (the longest seed, 39 on the cascade testbench) | `make soak-ci` (in `make test`) | met |
+| formal proofs | every proof decided | 12 proofs pass in 74 s in the 8-core CI pass. Ten are full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer, and the latency controller by k-induction at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs), and two are the latency controller's 24-step bounded check and cover task at that size | `make formal` | met, the latency controller at reduced size only |
+| random soak | every seed passes | all 200 seeds (150 standalone, 50 cascade), 35,001 crossings, 39 redraws, all passed, in 9 min 19 s at `JOBS=8` with nothing else running. The longest seed took 88 s (seed 91, cascade). This was on commit a833d24, whose RTL differs from the RTL that ships in comments only, and before the reference model took four new timing rules | `make soak` | met |
+| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed. All six ran at once (`JOBS=8`) in the 8-core CI pass on commit 20662e9, in 17 s from the first generation to the last result (the longest seed, 39 on the cascade testbench) | `make soak-ci` (in `make test`) | met |
 | control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 15 unit netlists, the tree engine, the feature former and the cascade builds of the score accumulator, model store, register block and monitor among them. The broadcast netlist (351,952 cells) was prepared but not run | `make gate` | not run in full |
 | `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, with the score accumulator netlist, and with the decision unit, latency controller, model store and register block netlists together. The broadcast build was stopped at 6.5 GB in Verilator while a layout routed, and the other units were not run | `make gate` | not run in full |
 | tree unit testbench with the engine netlist | every check passes | pass with six engine netlists in the array, 858 checks passed and 0 failed. Builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` | not run in full (6 of 24 engines) |
 | cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats, and `casc_pair_random` passes on the same build | `make gate` | met |
-| mutants | every one killed, at most two waived | 52 rows (27 control, 25 data), among them the two rows planted for the latency controller proof: 47 killed, 3 proved equivalent (`make mutant-equiv`), 2 waived | `make mutants` | met |
-| mutants, top-level column | measured outside CI | all 50 drawn rows measured (M36 again after the spy buffer fix). 44 are killed by a top-level case, 3 are equivalent, and no case catches the waived M13 and M48 or M29. The proof rows M56 and M57 are not run at the top level | `dv/mutants/top.sh` | met for the 50 drawn rows |
-| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 21.9 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit 20662e9 (`make lint` and `make elab` 2.9, `make test` 12.9, `make coverage` 0.06, `make formal` 0.7, `make mutants` 5.0), in which two mutant rows of the model store failed to apply because their line numbers had moved. With the line numbers fixed (commit a957fda), `make mutants` passed again on the same clone in 8.5 min, 47 killed. Held to 2 cores it has not been measured on this commit (see known issues) | `.ci/run` (`make ci`) | met on 8 cores, not measured on 2 |
+| mutants | every one killed, at most two waived | 52 rows (27 control, 25 data), among them the two rows planted for the latency controller proof. 47 are killed, 3 proved equivalent (`make mutant-equiv`) and 2 waived | `make mutants` | met |
+| mutants, top-level column | measured outside CI | all 50 drawn rows measured (M36 again after the spy buffer fix). 44 are killed by a top-level case and 3 are equivalent. No case catches the waived M13 and M48, or M29. The proof rows M56 and M57 are not run at the top level | `dv/mutants/top.sh` | met for the 50 drawn rows |
+| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 21.9 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit 20662e9 (`make lint` and `make elab` 2.9, `make test` 12.9, `make coverage` 0.06, `make formal` 0.7, `make mutants` 5.0). In that run two mutant rows of the model store failed to apply because their line numbers had moved. With the line numbers fixed (commit a957fda), `make mutants` passed again on the same clone in 8.5 min, 47 killed. Held to 2 cores it has not been measured on this commit (see known issues) | `.ci/run` (`make ci`) | met on 8 cores, not measured on 2 |
 
-Worst setup slack of every unit alone after synthesis, at the slow corner
-(WC) and 2273 ps, without wires and with every port given a fifth of the
-period on the far side, and of both tops stitched from the unit netlists.
-These are not sign-off figures.
+### Synthesis
+
+The table gives the worst setup slack of every unit alone after synthesis,
+and of both tops stitched from the unit netlists. Timing is at the slow
+corner (WC) and 2273 ps, without wires and with every port given a fifth of
+the period on the far side. These are not sign-off figures. Implementation,
+Synthesis, describes the runs.
 
 | unit | cells | worst setup slack (ps) | measured by |
 |---|---|---|---|
@@ -395,15 +339,17 @@ These are not sign-off figures.
 | `ashl_bdt_top`, stitched, earlier feature former | 2,399,772 | +588.2 between units | `make synth` |
 | `ashl_bdt_cascade_top`, stitched, earlier feature former | 2,391,601 | +588.2 between units | `make synth TOP=ashl_bdt_cascade_top` |
 
-Layout goes piece by piece (`make pnr`, outside CI), because the whole
-block does not fit one run on a machine with 24 GB. Units under about
-40,000 cells go whole, the tree engine goes whole as the hard block it will
-be at the top, and the receiver, sorter, feature former, broadcast and
-transform go as one slice of their repeated part (one lane with the
-sequencer, one object type, two feature units with their items, the filter of
-one engine, one class lane with its divider). Every piece uses the same
-`syn/config.mk` and `syn/constraints.sdc`, and only the core utilization may
-change per piece. Implementation, Layout, Pieces lists what each slice leaves out.
+### Layout
+
+The whole block does not fit one layout run on a machine with 24 GB, so
+`make pnr` lays it out piece by piece. Units under about 40,000 cells go
+whole, and the tree engine goes whole as the hard block it will be at the
+top. The receiver, sorter, feature former, broadcast and transform go as one
+slice of their repeated part (one lane with the sequencer, one object type,
+two feature units with their items, the filter of one engine, one class lane
+with its divider). Implementation, Layout, Pieces, lists what each slice
+leaves out. Every piece uses the same `syn/config.mk` and
+`syn/constraints.sdc`, and only the core utilization may change per piece.
 A piece meets sign-off with every net routed, no router violation, and no
 negative setup slack at WC or hold slack at BC at 2273 ps.
 
@@ -422,116 +368,115 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
 | transform slice (one class lane with its divider) | 35,107 | +251.5 | +23.8 | 0 | 0 of 34,600 | `make pnr` |
 | sorter type (the sorter of one object type) | 32,373 | +303.8 | +25.2 | 0 | 0 of 30,931 | `make pnr` |
 | monitor, whole, with its 24 RAM macros | 33,859 | +159.4 | +15.8 | 0 | 0 of 42,621 | `make pnr` |
+
+All thirteen pieces meet sign-off. The tree engine met it in its fourth run
+(3 h 27 min, 41% of a 182.3 um square die, 12 macros along its left and
+right edges), which peaked at 23.6 GB in detailed routing. The slices took 42
+to 49 minutes each as the only layout on the machine, the sorter type 87
+minutes and the monitor 80. The monitor has the least setup slack, on a path
+from `rst_ni` through its playback select to `link_data_o`, with a fifth of
+the period taken at each port.
+
 ## Known issues
 
-- `make pnr` has laid out thirteen pieces, and all thirteen meet sign-off:
-  the model store, decision unit, receiver slice, register block, both score
-  accumulator builds, latency controller, tree engine, transform slice,
-  feature former slice, broadcast slice, sorter type and monitor. The tree
-  engine met it in its fourth run (3 h 27 min, +424.6 ps WC setup, +17.6 ps
-  BC hold, 41% of a 182.3 um square die, 12 macros along its left and right
-  edges), which peaked at 23.6 GB in detailed routing, so nothing larger than
-  a unit testbench fits beside it on a 24 GB machine. Its pins are on all four
-  sides, as the flow placed them, because the one flow configuration gives a
-  piece no pin constraint. The floorplan of the 24 copies with the broadcast
-  in three channels is planned (Implementation, Layout, Engine as a hard
-  block) but not tried. The slices took 42 to 49 minutes each as the only
-  layout on the machine, the sorter type 87 minutes and the monitor 80, and
-  the monitor has the least setup slack (+159.4 ps, a path from `rst_ni`
-  through its playback select to `link_data_o`, with a fifth of the period
-  taken at each port). The decision unit was laid out again after the fix of
-  its shell. The figures of the register block and latency controller are
-  older than fixes to their shells (see below), and those two have not been
-  laid out again.
+- Layout covers the thirteen pieces above and not the whole block. The
+  floorplan of the 24 engine copies with the broadcast in three channels is
+  planned (Implementation, Layout, Engine as a hard block) but not tried.
+  Because the tree engine run peaked at 23.6 GB, nothing larger than a unit
+  testbench fits beside it on a 24 GB machine. The engine's pins are on all
+  four sides, as the flow placed them, because the one flow configuration
+  gives a piece no pin constraint.
 - `make synth` times a stitched top with a timing model per unit, so paths
   inside units come from the unit runs, and constants tied at the top are not
-  carried into the units. The stitched figures above are older than the
-  feature former's look-ahead definition decode and the transform's split
-  Horner multiply, which moved the transform's worst path from +426.3 ps to
+  carried into the units. The stitched figures are older than the feature
+  former's look-ahead definition decode and the transform's split Horner
+  multiply, which moved the transform's worst path from +426.3 ps to
   +626.0 ps (`make synth-units`). The stitched timing of the RTL that ships,
   with its hold check, has not been run. These are timing figures only.
+- The synthesis and layout figures of some units are older than changes to
+  their flat-port shells or their RTL. `make lint` now lints every shell, and
+  found that the decision unit's shell had no output for the candidate bits,
+  so the decision unit's synthesis figure misses that logic. Its layout was
+  run again with the fixed shell. The latency controller's shell left the
+  candidate inputs undriven and the register block's shell three monitor
+  interrupt events. Both are fixed, but their synthesis and layout figures
+  predate the fixes, and the register block figures also predate the
+  identification registers and the `RELOCK` fix of the design review. The
+  sorter, feature former, score accumulator and transform figures predate the
+  single load request port. That change was proved equal at the item bank
+  wrappers, the feature former slice and both score accumulator shells, and
+  not at the sorter, feature former and transform shells. The model store was
+  laid out again after two small changes to it (a `MODEL_DATA` read judged in
+  the swap cycle is refused, and a swap arm takes the sequencer lock of cycle
+  `A` through two more flops), but its synthesis figure predates them.
+- `make gate` has not run since the gate wrappers became one per unit and
+  the sorter, feature former, score accumulator and transform took their
+  model load requests on one port. The wrappers were linted against port
+  lists cut from each synthesis shell, and the decision unit and model store
+  netlists passed the reset check and `smoke` with the new wrappers. The
+  broadcast netlist has not been through the reset check or `smoke`. Its
+  build of the top grew past 6.5 GB in Verilator and was stopped to leave
+  memory to a layout run, and `make gate` builds it by default, so the target
+  fails there until it completes. A build of the top with the 24 tree engine
+  netlists grew to 9.2 GB in Verilator, so the engine netlist runs in the
+  tree unit testbench instead, six engines at a time. The score accumulator,
+  sorter and broadcast checkers now stay bound beside their netlists, but
+  have not yet run against one.
 - The CI time held to 2 cores has not been measured on the current commit,
   which added 19 top-level cases. The 8-core pass of commit 20662e9 used about
-  145 CPU-min (user and system time), 94 of them in `make test`.
-  An earlier pass held to cores 0 and 1 (`JOBS` 2), on commit 3a5e2f2, took
-  5.2 minutes for lint and elab, 49.6 for `make test` (86.6 CPU-min), 0.04 for
-  coverage and 0.8 for formal, all passing, and was stopped in `make mutants`.
-  An 8-core pass of an earlier commit used 156 CPU-min in all, and about 80
+  145 CPU-min (user and system time), 94 of them in `make test`. An earlier
+  pass held to cores 0 and 1 (`JOBS` 2), on commit 3a5e2f2, took 5.2 minutes
+  for lint and elab, 49.6 for `make test` (86.6 CPU-min), 0.04 for coverage
+  and 0.8 for formal, all passing, and was stopped in `make mutants`. An
+  8-core pass of an earlier commit used 156 CPU-min in all, and about 80
   minutes were expected from it on 2 cores. From the figures of the current
   commit we expect about 80 minutes on 2 cores again, and that figure is an
   estimate, not a measurement.
-- Verilator 5.052 never counts the `if` arm of an `if` whose body is a
-  `return`, even when the arm runs. The unhit branches in `is_valid_item` of
-  `ashl_model` and `count_next` of `ashl_regs` are of this kind and stay in
-  the branch figure.
 - The specification gives one outcome wherever host requests, resets, link
   frames and partner words meet on one resource, and the `meet_` and
   `casc_meet_` cases place each such meeting in every cycle of the window in
-  which its outcome changes (testbench README, Cases). The generators still
+  which its outcome changes (Reference model and top-level test cases, Cases). The generators still
   refuse an untimed access whose possible cycles span a change of outcome,
   such as an untimed model write that could be accepted on either side of
   the swap slot's start, because the model does not know its cycle. The soak
-  reports these redraws per seed. The soak draws no extra frame start inside
-  a receive window, so only the fixed cases place one. A `REFUSED` event in
-  the cycle after a soft reset begins is not placed, because the refused
-  access's response must be taken before the `CTRL` write is accepted, and
-  the testbench does not present a read together with a `CTRL` write.
+  reports these redraws per seed.
+- The soak draws no extra frame start inside a receive window, so only the
+  fixed cases place one.
+- A `REFUSED` event in the cycle after a soft reset begins is not placed,
+  because the refused access's response must be taken before the `CTRL`
+  write is accepted, and the testbench does not present a read together with
+  a `CTRL` write.
+- A host access in the first cycle after a soft reset ends cannot be made,
+  because the clearing write's own response has to be taken first. The cases
+  make the first access that the protocol allows (`soft_reset_first_cycle`),
+  and the link inputs and marker are driven in the first cycle itself.
 - A crossing uses a model word with an uncorrectable error as stored
   (Ashland-BDT interface specification, SECDED), and is flagged `MODEL`, so
   the standalone top sends the default decision. The stored data can still
   show in the spy features and the `XFORM` flag of that crossing, and in the
-  cascade top in its partial sums as well, always with `MODEL` set. A leaf flag cleared by the error sends the
-  traversal on to the pair below, which must be loaded for the scores to be
-  defined. The generator loads that pair whenever a flip clears a flag
-  (`model_dbe_fields`, `casc_pair_dbe_fields` and about three soak seeds in
-  ten).
+  cascade top in its partial sums as well, always with `MODEL` set. A leaf
+  flag cleared by the error sends the traversal on to the pair below, which
+  must be loaded for the scores to be defined. The generator loads that pair
+  whenever a flip clears a flag (`model_dbe_fields`, `casc_pair_dbe_fields`
+  and about three soak seeds in ten).
 - `MISSING` cannot be raised from the ports, so no case isolates it on
   `irq_o`, and its cover points are listed as misses in
   `dv/coverage/cover_misses.txt`. The latency controller proof shows, at its
   reduced size, that `MISSING` is never raised while a decision for every
   `T0` reaches the controller, which the pipeline's fixed schedule gives.
-- A host access in the first cycle after a soft reset ends cannot be made,
-  because the clearing write's own response has to be taken first. The cases
-  make the first access that the protocol allows (`soft_reset_first_cycle`),
-  and the link inputs and marker are driven in the first cycle itself.
 - The latency controller is proved at a reduced size (slots of 3 cycles,
   `L` up to 12, 4-bit crossing IDs), with the slot length, the largest `L`
   and the ID width as parameters whose defaults are the product's. At full
   size its properties are checked by bound assertions in simulation only.
-  That a crossing's bank tag stays with it through the pipeline is proved only
-  where the model store attaches it.
+  That a crossing's bank tag stays with it through the pipeline is proved
+  only where the model store attaches it.
 - The receiver's unit testbench checks against a reference written together
   with the unit. The top-level cases, whose model was written from the
   specification alone, check the receiver independently.
-- `make gate` has not run since the gate wrappers became one per unit and
-  the sorter, feature former, score accumulator and transform took their
-  model load requests on one port. The wrappers were linted against port lists
-  cut from each synthesis shell, and the decision unit and model store
-  netlists passed the reset check and `smoke` with the new wrappers. The
-  broadcast netlist has not been through the reset check or `smoke`: its
-  build of the top grew past 6.5 GB in Verilator and was stopped to leave
-  memory to a layout run, and `make gate` builds it by default, so the target
-  fails there until it completes. A build of the top with the 24 tree engine
-  netlists grew to 9.2 GB in Verilator, so the engine netlist runs in the tree
-  unit testbench instead, six engines at a time. The score accumulator,
-  sorter and broadcast checkers now stay bound beside their netlists, but
-  have not yet run against one.
-- The synthesis and layout figures of some units are older than changes to
-  their flat-port shells or their RTL. `make lint` now lints every shell, and
-  found that the decision unit's shell had no output for the candidate bits,
-  so the decision unit's synthesis figure misses that logic (its layout was
-  run again with the fixed shell). The latency controller's
-  shell left the candidate inputs undriven and the register block's shell
-  three monitor interrupt events, both fixed, and the register block figures
-  also predate the identification registers and the `RELOCK` fix of the
-  design review. The sorter, feature former, score accumulator and transform
-  figures predate the single load request port. That change was proved equal
-  at the item bank wrappers, the feature former slice and both score
-  accumulator shells, and not at the sorter, feature former and transform
-  shells. The model store was laid out again after two small changes to it
-  (a `MODEL_DATA` read judged in the swap cycle is refused, and a swap arm
-  takes the sequencer lock of cycle `A` through two more flops), but its
-  synthesis figure predates them.
+- Verilator 5.052 never counts the `if` arm of an `if` whose body is a
+  `return`, even when the arm runs. The unhit branches in `is_valid_item` of
+  `ashl_model` and `count_next` of `ashl_regs` are of this kind and stay in
+  the branch figure.
 - Mutants M13 and M48 are waived (reasons in `dv/mutants/waived.tsv`). M48
   sets the broadcast's file copy bit to 1 in reset, where `ffile.valid` is
   low, and every reader of the bit qualifies it with `ffile.valid`. An eqy
@@ -546,3 +491,21 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
   unit that stored those bits and dropped them on return cannot be told apart
   at a port. M33, M42 and M44 are caught by bound checkers rather than by a
   port comparison. The proof rows M56 and M57 have no top-level figure.
+
+## Documents and source tree
+
+| document | where | contents |
+|---|---|---|
+| Ashland-BDT interface specification | [doc/interface.rst](doc/interface.rst) | ports, frames, timing, registers, resets, the cascade variant |
+| Implementation | [doc/implementation.rst](doc/implementation.rst) | synthesis, the layout plan and its pieces, constraints, gate-level checks |
+| Design review | [doc/design_review.rst](doc/design_review.rst) | the cases worked through the plan, the specification and the RTL, their fixes and the tests that exercise them |
+| Ashland-BDT functional coverage plan | [doc/test_plan.rst](doc/test_plan.rst) | the covergroups of the top-level testbenches and the cases that hit them |
+| Reference model and top-level test cases | [dv/README.rst](dv/README.rst) | the reference model, the case files, the formal proofs, coverage, the soak and the mutants |
+
+| folder | contents |
+|---|---|
+| `rtl/` | RTL by unit, the file lists of both tops and of their checkers, and the bound checkers in `rtl/sva/` |
+| `dv/` | the reference model and case generator (`model`), top-level and unit testbenches (`tb`, `unit`), case definitions and `known_issues.txt` (`tests`), proofs (`formal`), coverage scripts and the known covergroup misses (`coverage`), deliberate test bugs (`mutants`), gate-level checks (`gate`), RAM models (`macros`) and the lint waivers with their reasons (`lint`) |
+| `syn/` | flow configuration, constraints, and the synthesis, timing and layout scripts |
+| `sw/` | C register header |
+| `.ci/` | the CI entry point, which installs what the checks use and runs `make ci` |
