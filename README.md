@@ -48,9 +48,9 @@ stall.
   prescalers, and a staged menu committed at a crossing boundary.
 - A default decision for every crossing with an error flag, in the same
   cycle `T0 + L`.
-- Per-bit rate counters, a spy buffer that keeps the 16 newest crossings
-  around a trigger, and a playback injector that stands in for the 16 links
-  in self-test.
+- Monitor with per-bit rate counters over a programmed interval, a spy
+  buffer that keeps the 16 newest crossings around a trigger, and a playback
+  injector that stands in for the 16 links in self-test.
 - A soft datapath reset that keeps the model, the registers and the menus,
   so the links can relock without a reload.
 
@@ -254,9 +254,10 @@ make coverage
 make -j8 mutants
 ```
 
-The unit and case targets leave a `passed, failed` line in `build/results/`
-and do not stop on a failure. `make test` fails when any of those lines
-counts one.
+The unit and case targets (`make unit-NAME`, `make top-tests`,
+`make top-case-NAME`, `make model-selftest`) leave a `passed, failed` line in
+`build/results/` and do not stop on a failure. `make test` fails when any of
+those lines counts one.
 
 | target | what it does |
 |---|---|
