@@ -218,8 +218,14 @@ python3 -m pip install 'numpy>=1.24' 'scipy>=1.10'
 
 CI calls `.ci/run`, which makes the same install, installs ccache with
 apt-get when it is missing (so it needs the package registries and, for
-apt-get, root), fails on any other missing tool and then runs `make ci`.
-That runs `make lint` and `make elab` side by side, then `make test`,
+apt-get, root), fails on any other missing tool and then runs the test
+command:
+
+```
+make ci
+```
+
+`make ci` runs `make lint` and `make elab` side by side, then `make test`,
 `make coverage`, `make formal` and `make mutants`, and prints the time of
 each stage.
 
