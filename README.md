@@ -276,7 +276,7 @@ those lines counts one.
 | `make top-tests`, `make top-case-NAME` | every top-level case, or one standalone case |
 | `make soak-ci` | six fixed soak seeds on both testbenches, run by `make test` |
 | `make coverage` | merged line, branch and covergroup coverage of `make test`, which fails below 90% of the lines or branches of `rtl/`, or on an unhit covergroup bin that is not a listed miss |
-| `make formal` | SymbiYosys proofs of SECDED, the model store, the register block, the cascade alignment buffer, the spy buffer, the elastic buffer and the latency controller at a reduced size |
+| `make formal` | the SymbiYosys proofs of `dv/formal`, two at a time, failing unless every proof passes |
 | `make formal-lat` | the latency controller's three proof tasks alone |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 
