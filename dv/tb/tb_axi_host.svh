@@ -65,6 +65,7 @@ class tb_axi_host;
     int delay = prompt_next ? 0 : $urandom_range(3, 0);
     int cycles = 0;
     longint effect_cycle;
+    bit okay;
 
     vif.s_axi_awvalid = 1;
     vif.s_axi_awaddr  = op.addr;
@@ -113,20 +114,24 @@ class tb_axi_host;
       report_error($sformatf("%s: bresp %0d, expected %0d", where(op), vif.s_axi_bresp, op.resp));
     if (vif.s_axi_bvalid && vif.s_axi_bready && vif.s_axi_bresp != RESP_OKAY)
       coverage.sample_refusal(1, op.addr, op.data, soft_reset);
+    okay = vif.s_axi_bvalid && vif.s_axi_bready && vif.s_axi_bresp == RESP_OKAY;
     done_cycle = now_cycle;
     @(negedge vif.clk_i);
     idle_bus();
+    note_write(op, okay, effect_cycle);
+  endtask
 
-    // Events for coverage and throughput segments. A decision due in the
-    // first reset cycle (A + 2) still leaves and closes the old segment.
-    if (op.resp == RESP_OKAY && vif.s_axi_bresp == RESP_OKAY) begin
+  // Events for coverage and throughput segments. A decision due in the
+  // first reset cycle (A + 2) still leaves and closes the old segment.
+  local function void note_write(tb_axi_op op, bit okay, longint effect_cycle);
+    if (op.resp == RESP_OKAY && okay) begin
       if (op.addr == reg_addr("CTRL") && op.data[0]) begin
         coverage.sample_event(EVENT_SOFT_RESET);
-        reset_events.put(effect_cycle + 2);
+        void'(reset_events.try_put(effect_cycle + 2));
       end
       if (op.addr == reg_addr("CTRL") && op.data[1]) begin
         coverage.sample_event(EVENT_RELOCK);
-        reset_events.put(effect_cycle + 2);
+        void'(reset_events.try_put(effect_cycle + 2));
       end
       if (op.addr == reg_addr("SWAP_CTRL") && (op.data[30] || op.data[31]))
         coverage.sample_event(EVENT_SWAP);
@@ -137,7 +142,7 @@ class tb_axi_host;
         coverage.sample_playback(playback_count);
       if (op.addr == reg_addr("CTRL")) note_ctrl(op);
     end
-  endtask
+  endfunction
 
   // A reset set by a write accepted in A begins in A + 2. The first cycle after it is A + 3 for
   // RELOCK, and A + 2 of the write that clears SOFT_RESET.
@@ -307,13 +312,15 @@ class tb_axi_host;
     idle_bus();
   endtask
 
-  // A write and a read presented together, with both responses taken as they come
+  // A write and a read presented in the same cycle, or the read the phase field's count of
+  // cycles later, with both responses taken as they come
   local task do_write_read(tb_axi_op write, tb_axi_op read);
     bit address_done = 0;
     bit data_done = 0;
     bit read_done = 0;
     bit wrote = 0;
     bit answered = 0;
+    bit okay = 0;
     int cycles = 0;
 
     vif.s_axi_awvalid = 1;
@@ -323,17 +330,21 @@ class tb_axi_host;
     vif.s_axi_wdata   = write.data;
     vif.s_axi_wstrb   = '1;
     vif.s_axi_bready  = 1;
-    vif.s_axi_arvalid = 1;
-    vif.s_axi_araddr  = read.addr;
-    vif.s_axi_arprot  = '0;
-    vif.s_axi_rready  = 1;
     write.presented   = now_cycle;
-    read.presented    = now_cycle;
 
     forever begin
       bit address_fire;
       bit data_fire;
       bit read_fire;
+
+      if (read.presented < 0 && cycles == read.phase) begin
+        vif.s_axi_arvalid = 1;
+        vif.s_axi_araddr  = read.addr;
+        vif.s_axi_arprot  = '0;
+        vif.s_axi_rready  = 1;
+        read.presented    = now_cycle;
+      end
+
       #(SETTLE_PS);
       address_fire = vif.s_axi_awvalid && vif.s_axi_awready;
       data_fire = vif.s_axi_wvalid && vif.s_axi_wready;
@@ -350,6 +361,7 @@ class tb_axi_host;
 
       if (vif.s_axi_bvalid && vif.s_axi_bready) begin
         wrote = 1;
+        okay  = vif.s_axi_bresp == RESP_OKAY;
         if (vif.s_axi_bresp != write.resp)
           report_error($sformatf(
                        "%s: bresp %0d, expected %0d", where(write), vif.s_axi_bresp, write.resp));
@@ -397,16 +409,18 @@ class tb_axi_host;
 
     if (wrote && write.resp != RESP_OKAY)
       coverage.sample_refusal(1, write.addr, write.data, soft_reset);
+    note_write(write, okay, write.accepted + 1);
     if (answered && read.resp != RESP_OKAY) coverage.sample_refusal(0, read.addr, '0, soft_reset);
     report_info($sformatf(
-                "%s: write accepted in %0d and answered in %0d, read accepted in %0d and answered in %0d",
+                "%s: write accepted in %0d and answered in %0d, read presented in A + %0d, accepted in A + %0d and answered in A + %0d",
                 where(
                     write
                 ),
                 write.accepted,
                 write.responded,
-                read.accepted,
-                read.responded
+                read.presented - write.accepted,
+                read.accepted - write.accepted,
+                read.responded - write.accepted
                 ));
     done_cycle = now_cycle;
     @(negedge vif.clk_i);

@@ -36,7 +36,8 @@ localparam int SLOT_SETUP = -1;
 localparam int SLOT_UNTIMED = -2;
 // Presented in the cycle after the previous response, which is taken at once
 localparam int SLOT_PROMPT = -3;
-// A read presented in the same cycle as the write before it
+// A read presented the phase field's count of cycles after the write before it, 0 for the same
+// cycle
 localparam int SLOT_WITH = -4;
 // A hardware reset whose first low cycle is the phase field's count of cycles after the write
 // before it is accepted
@@ -329,7 +330,7 @@ class tb_case;
       else if (words[0] == "&") op.slot = SLOT_WITH;
       else if (words[0] == "^") op.slot = SLOT_AFTER;
       else if (!parse_dec(words[0], op.slot) || op.slot < SLOT_SETUP) file.error("bad slot");
-      if (op.slot >= 0 || op.slot == SLOT_AFTER) begin
+      if (op.slot >= 0 || op.slot == SLOT_AFTER || op.slot == SLOT_WITH) begin
         if (!parse_dec(words[1], op.phase) || op.phase < 0 || op.phase >= 2 * int'(SLOT_CYCLES))
           file.error("bad phase");
       end
