@@ -546,10 +546,12 @@ class Case:
             elif do == "read":
                 self.add("R", register(action["reg"]), **timed)
             elif do == "write_read":
-                if register(action["reg"]) in (system.CTRL, system.SWAP_CTRL):
-                    raise ValueError("a write presented with a read may not be a CTRL or SWAP_CTRL command")
+                if register(action["reg"]) == system.SWAP_CTRL:
+                    raise ValueError("a write presented with a read may not be a SWAP_CTRL command")
+                if register(action["reg"]) == system.CTRL and slot is None:
+                    raise ValueError("a CTRL write presented with a read must be timed")
                 self.add("W", register(action["reg"]), number(action["data"]), expect=expect, **timed)
-                self.add("R", register(action["read"]), together=True)
+                self.add("R", register(action["read"]), together=True, phase=action.get("delay", 0))
             elif do == "soft_reset":
                 self.add("W", system.CTRL, 1, expect=0, **timed)
             elif do == "relock":
@@ -640,7 +642,7 @@ class Case:
             for op in self.ops:
                 slot = "-1" if op.setup or op.op == "SETUP_END" else (
                     ("&" if op.together else "+" if op.prompt else "*") if op.slot is None else str(op.slot))
-                phase = op.phase if op.slot is not None else 0
+                phase = op.phase if op.slot is not None or op.together else 0
                 if op.after is not None:
                     slot, phase = "^", op.after
                 if op.op == "W":

@@ -69,6 +69,10 @@ MODEL_WRITE_SPAN = 13
 READ_SPAN = 8
 MODEL_READ_SPAN = 15
 
+# Held in the model store, which answers in A + 5 or later
+MODEL_STORE_REGISTERS = (MODEL_ADDR, MODEL_WDATA_HI, MODEL_DATA, MODEL_RDATA_HI, MODEL_INJECT_LO,
+                         MODEL_INJECT_HI, SWAP_CTRL, SWAP_STATUS, GEN_ACTIVE)
+
 
 class ModelError(Exception):
     """The case asks for something whose outcome the specification leaves open."""
@@ -957,7 +961,9 @@ class Block:
             if op.together:
                 if index == 0 or ops[index - 1].op != "W" or op.op != "R":
                     raise ModelError("only a read can be presented together with a write")
-                low, high = write_low, done_high + 1
+                low = high = self.read_after_write(ops[index - 1], op, write_low)
+                if low is None:
+                    low, high = write_low, done_high + 1
             elif op.after is not None:
                 low = high = None
             elif op.slot is not None:
@@ -1015,6 +1021,23 @@ class Block:
                     op.op == "W" and op.addr in (IRQ_STATUS, IRQ_ENABLE))):
                 self.irq_windows.append((effect_low, effect_high, before[0]))
             done_low, done_high = low + 2, high + span
+
+    def read_after_write(self, write, read, accepted):
+        """Cycle in which a read presented read.phase cycles after a timed write counts as
+        accepted, or None when the write's response cycle is not known."""
+        block = not (self.monitor.owns(write.addr) or write.addr in playback.REGISTERS
+                     or write.addr in MODEL_STORE_REGISTERS)
+        if write.slot is None or not block:
+            if read.phase:
+                raise ModelError("a read presented after a write needs a timed write answered "
+                                 "by the register block")
+            return None
+        # The host takes the write response as soon as it rises in A + 2. A read presented
+        # with the write counts from that cycle, and a later one waits for the idle slave.
+        taken = accepted + 2
+        if read.phase == 0:
+            return taken
+        return max(accepted + read.phase, taken + 1)
 
     def reset_after_write(self, ops, index):
         """First low cycle of a hardware reset placed after a timed model load write, with the
