@@ -174,6 +174,58 @@ def link_case():
                   "live": "A"}
 
 
+# REFUSED from a read presented with a CTRL write
+
+def with_read(line, cycle, data, read, delay=0):
+    """A CTRL write in cycle with a read presented delay cycles later. The read counts as
+    accepted in A + 2 when presented with the write and in A + 3 or its own cycle otherwise."""
+    line.at(cycle, "write_read", span=SPAN + 3 + delay, reg="CTRL", data=data, read=read,
+            delay=delay, expect="OKAY")
+
+
+def refused_case():
+    line = Timeline()
+    lock = 2 * SLOT
+
+    # A refused read with the write that starts a soft reset, REFUSED in F + 1 to F + 3
+    for delay in (0, 1, 2, 3, 4):
+        start = line.slot_after(max(line.free + SPAN, settled(lock) * SLOT), 3)
+        line.clear(start - SPAN)
+        with_read(line, start, 1, UNMAPPED, delay)
+        line.then("read", reg="IRQ_STATUS")
+        line.then("read", reg="ERR_STICKY")
+        line.then("write", reg="ERR_STICKY", data="0xFFFFFFFF", expect="OKAY")
+        line.then("write", reg="IRQ_STATUS", data=CLEAR_ALL, expect="OKAY")
+        lock = release_at(line, line.free + 2)
+
+    # The same with RELOCK, accepted in a marker cycle so the next lock comes after the read
+    for delay in (0, 3):
+        start = line.slot_after(max(line.free + SPAN, settled(lock) * SLOT), 0)
+        line.clear(start - SPAN)
+        with_read(line, start, 2, UNMAPPED, delay)
+        lock = start + SLOT
+        line.at(max(line.free, lock + 2), "read", reg="IRQ_STATUS")
+        line.at(line.free, "read", reg="ERR_STICKY")
+        line.at(line.free, "write", reg="ERR_STICKY", data="0xFFFFFFFF", expect="OKAY")
+
+    # Reads in A + 2 of the clearing write, the first cycle after the soft reset. In phase 9
+    # the marker in A + 2 locks the sequencer, and in phase 0 the refused read ends before
+    # the next marker
+    for entry, read, phase in (("CTRL", "STATUS", 9), ("STATUS", "CTRL", 9), ("CTRL", UNMAPPED, 0)):
+        start = line.slot_after(max(line.free + SPAN, settled(lock) * SLOT), 3)
+        line.clear(start - SPAN)
+        with_read(line, start, 1, entry)
+        line.then("write", reg="ERR_STICKY", data="0xFFFFFFFF", expect="OKAY")
+        line.then("write", reg="IRQ_STATUS", data=CLEAR_ALL, expect="OKAY")
+        release = line.slot_after(line.free + 2, phase)
+        with_read(line, release, 0, read)
+        lock = release + 2 if phase == 9 else release + SLOT
+        line.at(max(line.free, lock + 2), "read", reg="IRQ_STATUS")
+        line.at(line.free, "read", reg="ERR_STICKY")
+    return line, {"models": {"A": {"kind": "random", "depth": 4, "windows": "mixed", "generation": 530}},
+                  "live": "A"}
+
+
 # Model error, transform and swap sources
 
 def swap_then(line, lock, resetter, offset, at_done=False):
@@ -300,6 +352,17 @@ def cascade_case():
                   "cascade": {"mode": "partner", "delay": 0, "edits": drops}, "chips": chips}
 
 
+# REFUSED around a soft reset of chip a of a cascade pair, facing a model partner
+
+def casc_refused_case():
+    line, _ = refused_case()
+    model = {"kind": "random", "depth": 4, "windows": "mixed", "classes": 2, "generation": 531}
+    chips = {"a": {"live": "A", "irq_enable": CLEAR_ALL, "lock_cfg": [2, 1], "actions": line.actions},
+             "partner": {"live": "P", "ignore": 1}}
+    return line, {"models": {"P": dict(model, base=[0, 0, 0, 0]), "A": model},
+                  "cascade": {"mode": "partner", "delay": 0, "edits": []}, "chips": chips}
+
+
 def case_text(seed, build):
     line, extra = build()
     last = max(a["slot"] for a in line.actions if "slot" in a)
@@ -327,8 +390,8 @@ def case_text(seed, build):
         elif key == "cascade":
             edits = [f"      {json.dumps(row)}" for row in value["edits"]]
             head = [f'    "{k}": {json.dumps(v)}' for k, v in value.items() if k != "edits"]
-            lines.append(f'  "{key}": {{\n' + ",\n".join(head + ['    "edits": [\n' + ",\n".join(edits)
-                                                                + "\n    ]"]) + "\n  }")
+            edit_list = '    "edits": [\n' + ",\n".join(edits) + "\n    ]" if edits else '    "edits": []'
+            lines.append(f'  "{key}": {{\n' + ",\n".join(head + [edit_list]) + "\n  }")
         elif isinstance(value, dict):
             rows = [f'    "{k}": {json.dumps(v)}' for k, v in value.items()]
             lines.append(f'  "{key}": {{\n' + ",\n".join(rows) + "\n  }")
@@ -345,6 +408,8 @@ BUILDERS = {
     "meet_soft_reset_events_model": (602, model_case),
     "meet_soft_reset_events_monitor": (603, monitor_case),
     "casc_meet_soft_reset_events": (604, cascade_case),
+    "meet_soft_reset_refused": (605, refused_case),
+    "casc_meet_soft_reset_refused": (606, casc_refused_case),
 }
 
 
