@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
-# Sum the per-test result lines; tests listed in dv/tests/known_issues.txt are
-# reported but do not fail the run. A missing or unparsed log is a failure.
+# Sum the per-test result lines of a CI run
 set -uo pipefail
 results=$1
 known=$(dirname "$0")/tests/known_issues.txt

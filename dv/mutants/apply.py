@@ -1,8 +1,4 @@
-"""Replace one line of a copied source file with its mutant text.
-
-The line is found by its recorded number, or, when edits above it have moved
-it, by its text if that text appears exactly once in the file.
-"""
+"""Replace one line of a copied source file with its mutant text."""
 import sys
 
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
@@ -11,6 +7,7 @@ with open(path) as handle:
 if line <= len(lines) and lines[line - 1].strip() == old:
     index = line - 1
 else:
+    # Edits above the line have moved it, so we look for its text, which must be unique
     matches = [i for i, text in enumerate(lines) if text.strip() == old]
     if len(matches) != 1:
         sys.exit(1)

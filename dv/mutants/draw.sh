@@ -1,12 +1,10 @@
 #!/usr/bin/env bash
-# Append newly drawn mutant rows to mutants.tsv, never a line that is already there
-# Usage: [CONTROL=N] [MATCH=regex] [TEST=target] dv/mutants/draw.sh COUNT UNIT...
-#        (UNIT names a folder under rtl/; TEST overrides the test of the drawn rows)
+# Draw new mutant rows into mutants.tsv: draw.sh COUNT UNIT... (a folder under rtl/)
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=$1
 shift
-# CONTROL sets how many of the rows come from control logic (default half)
+# Control logic rows, half unless CONTROL is set
 control_count=${CONTROL:-$((count / 2))}
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 pool=$(mktemp)

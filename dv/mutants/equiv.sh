@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
-# Prove a surviving mutant equivalent to the original with eqy.
-# Usage: dv/mutants/equiv.sh ID TOP FILELIST
+# Equivalence proof of a surviving mutant: equiv.sh ID TOP FILELIST
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 id=$1
@@ -42,8 +41,7 @@ opt_clean
 use sat
 depth 4
 EQY
-# Identical netlists after elaboration and clean-up settle it at once; eqy
-# proves the rest partition by partition
+# Identical netlists after clean-up settle the question without eqy
 for side in gold gate; do
   base=$PWD
   [ "$side" = gold ] || base=$PWD/$work/copy

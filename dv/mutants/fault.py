@@ -3,7 +3,7 @@ import os
 import re
 import sys
 
-# Fixed operator list, tried in this order; the first that applies is used
+# Operators in the order they are tried
 OPERATORS = [
     (r"==", "!="),
     (r"!=", "=="),

@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
-# Apply each deliberate test bug of mutants.tsv to a copy and run its test
-# Usage: dv/mutants/run.sh [ID...]   (default: every row whose unit is in ci_units.txt)
+# Run mutant rows on copies of the RTL: run.sh [ID...], by default the units of ci_units.txt
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$(pwd)
@@ -11,7 +10,7 @@ run_one() {
   local id=$1 unit file line kind old new test copy log status options
   IFS=$'\t' read -r id unit file line kind old new test _ < <(grep -P "^$id\t" "$table")
 
-  # Rows proved equal to the original by dv/mutants/equiv.sh are not run again
+  # Proved equivalent rows
   if grep -qP "^$id\t" dv/mutants/equivalent.tsv; then
     echo "$id: equivalent ($unit): $(grep -P "^$id\t" dv/mutants/equivalent.tsv | cut -f2)"
     return
@@ -66,9 +65,7 @@ if [ "${1:-}" = --one ]; then
   exit 0
 fi
 
-# The rows of the table in the order they start, longest first: a top-level case
-# builds a whole testbench, the tree bench compiles the engine again, and the
-# sorter, transform and playback benches run for longest among the others
+# Start order, longest runs first
 rank() {
   awk -F'\t' 'NR == FNR { ci[$1] = 1; next }
     /^M/ && ci[$2] {
@@ -81,8 +78,7 @@ rank() {
     }' dv/mutants/ci_units.txt "$table" | sort -k1,1n -s | cut -f2
 }
 
-# make -n: the rows and their tests, and whether each line still holds its old
-# text, without copies
+# Dry run for make -n
 if [ "${1:-}" = --list ]; then
   for id in $(rank); do
     IFS=$'\t' read -r id unit file line _ old _ test _ < <(grep -P "^$id\t" "$table")
@@ -95,8 +91,7 @@ if [ "${1:-}" = --list ]; then
   exit 0
 fi
 
-# Every copy compiles through the main compiler cache, and most of a mutant's
-# C++ is the same as in the main build of its test
+# Share the main compiler cache because most of a mutant's C++ matches the main build
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 mkdir -p "$work"
 if [ $# -gt 0 ]; then

@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
-# Top-level column of mutants.tsv: the first top-level case that kills each row (outside CI).
-# Usage: [MUTANT_JOBS=2] [JOBS=2] dv/mutants/top.sh ID...
+# First top-level case that kills each mutant row: top.sh ID...
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$(pwd)
@@ -10,16 +9,13 @@ cases=$root/build/cases
 jobs=${JOBS:-2}
 mkdir -p "$work"
 
-# Every build compiles through one compiler cache. The base folder makes the
-# cache keys of a copy's objects equal to those of the unmutated build.
+# One compiler cache, with the base folder set so a copy's objects hit the unmutated build's entries
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 export CCACHE_NOHASHDIR=1
 objcache=$(command -v ccache)
 
-# The Makefile's simulation flags, with the build split off so that it can be
-# made incremental, and one object file per generated file. The C++ is
-# compiled at -O1 instead of -Os to shorten the compile.
+# Compile at -O1 instead of the Makefile's -Os to shorten the build, with one object per generated file
 flags="--main --exe --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j $jobs -O1 --output-groups 0"
 sources() {
   if [ "$1" = casc ]; then
@@ -29,11 +25,10 @@ sources() {
   fi
 }
 
-# Verilate in a source tree and compile what changed against the unmutated build.
-# Verilator rewrites every output file, so a file equal to the unmutated one
-# gets that file's time back and make leaves its object alone. The object
-# folder sits at the same place in every tree, because Verilator writes its
-# path to the tree into the makefile.
+# Incremental build against the unmutated objects. Verilator rewrites every
+# output, so we restore the time stamp of each file that did not change. The
+# object folder has the same place in every tree because its path is written
+# into the makefile.
 build() {
   local tree=$1 tb=$2 out=$1/build/mutants_top/obj_$2 base=$work/obj_$2 file
   [ "$tree" = "$root" ] || { mkdir -p "$out" && cp -a "$base/." "$out/"; }
@@ -89,7 +84,7 @@ run_one() {
   git ls-files -z | xargs -0 cp --parents -t "$copy"
   python3 dv/mutants/apply.py "$copy/$file" "$line" "$old" "$new" || { echo "$id error-line-gone"; return; }
 
-  # The parts of the score unit that only the cascade top instantiates need its testbench
+  # Cascade-only score parts
   tb=tb
   case $file in
     rtl/score/ashl_score_part.sv | rtl/score/ashl_score_align.sv | rtl/score/ashl_score_casc.sv) tb=casc ;;
@@ -99,8 +94,7 @@ run_one() {
   build "$copy" "$tb" > "$copy/build.log" 2>&1 || { echo "$id error-build"; return; }
   echo "$id build $(($(date +%s) - started)) s, $(grep -c ' -c ' "$copy/build/mutants_top/obj_$tb/make.log") files compiled" >> "$work/times.txt"
 
-  # The cases are generated once in build/cases and only read by the simulator.
-  # They run JOBS at a time, and the first failure in case order is the kill.
+  # Cases in batches of JOBS, the first failure in case order being the kill
   set -- $(order $tb "$unit")
   for name in "$@"; do
     generated "$name" || { echo "$id error-case-$name-not-generated"; return; }
@@ -131,7 +125,7 @@ if [ "${1:-}" = --one ]; then
   run_one "$2"
   exit 0
 fi
-# Cases that are not generated yet, and the unmutated builds, one at a time
+# Missing cases and unmutated builds
 for name in $(grep -v '^#' dv/mutants/top_order.txt); do
   generated "$name" && continue
   mkdir -p "$cases/$name"
@@ -146,6 +140,6 @@ for tb in tb casc; do
 done
 printf '%s\n' "$@" | xargs -P "${MUTANT_JOBS:-2}" -n 1 "$0" --one | tee -a "$work/results.txt"
 
-# Results go into the top column of the table
+# Top column
 awk -F'\t' -v OFS='\t' 'NR == FNR { split($0, result, " "); top[result[1]] = result[2]; next }
   /^M/ && ($1 in top) { $9 = top[$1] } { print }' "$work/results.txt" "$table" > "$table.new" && mv "$table.new" "$table"
