@@ -1,8 +1,8 @@
 `verilator_config
 // Line coverage of the top-level builds
-// The largest units are counted from their own unit bench only, which keeps
-// the 24 engines and the other replicated logic out of the top-level
-// testbench's coverage points.
+
+// Count the largest units in their own unit benches only, to keep the 24
+// engines and the other replicated logic out of the top-level points
 coverage_off -file "*rtl/tree/*"
 coverage_off -file "*rtl/bcast/*"
 coverage_off -file "*rtl/feat/*"

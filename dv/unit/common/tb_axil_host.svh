@@ -1,6 +1,4 @@
-// AXI4-Lite host for the register block benches, driven on the falling edge.
-// The bench declares clk, axi, expect_equal and on_execute, which the host calls
-// in the cycle after it has handed over a request.
+// AXI4-Lite host of the register block benches
 
   localparam logic [1:0] Okay = 2'b00;
   localparam logic [1:0] SlvErr = 2'b10;
@@ -65,6 +63,8 @@
       send_aw(addr, aw_delay);
       send_w(data, strb, w_delay);
     join
+
+    // on_execute is the bench's own hook, called one cycle after the hand-over
     on_execute();
     take_b(resp, b_delay);
   endtask

@@ -1,5 +1,4 @@
-// Clock, resets and a quiet object bus for the benches fed by the receiver.
-// The bench declares obj_bus ahead of the include.
+// Clock, resets and a quiet object bus of the benches fed by the receiver
 
   logic clk = 1'b0;
   logic rst_ni = 1'b0;
@@ -10,6 +9,7 @@
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // obj_bus must be declared by the bench ahead of the include
   task automatic start_bench();
     obj_bus.valid = 1'b0;
     obj_bus.sof   = 1'b0;

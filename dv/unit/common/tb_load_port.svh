@@ -1,6 +1,4 @@
-// Checks and the item load port, for the benches of units that hold model items.
-// The bench declares clk, rst_ni, cycle and load_bus, and routes the read-back
-// fields of its unit to load_rdata and load_rcheck.
+// Checks and the item load port of the benches whose units hold model items
 
   int unsigned passed = 0;
   int unsigned failed = 0;
@@ -28,7 +26,7 @@
     return flip;
   endfunction
 
-  // Load port
+  // Load port, read back on the bench's load_rdata and load_rcheck
   logic [LOAD_RD_LAT:0] read_expected;
   logic [LOAD_RD_LAT:0][WORD_CW_W-1:0] read_expected_cw;
 
@@ -58,8 +56,7 @@
     load_bus.wcheck = '1;
   endtask
 
-  // Reads are checked below against the stored codeword, and a unit that does
-  // not own the address must answer zero
+  // A unit that does not own the address must answer zero
   task automatic load_read(logic bank, logic [ITEM_ADDR_W-1:0] addr, logic owned,
                            logic [WORD_CW_W-1:0] cw);
     @(negedge clk);
