@@ -7,8 +7,7 @@ CASES = pathlib.Path(__file__).resolve().parent.parent / "tests" / "cases"
 
 
 def main(texts, usage):
-    """Write <case> [<case.json>], or with --all every case into dv/tests/cases.
-    texts maps each case name to a function that returns its file text."""
+    """Write one case, or every case with --all. texts maps a case name to a function giving its text."""
     arguments = sys.argv[1:]
     if arguments == ["--all"]:
         targets = [(name, CASES / f"{name}.json") for name in texts]

@@ -271,8 +271,7 @@ class Case:
                 self.flip(name, address, entry["kind"])
 
     def busy_slots(self, entry):
-        """First slot and number of slots whose crossings an injection entry counts, by
-        default every slot before the quiet tail."""
+        """First slot and number of slots an injection entry counts, by default all before the quiet tail."""
         first, last = entry.get("slots", [0, self.slots - self.tail - 1])
         if not 0 <= first <= last < self.slots - self.tail:
             raise ValueError(f"injection slots {first} to {last} outside the busy slots")
@@ -325,9 +324,8 @@ class Case:
             self.flip_bits(name, address, entry["kind"], [shift + b for b in bits], entry.get("below"))
 
     def read_alone(self, name, address, first, busy):
-        """Whether the word and every double-bit word already in the model keep a reader of
-        their own among the slots, as the clean model traverses them. Words that every
-        crossing reads, such as the global items, are left out."""
+        """Whether the word and every double-bit word already placed keep a reader of their own in the slots."""
+        # Readers come from the clean model's walk, and words every crossing reads are left out
         used = self.traced(name)[first:first + busy]
         words = [a for a, (data, check) in self.injections[name].items()
                  if data.bit_count() + check.bit_count() == 2] + [address]
@@ -354,8 +352,8 @@ class Case:
     def flip(self, name, address, kind):
         width = image.item_width(address)
         bits = self.rng.choice(width + 7, size=2 if kind == "dbe" else 1, replace=False)
-        # Entries without a field keep their double-bit errors off the leaf flags (bit 22 or 45
-        # of a pair), which is how their cases were first drawn
+        # Keep double-bit errors off the leaf flags (bit 22 or 45 of a pair), because the
+        # committed cases of entries without a field were drawn that way
         while kind == "dbe" and width == 46 and {22, 45} & set(int(b) for b in bits):
             bits = self.rng.choice(width + 7, size=2, replace=False)
         flip_data = sum(1 << int(b) for b in bits if b < width)

@@ -60,8 +60,7 @@ def release_of(slot):
 
 
 def soft_reset(line, first, reads=(), after=(), release=True):
-    """A soft reset beginning in cycle first, the reads and writes in it, and the release.
-    Returns the marker cycle at which the sequencer locks again."""
+    """A soft reset from cycle first with reads and writes in it, giving the marker cycle of the next lock."""
     line.at(first - 2, "soft_reset")
     for reg in ("IRQ_STATUS",) + tuple(reads):
         line.then("read", reg=reg)
@@ -85,8 +84,7 @@ def hold(line, lock):
 
 
 def relock(line, first, reads=(), after=()):
-    """A RELOCK beginning in cycle first, then timed reads and writes while the datapath
-    runs. Returns the marker cycle at which the sequencer locks again."""
+    """A RELOCK from cycle first with timed accesses after it, giving the marker cycle of the next lock."""
     line.at(first - 2, "relock")
     lock = first - first % SLOT + SLOT if first % SLOT else first + SLOT
     for reg in ("IRQ_STATUS",) + tuple(reads):
@@ -177,8 +175,7 @@ def link_case():
 # Model error, transform and swap sources
 
 def swap_then(line, lock, resetter, offset, at_done=False):
-    """Arm a swap for a slot once the lanes have settled, and reset around the first
-    decision from the new bank, or around SWAP_DONE with at_done."""
+    """Arm a swap once the lanes have settled, and reset around its first decision or its SWAP_DONE."""
     arm = line.slot_after(max(line.free, settled(lock) * SLOT), 3)
     k = arm // SLOT + 6
     line.at(arm, "arm", ahead=6, expect="OKAY")

@@ -20,11 +20,7 @@ GLOBAL_ITEMS = ([image.FEATDEF + i for i in range(128)] + [image.OBJ_THRESH + t 
 
 
 class Decoded:
-    """Dense decoded copy of one bank: data and SECDED status per item address.
-
-    Status bit 0 is a corrected error, bit 1 an uncorrectable one and bit 2
-    marks an item that was never loaded.
-    """
+    """Decoded copy of one bank. Status bits per item: 0 corrected, 1 uncorrectable, 2 never loaded."""
 
     def __init__(self, data, status):
         self.data = data
@@ -137,10 +133,7 @@ def window_index(windows):
 
 def trees(decoded, values, trace=None):
     """Class totals (N, 4) and the OR of the statuses of the pair words read.
-
-    With a trace list, (rows, addresses, elements) of every pair word read are
-    appended, where the element is the node or leaf value each row takes from it.
-    """
+    A trace list collects (rows, addresses, elements) of every pair word read."""
     count = values.shape[0]
     rows = np.arange(count)
     totals = np.zeros((count, 4), dtype=np.int64)
@@ -218,10 +211,7 @@ def used_nodes(decoded, words, lane_enable):
 
 
 def evaluate_many(decoded, words, lane_enable):
-    """Results of datapath.evaluate for every crossing in words (N, 16, 11).
-
-    A crossing that used an item never loaded gets None.
-    """
+    """datapath.evaluate for every crossing in words (N, 16, 11), None where an item was never loaded."""
     always = always_used(decoded)
     shared = int(np.bitwise_or.reduce(decoded.status[always]))
     if shared & MISSING:

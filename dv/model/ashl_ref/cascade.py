@@ -85,8 +85,7 @@ def split_words(beats):
 # Bank view with the class sums
 
 class CascadeView(datapath.BankView):
-    """Adds the unsaturated class sums and the SECDED state of the words used
-    before the sums to every result."""
+    """Bank view whose results also carry the unsaturated class sums and their SECDED state."""
 
     def result(self, words, slot, lane_enable):
         if self.batch is None or self.batch[2] is not words or self.batch[1] != lane_enable or \
@@ -124,8 +123,7 @@ class CascadeView(datapath.BankView):
 # The chip
 
 class CascadeBlock(system.Block):
-    """A cascade chip. Input beats are (cycle, data) pairs on casc_in; the
-    partial-score output is collected in partial_out."""
+    """A cascade chip, with (cycle, data) input beats on casc_in."""
 
     drain_cycles = DRAIN_CYCLES
 
@@ -193,7 +191,7 @@ class CascadeBlock(system.Block):
                                     if word.generation != own["generation"] else PARTNER_ON_TIME)
             scores = [xform.sat(own["sums"][c] + (word.sums[c] if word else 0), 16) for c in range(4)]
 
-        # Flagged or not, the transform takes the sum with a taken word, else the own sums
+        # Flagged or not, a taken partner word adds into the sums the transform sees
         config = self.xform_config(crossing.bank)
         outputs, scores_out, xform_flag = xform.transform(scores, config)
         if xform_flag:
@@ -276,20 +274,20 @@ class CascadeBlock(system.Block):
             self.complete(word)
 
     def note_word(self, word):
-        """Partner condition for coverage: a word within four slots after its
-        crossing's deadline was late."""
+        """Partner condition for coverage, late meaning within four slots after the deadline."""
         self.completed = self.completed[-8:] + [(self.now, word.xid)]
         missed = self.missed.pop(word.xid, None)
         if missed is not None and self.now - missed.deadline <= KEEP * system.SLOT_CYCLES:
             missed.partner = PARTNER_LATE
 
     def complete(self, word):
-        """Keep rule for a word complete in the current cycle. Crossings the
-        sequencer has not started yet have their deadlines in its schedule too."""
+        """Keep rule for a word complete in the current cycle."""
         if not self.locked:
             return
         waiting = sorted((c for c in self.in_flight if not c.discarded and c.deadline >= self.now),
                          key=lambda c: c.deadline)[:KEEP]
+
+        # Crossings not started yet have their deadlines in the sequencer's schedule too
         ahead = [(self.seq_xid + n) % 4096 for n in range(1, KEEP - len(waiting) + 1)]
         if word.xid not in [c.xid for c in waiting] + ahead:
             return
@@ -344,14 +342,10 @@ class CascadeBlock(system.Block):
 # Models split across a pair
 
 def pair_saturate_tree(half, engine, slot):
-    """Trees whose class sums straddle both ends of the score range only when
-    the two halves are added.
-
-    Class 0 sums to +15984 or +16776 on each chip and class 1 to the negative
-    of that, so with feature 0 the pair lands on either side of the limits. Class 2 is
-    +-32767 per tree with opposite signs on the two chips, so it cancels
-    across the pair, and class 3 adds to millions.
-    """
+    """Trees whose class sums reach both ends of the score range only once the two halves are added."""
+    # Class 0 sums to +15984 or +16776 on each chip and class 1 to the negative of that,
+    # so feature 0 puts the pair on either side of the limits. Class 2 is +-32767 a tree
+    # with opposite signs on the two chips and cancels, and class 3 adds up to millions.
     klass = slot % 4
     index = engine * 3 + slot // 4
     if klass == 0:

@@ -16,8 +16,8 @@ PT_SCALE = {"background": (1500, 1200, 900, 2500), "signal": (2300, 1700, 1200, 
 
 
 def make_event(rng, kind="background"):
-    """Sixteen lanes of eleven 48-bit object fields. Empty slots carry random
-    object bits with the valid bit clear, which the receiver must ignore."""
+    """Sixteen lanes of eleven 48-bit object fields."""
+    # Empty slots carry random bits with the valid bit clear, to show that the receiver ignores them
     junk = rng.integers(0, 1 << 47, size=(16, 11))
     lanes = [[int(value) for value in row] for row in junk]
     if kind == "empty":

@@ -215,11 +215,9 @@ def train_ensemble(rng, features, labels, window_list, spec):
 # Whole model
 
 def saturating_tree(engine, slot):
-    """Depth-1 trees that drive classes 0 and 1 past both ends of the score range.
-
-    Class 2 sums values of +-32767 that cancel over the array, so only a
-    single final saturation gives the right score.
-    """
+    """Depth-1 trees that drive classes 0 and 1 past both ends of the score range."""
+    # Class 2 sums values of +-32767 that cancel over the array, so it is right only
+    # when the sum saturates once at the end
     klass = slot % 4
     if klass == 0:
         low, high = 32767, 32767

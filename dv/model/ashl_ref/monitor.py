@@ -186,9 +186,8 @@ class Monitor:
     # Resets
 
     def soft_reset(self, last_release=None):
-        """A crossing released in the first reset cycle counts in the new
-        interval, and is recorded, and can freeze the buffer, before the spy
-        buffer goes idle."""
+        """A crossing released in the first reset cycle counts in the new interval,
+        and is recorded and can freeze the buffer before the spy buffer goes idle."""
         self.flush(self.block.now)
         self.live = self.zero_counts()
         self.seen = 0
@@ -206,8 +205,7 @@ class Monitor:
         self.records = []
         self.force_from = None
 
-    # Host writes take effect for crossings released from the cycle after
-    # the model's write cycle, which is A + 2 for a write accepted in A
+    # Host writes take effect for crossings released from A + 2 of a write accepted in A
 
     def flush(self, now):
         due = [entry for entry in self.pending if entry[0] <= now]

@@ -114,8 +114,7 @@ class Playback:
         self.stop_now(first)
 
     def stop_now(self, first):
-        """Either reset disarms and ends playback. A reset whose first cycle is
-        E or earlier drops the PB_DONE event of E, and a later one finds it done."""
+        """Either reset disarms and ends playback, and drops PB_DONE when its first cycle is E or earlier."""
         span = self.current
         self.current = None
         if span is None:
@@ -132,9 +131,9 @@ class Playback:
     # State
 
     def state(self, now):
-        """IDLE, ARMED or RUNNING as an access performed in cycle now sees it. Armed
-        runs to B - 1 and running from B to E, so a read accepted in B - 1 reads
-        running and a write accepted in E is performed."""
+        """IDLE, ARMED or RUNNING as an access performed in cycle now sees it."""
+        # Armed runs to B - 1 and running from B to E, so a read accepted in B - 1
+        # reads running and a write accepted in E is performed
         span = self.current
         if span is None:
             return IDLE

@@ -20,8 +20,7 @@ def apply_links(case, stream):
 
 
 def build_image(case, name):
-    """Sixteen lanes of 88 words. Frame f of an image with "xid_slot" s carries
-    the ID of slot s + f and a good CRC, so it can be played with KEEP."""
+    """Sixteen lanes of 88 words, with the slot IDs and good CRCs that KEEP needs when xid_slot is given."""
     spec = case.spec["images"][name]
     rng = np.random.default_rng(spec.get("seed", 100 + sum(map(ord, name))))
     mix = spec.get("mix", {"background": 0.4, "signal": 0.4, "ties": 0.1, "full": 0.1})

@@ -36,8 +36,8 @@ def logical_lines(text):
 
 
 def check_precedence(operator, levels, where):
-    """Python binds & and | tighter than a comparison and chains comparisons, where C does
-    neither, so we refuse a comparison that shares its parentheses with either."""
+    """Refuse a comparison that shares its parentheses with & or |, or with another comparison."""
+    # Python binds & and | tighter than a comparison and chains comparisons, where C does neither
     if operator == "(":
         levels.append(set())
     elif operator == ")":
@@ -88,8 +88,8 @@ def translate(expression, parameters, known, where):
 
 
 def parse(text):
-    """Every define of the header by its name without the prefix: an int, or a function
-    for a parameterised macro. Also the names under each section comment."""
+    """Every define of the header by its name without the prefix, and the names under each section comment."""
+    # A parameterised macro becomes a function, any other define an int
     known, sections, section = {}, {}, None
     titles = {text.count("\n", 0, match.start()) + 1: " ".join(match.group(1).split())
               for match in re.finditer(r"/\*(.*?)\*/", text, flags=re.S)}

@@ -224,7 +224,7 @@ def test_lanes():
     check("late frame", kinds[3][4] == {system.KIND_TIMING} and kinds[4][4] == set())
     check("length", kinds[4][5] == {system.KIND_LENGTH} and kinds[5][5] == set())
 
-    # The specification's example: A from M + R - 6, B from M + R - 3 without its word 1
+    # Two frames in one window, A from M + R - 6 and B from M + R - 3 without its word 1
     words_a = [0xA00 + j for j in range(11)]
     words_b = [0xB00 + j for j in range(11)]
     stream = [record({}) for _ in range(4)]

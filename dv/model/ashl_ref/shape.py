@@ -49,8 +49,7 @@ def tree_shape(word, base, slot):
 
 
 def model_shape(word):
-    """(mode, order, classes, leaf level mask, depth mask, window mask) of a bank,
-    where word(address) returns the corrected data of an item."""
+    """(mode, order, classes, leaf level mask, depth mask, window mask) of a bank read through word()."""
     xf_ctrl = word(image.XF_CTRL)
     order = min(max(xf_ctrl & 7, 3), 6)
     mode = (xf_ctrl >> 4) & 1

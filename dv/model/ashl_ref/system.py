@@ -71,7 +71,7 @@ MODEL_READ_SPAN = 15
 
 
 class ModelError(Exception):
-    """The case asks for something whose outcome the specification leaves open."""
+    """The case asks for something whose outcome is not defined."""
 
 
 class SlotRecord:
@@ -87,10 +87,7 @@ class SlotRecord:
 
 
 class ExtraFrame:
-    """A further frame start on one lane, offset cycles from M + R of its slot.
-
-    Word j goes out in start + j when bit j of valid is set. Its checks are the
-    frozenset kinds (KIND_XID for another crossing ID, KIND_CRC for a bad CRC)."""
+    """A further frame start on one lane, offset cycles from M + R of its slot, failing the checks in kinds."""
 
     def __init__(self, lane, offset, kinds, valid, words):
         if not -9 <= offset <= 1:
@@ -155,11 +152,9 @@ def window_slot(stream, start, rx_offset):
 # Lane receive checks
 
 def lane_results(stream, rx_offset, view=None):
-    """Per slot and lane: the set of failed checks and the in-window words as received.
-
-    view(lane, frames) may replace what the receiver sees on a lane. A frame's
-    fault is a fault code or, for extra frames and frames built by the view, a
-    frozenset of check kinds."""
+    """Per slot and lane, the set of failed checks and the in-window words as received."""
+    # view(lane, frames) can replace what the receiver sees on a lane. The fault of an extra
+    # frame or of a frame built by the view is a frozenset of check kinds, not a fault code.
     count = len(stream)
     kinds = [[set() for _ in range(16)] for _ in range(count)]
     data = [[[0] * 11 for _ in range(16)] for _ in range(count)]
@@ -212,8 +207,7 @@ def lane_results(stream, rx_offset, view=None):
                     kinds[slot][lane].add(KIND_CRC)
                 if KIND_XID in errors:
                     kinds[slot][lane].add(KIND_XID)
-                # Word j is what is presented in start + j. It goes into slot j over the
-                # word of any earlier frame of the window, and a slot no frame filled reads as empty.
+                # A later frame of the window overwrites word j, and a word no frame filled reads as empty
                 for cycle, word in zip(cycles, words):
                     if cycle - start <= 10 and (cut is None or cycle < cut):
                         data[slot][lane][cycle - start] = word
@@ -251,8 +245,8 @@ class Crossing:
 
 
 class Block:
-    """Times are core cycles from the marker of slot 0. A write accepted in
-    cycle X takes effect in X + 1, ahead of any event in that cycle."""
+    """The standalone block, timed in core cycles from the marker of slot 0."""
+    # A write accepted in cycle X takes effect in X + 1, ahead of any event in that cycle
 
     drain_cycles = DRAIN_CYCLES
 
@@ -358,9 +352,8 @@ class Block:
         self.irq |= bit
 
     def trace_irq(self, cycle, op=None, anchor="I"):
-        """Record a change of (IRQ_STATUS, IRQ_ENABLE) from the cycle given, counted from the
-        first marker (I), from the cycle operation op is accepted (O) or from the cycle its
-        response is presented (R)."""
+        """Record a change of (IRQ_STATUS, IRQ_ENABLE), timed from the first marker (I), from the
+        acceptance of operation op (O) or from its response (R)."""
         state = (self.irq, self.regs[IRQ_ENABLE])
         if state != self.irq_seen:
             self.irq_seen = state
@@ -616,8 +609,7 @@ class Block:
             crossing.entry[-1] = min(crossing.entry[-1], first - crossing.release + 1)
 
     def discard_in_flight(self, first, hard=False):
-        """A reset whose first cycle is first lets the outputs due in that cycle
-        leave, with their counts and events, and discards every crossing due later."""
+        """A reset lets the outputs due in its first cycle leave and discards every crossing due later."""
         self.reset_first = first
         if not hard:
             # Queued events after the first cycle belong to crossings and slots discarded here,
@@ -642,8 +634,8 @@ class Block:
             self.menu_taker = None
 
     def check_old_phase(self, when):
-        """A locked sequencer starts a slot every 11 cycles whether or not the stream has a
-        marker there. After a phase move the stream has none, so such a slot is not modelled."""
+        """A locked sequencer starts a slot every 11 cycles, marker or not."""
+        # After a phase move the stream has no marker there, and such a slot is not modelled
         if not self.locked or not self.running():
             return
         following = self.last_start + SLOT_CYCLES
@@ -839,9 +831,8 @@ class Block:
         return OKAY
 
     def current_xid(self):
-        """Sequencer ID of the slot that holds now (A + 1), which judges an arm or a PB_CTRL
-        command. The write is applied ahead of the slot start in now, so locked is still
-        the lock of cycle A."""
+        """Sequencer ID of the slot that holds now (A + 1), which judges an arm or a PB_CTRL command."""
+        # The write is applied ahead of the slot start in now, so locked is still the lock of cycle A
         last = max(k for k in range(len(self.stream)) if slot_marker(k, self.stream) <= self.now)
         return self.stream[last].true_xid
 
@@ -1017,8 +1008,7 @@ class Block:
             done_low, done_high = low + 2, high + span
 
     def reset_after_write(self, ops, index):
-        """First low cycle of a hardware reset placed after a timed model load write, with the
-        item dropped or kept as the specification's rule for that cycle gives."""
+        """First low cycle of a hardware reset after a timed model load write, which it can drop."""
         write = ops[index - 1] if index > 0 else None
         if write is None or write.op != "W" or write.addr != MODEL_DATA or write.slot is None:
             raise ModelError("a hardware reset placed after a write must follow a timed MODEL_DATA write")

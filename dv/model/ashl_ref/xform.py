@@ -144,8 +144,7 @@ def _horner_peak(coefficients, u_values):
 
 @functools.lru_cache(maxsize=None)
 def pade_coefficients(func, order, centre_code=None, range_code=None, solver=None):
-    """Numerator and denominator of the quantized [order/order] approximant,
-    seven coefficients each with LSB 2**-16, zero above the order."""
+    """Quantized [order/order] approximant, seven coefficients each of LSB 2**-16, zero above the order."""
     if func == "logistic":
         centre_code = LOG_CENTRE if centre_code is None else centre_code
         range_code = LOG_RANGE if range_code is None else range_code
@@ -153,8 +152,8 @@ def pade_coefficients(func, order, centre_code=None, range_code=None, solver=Non
         centre_code = EXP_CENTRE if centre_code is None else centre_code
         range_code = EXP_RANGE if range_code is None else range_code
 
-    # The self-test holds this solve to scipy.interpolate.pade, which we keep
-    # out of case generation because importing it costs a second per run.
+    # Solve without scipy here because importing it costs a second per run. The
+    # self-test holds this solve to scipy.interpolate.pade.
     series = taylor(func, centre_code / 1024.0, 2 * order + 1)
     num, den = (solver or pade_solve)(series, order)
 
@@ -201,8 +200,7 @@ def evaluate(num, den, order, magnitude, range_code, centre_code, sign):
 
 
 def used_items(ctrl):
-    """Transform items a crossing reads: XF_CTRL, then its mode's shape and
-    coefficients up to its order. Only these count for SECDED."""
+    """Transform items a crossing reads, which are the only ones that count for SECDED."""
     order = min(max(ctrl & 0x7, ORDER_MIN), ORDER_MAX)
     if (ctrl >> 4) & 1:
         shape, num, den = ITEM_EXP_SHAPE, ITEM_EXP_NUM, ITEM_EXP_DEN
@@ -238,8 +236,7 @@ def decode_items(items):
 
 
 def transform(scores, items):
-    """(outputs, scores, xform flag) of four raw scores, with 0 for the classes
-    at or above the class count."""
+    """(outputs, scores, xform flag) of four raw scores, 0 for the classes past the class count."""
     cfg = items if "order" in items else decode_items(items)
     classes = cfg["classes"]
     order = cfg["order"]
@@ -279,8 +276,7 @@ def make_xform_items(order=4, mode=0, classes=1,
                      log_centre=LOG_CENTRE, log_range=LOG_RANGE,
                      exp_centre=EXP_CENTRE, exp_range=EXP_RANGE,
                      coef_order=None):
-    """Transform items by address. coef_order picks the stored approximant,
-    which XF_CTRL.order then cuts down."""
+    """Transform items by address, with the stored approximant of coef_order cut down by XF_CTRL.order."""
     coef_order = order if coef_order is None else coef_order
     log_num, log_den = pade_coefficients("logistic", coef_order, log_centre, log_range)
     exp_num, exp_den = pade_coefficients("exp", coef_order, exp_centre, exp_range)
@@ -303,8 +299,7 @@ def logistic_outputs(codes, items):
 
 
 def logistic_error(order=4):
-    """Largest error against the float64 logistic over |x| < 8, and whether
-    every code beyond the range gives the output of the range end."""
+    """Largest error against the float64 logistic over |x| < 8, and whether codes past the range clamp."""
     items = make_xform_items(order=order)
     codes = np.arange(-LOG_RANGE, LOG_RANGE + 1)
     outputs = logistic_outputs(codes, items)
