@@ -457,7 +457,7 @@ class tb_cover;
     playback_cg.sample();
   endfunction
 
-  // first is the first cycle of the reset, after the first cycle after it ends
+  // First cycle of the reset, and first cycle after it
   function void note_reset(reset_kind_e kind, longint first, longint after);
     tb_reset_note entry = new();
     entry.kind  = kind;

@@ -43,8 +43,7 @@ package tb_pkg;
   string first_error = "";
   string case_name = "unnamed";
 
-  // Register addresses by name, from the case's regs.txt, which the generator takes from the
-  // register header
+  // Register addresses from the case's regs.txt
   logic [AXI_ADDR_W-1:0] register_at[string];
 
   function automatic logic [AXI_ADDR_W-1:0] reg_addr(string name);

@@ -427,8 +427,7 @@ module tb_casc;
     foreach (result_at[t]) if (t > c) result_at.delete(t);
   endfunction
 
-  // Inputs are applied in the middle of their cycle, when the outputs of the
-  // cycle are stable.
+  // Inputs go in mid-cycle, once the outputs of the cycle are stable
   task automatic next_cycle();
     @(negedge clk);
     check_outputs(cyc);

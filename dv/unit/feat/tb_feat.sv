@@ -111,8 +111,7 @@ module tb_feat;
     return x;
   endfunction
 
-  // Cases reached by the reference: sources, fields, empty default, shift
-  // ends, saturation high and low
+  // Cases the reference reaches
   int unsigned hit_source[4];
   int unsigned hit_field[4];
   int unsigned hit_empty = 0;

@@ -793,8 +793,7 @@ module tb_mon;
           "%s: RATE_STATUS %0d, expected %0d", what, data, status));
   endtask
 
-  // The unit bench releases only crossings whose features were broadcast, as
-  // the spy checker expects. Two beats in the next two cycles.
+  // Broadcast the features ahead of every release, because the spy checker expects them
   task automatic announce(xing_t x);
     beat_t b;
     for (int beat = 0; beat < FEAT_BEATS; beat++) begin

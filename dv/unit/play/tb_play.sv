@@ -166,7 +166,7 @@ module tb_play;
     return lock_cycle + SLOT_CYCLES * int'(XID_W'(xid - lock_xid));
   endfunction
 
-  // Crossing ID of the slot that contains cycle c, as the specification counts it
+  // Crossing ID of the slot that contains cycle c
   function automatic bit [XID_W-1:0] slot_at(int c);
     return lock_xid + XID_W'((c - lock_cycle) / SLOT_CYCLES);
   endfunction
@@ -428,8 +428,8 @@ module tb_play;
   endfunction
 
   // Effect of an accepted write, applied when its answer arrives, which is
-  // before anything can observe it. Where the specification leaves the outcome
-  // open, the reference follows the answer.
+  // before anything can observe it. Where the outcome is left open, the
+  // reference follows the answer.
   function automatic void apply_write();
     bit [XID_W-1:0] xid;
     xid = answer_wdata[11:0];
