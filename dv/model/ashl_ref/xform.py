@@ -55,8 +55,8 @@ def _series_inverse(series):
     inverse = np.zeros(count)
     inverse[0] = 1.0 / series[0]
     for n in range(1, count):
-        acc = sum(series[k] * inverse[n - k] for k in range(1, n + 1))
-        inverse[n] = -acc / series[0]
+        total = sum(series[k] * inverse[n - k] for k in range(1, n + 1))
+        inverse[n] = -total / series[0]
     return inverse
 
 

@@ -84,7 +84,7 @@ module tb_casc;
       .score           (score)
   );
 
-  // Registers of the cascade build, checked alongside
+  // Cascade build registers
   bit regs_done;
   int regs_passed;
   int regs_failed;
@@ -159,7 +159,7 @@ module tb_casc;
     return XSUM_W'($urandom);
   endfunction
 
-  // Deadline of crossing k after the lock, and the first crossing due at or after cycle c
+  // Crossing deadlines
   function automatic int deadline_of(int k);
     return lock_cycle + SLOT_CYCLES * k + rx_offset + 10 + DeadlineAt + run_wait;
   endfunction
@@ -197,7 +197,7 @@ module tb_casc;
     return own;
   endfunction
 
-  // Partner word for crossing k, or a corrupted one
+  // Partner words
   function automatic word_t partner_word(int k);
     word_t word;
     own_t  own = own_of(k);
@@ -224,7 +224,7 @@ module tb_casc;
     end
   endfunction
 
-  // Broken beat sequences: a gap, a repeated or skipped beat, beat 3, a lone beat
+  // Broken beat sequences
   function automatic void queue_junk(word_t word);
     int kind = $urandom_range(4);
     queue_word(word);
@@ -241,7 +241,7 @@ module tb_casc;
     endcase
   endfunction
 
-  // Reference step for the cycle in progress, with the inputs it samples
+  // Reference step
   function automatic void reference_step(int c);
     bit take;
     logic [1:0] beat;
@@ -336,7 +336,7 @@ module tb_casc;
     end
   endfunction
 
-  // Compare the DUT's outputs in the cycle in progress
+  // Output comparison
   function automatic void check_outputs(int c);
     if (beat_at.exists(c)) begin
       check(out_valid === 1'b1 && out_data === beat_at[c], $sformatf(
@@ -402,7 +402,7 @@ module tb_casc;
       own_at.delete(c);
     end
 
-    // Partner beats: a chip d cycles away, or random words around the next deadline
+    // Partner beats
     if (ref_locked && partner_mode == 0) begin
       int k = c - (lock_cycle + rx_offset + 10 + OwnAt + partner_delay);
       if (k >= 0 && k % SLOT_CYCLES == 0) queue_word(partner_word(k / SLOT_CYCLES));
@@ -446,7 +446,7 @@ module tb_casc;
     cyc++;
   endtask
 
-  // Hold the datapath in reset, then run one configuration for a number of crossings
+  // One configuration run
   task automatic run(int crossings, int mode, int delay, int wait_value, bit ignore_value,
                      int reset_after = -1);
     dp_rst_cmd = 1'b0;
@@ -537,13 +537,13 @@ module tb_casc;
       end
     end
 
-    // Partner flagged or with another generation, and IGNORE
+    // Flagged partner, other generation, IGNORE
     p_bad_gen = 30;
     p_flag = 30;
     run(60, 0, 2, 2, 1'b0);
     run(60, 0, 9, 2, 1'b1);
 
-    // Random words around the deadlines, broken beats, and every wait point
+    // Random partner words
     p_bad_gen = 5;
     p_flag = 5;
     for (int r = 0; r < 24; r++) begin
@@ -552,7 +552,7 @@ module tb_casc;
       run(120, 1, 0, r % 16, r % 7 == 6, (r % 4 == 3) ? 300 + 37 * r : -1);
     end
 
-    // A partner on time with one reset in the middle of the run
+    // Reset mid-run
     run(80, 0, 1, 3, 1'b0, 400);
 
     dp_rst_cmd = 1'b0;

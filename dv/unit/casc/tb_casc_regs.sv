@@ -102,7 +102,7 @@ module tb_casc_regs
     rst_n = 1'b1;
     repeat (2) @(negedge clk_i);
 
-    // Identity and the intrinsic latency at W = 0
+    // Identity and intrinsic latency
     expect_read(REG_ID, BLOCK_ID);
     read(REG_CONFIG, data);
     check(data[12] == 1'b1, "CONFIG.variant reads 1");
@@ -111,7 +111,7 @@ module tb_casc_regs
     expect_read(REG_LMIN, 32'd78);
     expect_read(REG_LATENCY, 32'd80);
 
-    // LMIN follows the wait point in soft reset
+    // LMIN against the wait point
     write(REG_CASCADE_CFG, 32'h21, Okay);
     expect_read(REG_CASCADE_CFG, 32'h21);
     expect_read(REG_LMIN, 32'd80);
@@ -130,13 +130,13 @@ module tb_casc_regs
     write(REG_LATENCY, 32'd77, SlvErr);
     expect_read(REG_LATENCY, 32'd78);
 
-    // Not writable once running
+    // Settings while running
     write(REG_CTRL, 32'h0, Okay);
     write(REG_CASCADE_CFG, 32'h00, SlvErr);
     write(REG_LATENCY, 32'd100, SlvErr);
     expect_read(REG_LATENCY, 32'd78);
 
-    // No trigger menu and no default decision
+    // No menu or default decision
     write(REG_ERR_STICKY, 32'h7, Okay);
     for (int b = 0; b < NUM_TRIG; b += 7) begin
       for (int k = 0; k < 3; k++) begin
@@ -154,7 +154,7 @@ module tb_casc_regs
     check(csr.menu == '0, "menu stays zero");
     expect_read(REG_ERR_STICKY, 32'h1);
 
-    // CASCADE_ERRORS counts every flagged crossing and raises its interrupt
+    // CASCADE_ERRORS and its interrupt
     write(REG_IRQ_STATUS, 32'hFFFF, Okay);
     write(REG_CASCADE_ERRORS, 32'h0, Okay);
     for (int i = 0; i < 3; i++) begin

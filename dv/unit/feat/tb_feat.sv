@@ -32,7 +32,7 @@ module tb_feat;
 
   `include "tb_load_port.svh"
 
-  // Model of the definition items: value and error class per bank and item
+  // Definition item model
   logic [ITEM_W-1:0] def_model[2][NumItems];
   logic [WORD_CW_W-1:0] def_stored[2][NumItems];
   int unsigned def_errors[2][NumItems];
@@ -282,8 +282,7 @@ module tb_feat;
     idle(2);
   endtask
 
-  // Directed definitions: every source, field, type and rank, the shift ends,
-  // saturation both ways and the empty default, spread over both banks
+  // Directed definitions over both banks
   task automatic directed_defs(logic bank, int unsigned variant);
     for (int unsigned f = 0; f < NUM_FEATURES; f++) begin
       int unsigned source = (f + variant) % 4;
@@ -353,7 +352,7 @@ module tb_feat;
     sorted_bus.count = '0;
     start_bench();
 
-    // Directed definitions and their read-back
+    // Directed definitions
     directed_defs(1'b0, 0);
     directed_defs(1'b1, 1);
     for (int unsigned i = 0; i < 8; i++) begin
@@ -365,7 +364,7 @@ module tb_feat;
     load_read(1'b1, ITEM_ENGINE_BASE, 1'b0, '0);
     idle(8);
 
-    // Crossings at the crossing rate, then closer together
+    // Crossing rate and closer
     for (int unsigned i = 0; i < 40; i++) begin
       drive(make_crossing(i % 2 == 0 ? 100 : 60));
       idle(SLOT_CYCLES - 2);
@@ -376,7 +375,7 @@ module tb_feat;
     end
     wait_drained();
 
-    // Random definitions in both banks
+    // Random definitions
     for (int unsigned round = 0; round < 4; round++) begin
       random_defs(1'b0);
       random_defs(1'b1);
@@ -387,7 +386,7 @@ module tb_feat;
       wait_drained();
     end
 
-    // Corrected and uncorrectable definition words, A and B, beat 0 and beat 1
+    // Corrected and uncorrectable words
     directed_defs(1'b0, 2);
     directed_defs(1'b1, 3);
     for (int unsigned bits = 1; bits <= 2; bits++) begin
@@ -419,8 +418,7 @@ module tb_feat;
     end
     wait_drained();
 
-    // Soft reset with a crossing still in the sorter, then with both beats
-    // in flight, after which nothing of either leaves
+    // Soft reset with crossings in flight
     drive(make_crossing(80));
     idle(1);
     soft_reset();

@@ -162,7 +162,7 @@ module tb_lat;
     csr.menu = staged;
   endfunction
 
-  // Reference decision by the trigger rule
+  // Reference decision
   function automatic release_t expect_release(xing_t x, logic [NUM_VETO-1:0] v, bit decided);
     release_t r;
     logic [NUM_TRIG-1:0] trig;
@@ -258,7 +258,7 @@ module tb_lat;
     return x;
   endfunction
 
-  // Output checks for the current cycle
+  // Output checks
   function automatic void check_outputs();
     logic [5:0] events;
     events = {
@@ -330,7 +330,7 @@ module tb_lat;
     end
   endfunction
 
-  // Drop everything in flight, as the soft reset does
+  // Soft reset drop
   function automatic void flush();
     int keys[$];
     foreach (release_at[c]) if (c > cyc) keys.push_back(c);
@@ -347,7 +347,7 @@ module tb_lat;
     for (int b = 0; b < NUM_TRIG; b++) acc[b] = 0;
   endfunction
 
-  // Inputs for the current cycle and the reference step behind them
+  // Inputs and reference step
   function automatic void drive_inputs();
     bit strobe;
     bit entered;
@@ -445,7 +445,7 @@ module tb_lat;
     seq_xid  = XID_W'($urandom);
   endtask
 
-  // Soft reset with a new latency and default decision
+  // Soft reset with new settings
   task automatic soft_reset(int new_latency);
     soft_cmd = 1'b1;
     run_cycles(4);
@@ -458,7 +458,7 @@ module tb_lat;
     start_seq($urandom_range(5));
   endtask
 
-  // Wait until every crossing started has been released
+  // Drain
   task automatic drain();
     seq_on = 1'b0;
     while (release_at.size() != 0 || xout_at.size() != 0) step();
@@ -527,7 +527,7 @@ module tb_lat;
     csr.menu_commit = 1'b0;
     csr.soft_reset = 1'b0;
 
-    // Hardware reset, then the datapath leaves soft reset
+    // Hardware reset
     run_cycles(1);
     checks_on = 1'b1;
     run_cycles(5);
@@ -536,12 +536,12 @@ module tb_lat;
     soft_cmd = 1'b0;
     start_seq(0);
 
-    // L = 76 with the reset menu, which never fires
+    // L = 76, reset menu
     random_menu();
     p_flag = 10;
     run_cycles(20 * SLOT_CYCLES);
 
-    // Commit between crossings, then run with errors
+    // Commit between crossings
     commits_before = commits_seen;
     commit_mode = 1;
     run_cycles(2 * SLOT_CYCLES);
@@ -551,7 +551,7 @@ module tb_lat;
     p_flag = 20;
     run_cycles(200 * SLOT_CYCLES);
 
-    // Commit in the cycle of a crossing, and a second strobe while pending
+    // Commit in a crossing cycle
     random_menu();
     commits_before = commits_seen;
     commit_mode = 2;
@@ -561,7 +561,7 @@ module tb_lat;
     expect_commit(commits_before);
     run_cycles(50 * SLOT_CYCLES);
 
-    // Commit one cycle ahead of a crossing
+    // Commit one cycle ahead
     random_menu();
     commits_before = commits_seen;
     commit_mode = 3;
@@ -574,7 +574,7 @@ module tb_lat;
     soft_reset(88);
     run_cycles(150 * SLOT_CYCLES);
 
-    // Prescale factors on always-true bits, with flagged crossings mixed in
+    // Prescale factors
     drain();
     pattern_menu();
     p_missing = 0;
@@ -592,7 +592,7 @@ module tb_lat;
     expect_commit(commits_before);
     check_pattern();
 
-    // L = 176 with a commit while running
+    // L = 176, commit while running
     p_missing = 8;
     p_wrong = 5;
     p_flag = 20;
@@ -606,7 +606,7 @@ module tb_lat;
     expect_commit(commits_before);
     run_cycles(100 * SLOT_CYCLES);
 
-    // Soft reset mid-stream at the same latency, and a pending commit held across it
+    // Soft reset with a pending commit
     random_menu();
     commits_before = commits_seen;
     soft_cmd = 1'b1;
@@ -618,7 +618,7 @@ module tb_lat;
     expect_commit(commits_before);
     drain();
 
-    // Back to L = 76 to end
+    // Back to L = 76
     soft_reset(76);
     run_cycles(100 * SLOT_CYCLES);
     drain();

@@ -76,8 +76,7 @@ module tb_mon;
     end
   endfunction
 
-  // Crossing source, one slot every 11 cycles with features at T0 + 12 and 13
-  // and the release at T0 + L
+  // Crossing source, with features at T0 + 12 and 13 and the release at T0 + L
 
   bit                seq_on;
   int                driven_cycle;
@@ -105,7 +104,7 @@ module tb_mon;
     return x;
   endfunction
 
-  // Stimulus for the coming cycle, driven on the falling edge
+  // Next-cycle stimulus
   always @(negedge clk) begin
     cyc <= cyc + 1;
   end
@@ -238,7 +237,7 @@ module tb_mon;
     endcase
   endfunction
 
-  // Answer to a spy page request, from the state before this cycle's update
+  // Spy page answer, from the state before this cycle's update
   function automatic answer_t spy_answer(bit we, logic [15:0] addr, logic [31:0] wdata);
     answer_t a;
     a.err  = 0;
@@ -308,8 +307,7 @@ module tb_mon;
     return a;
   endfunction
 
-  // Record a released crossing in the running capture, and return whether
-  // the buffer froze on it
+  // Capture record and freeze
   function automatic bit spy_record(xing_t x);
     bit hit;
     if (m_state != Armed && m_state != Triggered) return 0;
@@ -510,7 +508,7 @@ module tb_mon;
     end
   end
 
-  // Host accesses, one at a time
+  // Host accesses
 
   task automatic step();
     @(negedge clk);
@@ -577,7 +575,7 @@ module tb_mon;
     access (0, 0, addr, '0, rdata, err);
   endtask
 
-  // Read every word of every record, starting at a random record
+  // Full buffer readout
   task automatic read_all();
     logic [31:0] data;
     spy_write(REG_SPY_ADDR, {20'h0, 4'($urandom), 8'h00});
@@ -621,8 +619,7 @@ module tb_mon;
 
   task automatic directed_long_frozen(int post);
     logic [31:0] data;
-    // Freeze, stay frozen for many slots at the longest latency, then arm
-    // with FORCE so the crossings already in flight are recorded
+    // Long freeze, then ARM with FORCE to record the crossings already in flight
     spy_write(REG_SPY_POST, post);
     spy_write(REG_SPY_TRIG, 32'h0);
     spy_write(REG_SPY_CTRL, 32'h1);
@@ -639,7 +636,7 @@ module tb_mon;
     spy_read(REG_SPY_STATUS, data);
   endtask
 
-  // First release after cycle c, or the first with a trigger bit set
+  // Next release, or next trigger
   function automatic int next_release(int c, bit with_trigger);
     foreach (rel_at[r]) begin
       if (r > c && (!with_trigger || rel_at[r].word[NUM_TRIG-1:0] != '0)) return r;
@@ -940,14 +937,14 @@ module tb_mon;
       spy_read(REG_SPY_STATUS, data);
     end
 
-    // Longest latency, crossings in flight across a long freeze
+    // Long freeze at the longest latency
     start_datapath(L_MAX);
     rate_write(REG_RATE_INTERVAL, 7);
     run_cycles(200);
     directed_long_frozen(15);
     directed_long_frozen(0);
 
-    // Random operations at several latencies, with soft resets between
+    // Random operations
     for (int k = 0; k < 5; k++) begin
       int lat_list[5] = '{L_MAX, L_MIN, 120, 97, L_MAX};
       start_datapath(lat_list[k]);
@@ -955,10 +952,10 @@ module tb_mon;
       if (m_state == Frozen) directed_long_frozen($urandom_range(15));
     end
 
-    // Commands and a soft reset in the cycle of a freeze
+    // Commands at a freeze
     for (int kind = 0; kind < 4; kind++) directed_freeze_edge(kind);
 
-    // Soft reset keeps a frozen buffer readable
+    // Soft reset while frozen
     spy_write(REG_SPY_POST, 3);
     spy_write(REG_SPY_CTRL, 32'h1);
     spy_write(REG_SPY_CTRL, 32'h2);
@@ -968,7 +965,7 @@ module tb_mon;
     check(m_state == Frozen, "frozen across a soft reset");
     read_all();
 
-    // Soft reset while armed returns to idle
+    // Soft reset while armed
     spy_write(REG_SPY_TRIG, 32'h0);
     spy_write(REG_SPY_CTRL, 32'h1);
     run_cycles(100);

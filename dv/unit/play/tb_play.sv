@@ -78,7 +78,7 @@ module tb_play;
 
   `include "tb_link_reference.svh"
 
-  // Random numbers of the stimulus, reseeded by every random test
+  // Stimulus random numbers
   xorshift rng = new();
 
   // Reference state
@@ -139,7 +139,7 @@ module tb_play;
   bit [AXI_ADDR_W-1:0] answer_addr;
   bit [31:0] answer_wdata;
 
-  // Outcomes seen, so a run that never reaches one of them fails
+  // Outcomes seen, each required once
   int starts_taken = 0;
   int stops_taken = 0;
   int plays_cut = 0;
@@ -366,7 +366,7 @@ module tb_play;
     if (play_on && cycle >= play_last_cycle()) play_on = 1'b0;
   endfunction
 
-  // Outcome of a request in the cycle it is presented
+  // Request outcome
   function automatic void request_model();
     bit refuse;
     bit open;
@@ -538,7 +538,7 @@ module tb_play;
     access (1'b0, addr, '0, what);
   endtask
 
-  // Answer of the last access, as seen by the design
+  // Last access answer
   bit last_err;
   always @(posedge clk) if (rreq.ack) last_err <= rreq.err;
 
@@ -554,7 +554,7 @@ module tb_play;
     write(REG_PB_CFG, {16'(count), 7'd0, keep, 4'(skew), 4'(frames)}, "PB_CFG");
   endtask
 
-  // Load words of one lane from word index first
+  // Image load of one lane
   task automatic load_lane(int lane, int first, bit [63:0] words[$]);
     write(REG_PB_ADDR, {16'd0, 4'(lane), 5'd0, 7'(first)}, "PB_ADDR");
     foreach (words[i]) begin
@@ -571,7 +571,7 @@ module tb_play;
     end
   endtask
 
-  // Datapath reset with a new receive offset, then markers at a random phase
+  // Relock at a new receive offset
   task automatic relock(int offset, ext_mode_e mode, int skew);
     dp_rst_n_set = 1'b0;
     rx_offset = offset;
@@ -599,7 +599,7 @@ module tb_play;
     while (cycle <= last_cycle) step();
   endtask
 
-  // Receiver events, counted while enabled
+  // Receiver event counts
   always @(posedge clk) begin
     if (count_rx && dp_rst_n) begin
       for (int n = 0; n < NUM_LANES; n++) begin
@@ -626,7 +626,7 @@ module tb_play;
     return sum;
   endfunction
 
-  // CRC of the ASCII string 123456789
+  // CRC check value
   task automatic test_crc_check_value();
     bit [15:0] crc;
     string text;
@@ -636,7 +636,7 @@ module tb_play;
     check(crc == 16'h29B1, $sformatf("CRC check value %h, want 29B1", crc));
   endtask
 
-  // Frames aligned with the external lanes, so the receiver sees no error at all
+  // Playback aligned with the external lanes
   task automatic test_aligned();
     bit [XID_W-1:0] start;
     relock(20, EXT_FRAMES, 3);
@@ -726,7 +726,7 @@ module tb_play;
           "cut: CRC or XID errors");
   endtask
 
-  // Continuous playback ended by STOP, and the refusals around it
+  // STOP of a continuous run
   task automatic test_stop();
     bit [XID_W-1:0] start;
     relock(8, EXT_NOISE, 0);
@@ -754,7 +754,7 @@ module tb_play;
     check(!play_on && done_cycle == play_last_cycle(), "stop: no PB_DONE");
   endtask
 
-  // Either reset ends playback without PB_DONE
+  // Resets during playback
   task automatic test_resets();
     int done_before;
     relock(40, EXT_NOISE, 0);
@@ -769,7 +769,7 @@ module tb_play;
     start_at(current_slot() + 12'd5);
     check(done_count == done_before, "resets: PB_DONE after a soft reset");
 
-    // Relocked sequencer, then a hardware reset in the middle of a run
+    // Hardware reset mid-run
     relock(17, EXT_NOISE, 0);
     write_cfg(5, 7, 1'b0, 9);
     start_at(current_slot() + 12'd4);
@@ -783,7 +783,7 @@ module tb_play;
     check(done_count == done_before, "resets: PB_DONE after a hardware reset");
   endtask
 
-  // Register page on its own
+  // Register page
   task automatic test_registers();
     relock(8, EXT_IDLE, 0);
     read(REG_PB_DATA_HI, "PB_DATA_HI read");
@@ -819,7 +819,7 @@ module tb_play;
     read(REG_PB_CTRL, "PB_CTRL after reset");
   endtask
 
-  // Random episodes: configuration, loads, a start, maybe a stop or a reset
+  // Random episodes
   task automatic test_random(int seed, int episodes);
     rng.rng_state = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
     for (int e = 0; e < episodes; e++) begin

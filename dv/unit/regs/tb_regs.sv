@@ -3,7 +3,7 @@
 module tb_regs;
   import ashl_pkg::*;
 
-  // Event strobes the testbench can raise in one chosen cycle
+  // One-cycle event strobes
   localparam int unsigned EvLink = 0;
   localparam int unsigned EvLockLost = 1;
   localparam int unsigned EvMarker = 2;
@@ -137,7 +137,7 @@ module tb_regs;
   assign csr.menu_pending   = menu_pending;
   assign csr.menu_first_xid = menu_first_xid;
 
-  // Cycles of the last write acceptance and of the last commit strobe
+  // Last acceptance and commit cycles
   longint unsigned aw_cycle = 0;
   longint unsigned w_cycle = 0;
   longint unsigned commit_cycle = 0;
@@ -148,7 +148,7 @@ module tb_regs;
     if (csr.menu_commit) commit_cycle = cycle;
   end
 
-  // Crossing sequencer, a free-running slot counter held in either reset
+  // Crossing sequencer stand-in, held in either reset
   logic seq_run;
   logic seq_locked;
   logic [PHASE_W-1:0] phase;
@@ -266,7 +266,7 @@ module tb_regs;
     expect_equal(64'(condition), 64'd1, what);
   endtask
 
-  // Strobes raised in the cycle a transaction executes
+  // Execute-cycle strobes
   logic [NumEv-1:0] exec_pulse = '0;
 
   task automatic raise_exec_pulse();
@@ -301,7 +301,7 @@ module tb_regs;
 
   task automatic test_first_cycle_after_reset();
     logic [1:0] resp;
-    // The write is up from the first cycle with rst_n high
+    // Write presented in the first cycle out of reset
     expect_equal({axi.awready, axi.wready, axi.arready}, 3'b000, "ready low in reset");
     expect_equal({axi.bvalid, axi.rvalid, irq}, 3'b000, "outputs quiet in reset");
     rst_n = 1'b1;
@@ -362,7 +362,7 @@ module tb_regs;
     logic [1:0] read_resp;
     logic [AXI_DATA_W-1:0] data;
 
-    // Address before data, data before address, both together
+    // Channel orders
     write_ext(REG_DEFAULT_DECISION, 32'h0000_0101, 4'hF, 0, 3, 0, resp);
     expect_equal(resp, Okay, "aw before w");
     expect_read(REG_DEFAULT_DECISION, 32'h0000_0101);
@@ -375,7 +375,7 @@ module tb_regs;
     expect_equal(csr.cfg.default_trig, 8'hFF, "cfg default trig");
     expect_equal(csr.cfg.default_accept, 1'b1, "cfg default accept");
 
-    // Read and write together, the read must see the new value
+    // Read and write together
     fork
       write_ext(REG_LOCK_CFG, 32'h0000_0306, 4'hF, 0, 0, 0, resp);
       read_ext(REG_LOCK_CFG, 0, data, read_resp);
@@ -384,14 +384,14 @@ module tb_regs;
     expect_equal(read_resp, Okay, "together read resp");
     expect_equal(data, 32'h0306, "write served before read");
 
-    // Read together with a write whose data comes later
+    // Read beside a late write
     fork
       write_ext(REG_LOCK_CFG, 32'h0000_0204, 4'hF, 0, 5, 0, resp);
       read_ext(REG_LOCK_CFG, 0, data, read_resp);
     join
     expect_equal(data, 32'h0204, "write with late data served first");
 
-    // Write takes effect the cycle after acceptance, even while B is held back
+    // Write before its response
     fork
       write_ext(REG_LANE_ENABLE, 32'h0000_00F0, 4'hF, 0, 0, 6, resp);
       begin
@@ -431,7 +431,7 @@ module tb_regs;
     expect_read(REG_ERR_STICKY, 32'h0);
     expect_read(REG_IRQ_STATUS, 32'h0);
 
-    // Partial strobes change nothing
+    // Partial strobes
     write_ext(REG_LANE_ENABLE, 32'h0000_0001, 4'h3, 0, 0, 0, resp);
     expect_equal(resp, SlvErr, "wstrb 0x3 refused");
     write_ext(REG_MODEL_ADDR, 32'h0000_0001, 4'h1, 0, 0, 0, resp);
@@ -444,7 +444,7 @@ module tb_regs;
     write(REG_ERR_STICKY, 32'h7);
     write(REG_IRQ_STATUS, 32'h7FF);
 
-    // Read-only registers ignore writes
+    // Read-only registers
     write(REG_ID, 32'h0);
     write(REG_CONFIG, 32'h0);
     write(REG_VERSION, 32'h0);
@@ -463,7 +463,7 @@ module tb_regs;
     write(REG_IRQ_STATUS, 32'h1 << IRQ_MARKER_ERROR);
     expect_read(REG_IRQ_STATUS, 32'h0);
 
-    // Clear and event in the same cycle, the event wins and irq never drops
+    // Clear and event together
     write(REG_IRQ_ENABLE, 32'h1 << IRQ_LINK_ERROR);
     strobe(EvLink);
     exec_pulse[EvLink] = 1'b1;
@@ -477,13 +477,13 @@ module tb_regs;
     expect_read(REG_IRQ_STATUS, 32'h1 << IRQ_LINK_ERROR);
     write(REG_IRQ_ENABLE, 32'h0);
 
-    // A clear of one bit while another source fires
+    // Clear beside another event
     exec_pulse[EvXform] = 1'b1;
     write(REG_IRQ_STATUS, 32'h1 << IRQ_LINK_ERROR);
     expect_read(REG_IRQ_STATUS, 32'h1 << IRQ_XFORM);
     write(REG_IRQ_STATUS, 32'h7FF);
 
-    // Every source lands on its own bit
+    // One bit per source
     strobe(EvLockLost);
     strobe(EvSbe);
     strobe(EvDbe);
@@ -496,7 +496,7 @@ module tb_regs;
                 | (32'h1 << IRQ_MODEL_DBE) | (32'h1 << IRQ_MISSING)
                 | (32'h1 << IRQ_CASCADE_ERROR) | (32'h1 << IRQ_SEQ_LOCKED));
 
-    // Level interrupt follows status and enable
+    // Level interrupt
     expect_equal(irq, 1'b0, "irq masked");
     write(REG_IRQ_ENABLE, 32'h1 << IRQ_MISSING);
     expect_equal(irq, 1'b1, "irq enabled source");
@@ -532,12 +532,12 @@ module tb_regs;
     expect_read(REG_CASCADE_ERRORS, 32'd5);
     expect_read(REG_MARKER_ERRORS, 32'd6);
 
-    // A read in the cycle of an increment returns the old value and keeps the increment
+    // Read during an increment
     exec_pulse[EvSbe] = 1'b1;
     expect_read(REG_SBE_COUNT, 32'd3);
     expect_read(REG_SBE_COUNT, 32'd4);
 
-    // A clear in the cycle of an increment leaves 1
+    // Clear during an increment
     exec_pulse[EvDbe] = 1'b1;
     write(REG_DBE_COUNT, 32'hDEAD);
     expect_read(REG_DBE_COUNT, 32'd1);
@@ -552,7 +552,7 @@ module tb_regs;
     write(REG_MARKER_ERRORS, 32'h0);
     expect_read(REG_MARKER_ERRORS, 32'd1);
 
-    // Lane counters by lane and kind
+    // Lane counters
     lane_sel = 16'h8020;
     strobe(EvLaneCrc, 2);
     strobe(EvLaneXid, 3);
@@ -572,7 +572,7 @@ module tb_regs;
   endtask
 
   task automatic test_soft_reset_registers();
-    // In soft reset after hardware reset
+    // Settings in soft reset
     write(REG_RX_OFFSET, 32'd20);
     write(REG_LATENCY, 32'd76);
     write(REG_LATENCY, 32'd176);
@@ -590,7 +590,7 @@ module tb_regs;
     write(REG_CASCADE_CFG, 32'h0);
     write(REG_LATENCY, 32'd80);
 
-    // Refused while running, values kept
+    // Settings refused while running
     write(REG_CTRL, 32'h0);
     expect_equal(dp_rst_n, 1'b1, "datapath released");
     expect_equal(csr.soft_reset, 1'b0, "csr soft reset released");
@@ -604,7 +604,7 @@ module tb_regs;
     write(REG_ERR_STICKY, 32'h7);
     write(REG_IRQ_STATUS, 32'h7FF);
 
-    // RELOCK gives exactly one cycle of soft reset
+    // One-cycle soft reset of RELOCK
     fork
       write(REG_CTRL, 32'h2);
       begin
@@ -618,7 +618,7 @@ module tb_regs;
     join
     expect_read(REG_CTRL, 32'h0);
 
-    // Back into soft reset, with the clearing write timed
+    // Soft reset again, with a timed clearing write
     write(REG_CTRL, 32'h1);
     expect_equal(dp_rst_n, 1'b0, "datapath held");
     expect_read(REG_STATUS, 32'h2);
@@ -647,7 +647,7 @@ module tb_regs;
     expect_equal(resp, Okay, "commit resp");
     expect_equal(commit_strobes, 1, "commit strobe");
 
-    // Strobe timing decides which crossing takes the new menu
+    // Menu commit timing
     expect_equal(commit_cycle - w_cycle, 2, "commit strobe two cycles after the data is taken");
     expect_true(aw_cycle < w_cycle, "commit address taken before its data");
     expect_read(REG_MENU_STATUS, 32'h1);
@@ -708,7 +708,7 @@ module tb_regs;
     };
     logic [15:0] good_items[11];
 
-    // Narrow item, acked only after it is stored
+    // Narrow item write
     write(REG_MODEL_ADDR, 32'h0000_0005);
     write(REG_MODEL_WDATA_HI, 32'h0000_3FFF);
     write(REG_MODEL_DATA, 32'hCAFE_F00D);
@@ -718,7 +718,7 @@ module tb_regs;
     write(REG_MODEL_DATA, 32'h0000_0011);
     expect_stored(1'b1, 16'h0006, 46'h11, secded_check(46'h11, 32), "auto-increment write");
 
-    // Pair item on every level of one engine
+    // Pair items on every level
     pair = 46'h2ABC_1234_5678;
     pair_addr = engine_item(3, ENG_L2 + 11'd5);
     load_item(pair_addr, pair);
@@ -733,7 +733,7 @@ module tb_regs;
     expect_stored(1'b1, engine_item(7, ENG_LEAF + 11'd351), {14'h0, pair[31:0]}, secded_check(
                   {14'h0, pair[31:0]}, 32), "leaf pair is narrow");
 
-    // Read-back returns the stored codeword
+    // Codeword read-back
     write(REG_MODEL_ADDR, 32'(pair_addr));
     expect_read(REG_MODEL_DATA, 32'h1234_5678);
     expect_read(REG_MODEL_RDATA_HI, {9'h0, secded_check(pair, PAIR_W), 2'b00, 14'h2ABC});
@@ -743,7 +743,7 @@ module tb_regs;
     expect_read(REG_MODEL_DATA, 32'h0000_0011);
     expect_read(REG_MODEL_RDATA_HI, {9'h0, secded_check(46'h11, 32), 16'h0});
 
-    // Addresses outside the item table are refused and change nothing
+    // Addresses outside the table
     writes_before = load_writes;
     foreach (bad_items[i]) begin
       write(REG_MODEL_ADDR, 32'(bad_items[i]));
@@ -754,7 +754,7 @@ module tb_regs;
     expect_read(REG_ERR_STICKY, 32'h1);
     write(REG_ERR_STICKY, 32'h7);
 
-    // Edges of the table are accepted
+    // Table edges
     good_items = '{
         16'h0000,
         16'h007F,
@@ -777,7 +777,7 @@ module tb_regs;
     end
     write(REG_IRQ_STATUS, 32'h7FF);
 
-    // Generation of the active bank, bank 0 loaded behind the testbench's back
+    // Active bank generation, loaded behind the testbench's back
     store[{1'b0, ITEM_GENERATION}] = {secded_check(46'h77, 32), 46'h77};
     expect_read(REG_GEN_ACTIVE, 32'h77);
   endtask
@@ -798,18 +798,18 @@ module tb_regs;
     expect_read(REG_MODEL_INJECT_LO, 32'h0);
     expect_read(REG_MODEL_INJECT_HI, 32'h0);
 
-    // Masks cleared, the next write is clean
+    // Masks cleared after use
     load_item(addr + 1, pair);
     expect_stored(1'b1, addr + 1, pair, secded_check(pair, PAIR_W), "write after injection");
 
-    // Narrow items take the low mask and the check mask
+    // Narrow item masks
     write(REG_MODEL_INJECT_LO, 32'h0000_0003);
     write(REG_MODEL_INJECT_HI, 32'h0001_3FFF);
     load_item(16'h0084, {14'h0, 32'h0000_1000});
     expect_stored(1'b1, 16'h0084, {14'h0, 32'h0000_1003}, secded_check({14'h0, 32'h1000}, 32
                   ) ^ 7'h01, "injected narrow item");
 
-    // A refused write leaves the masks armed
+    // Masks kept by a refusal
     write(REG_MODEL_INJECT_LO, 32'h0000_0100);
     write(REG_MODEL_ADDR, 32'h0000_008C);
     write(REG_MODEL_DATA, 32'h0, SlvErr);
@@ -840,7 +840,7 @@ module tb_regs;
     write(REG_SWAP_CTRL, 32'h0000_0010);
     expect_read(REG_SWAP_STATUS, 32'h0);
 
-    // Lock the stand-in sequencer near the ID wrap
+    // Stand-in locked near the ID wrap
     seq_start_xid = 12'hFFA;
     write(REG_CTRL, 32'h0);
     seq_run = 1'b1;
@@ -860,7 +860,7 @@ module tb_regs;
     expect_read(REG_STATUS, 32'h5);
     arm(10, SlvErr, first);
 
-    // A shadow write while armed is refused and disarms
+    // Shadow write while armed
     writes_before = load_writes;
     write(REG_MODEL_ADDR, 32'h0000_0020);
     write(REG_MODEL_DATA, 32'h1, SlvErr);
@@ -870,7 +870,7 @@ module tb_regs;
     expect_equal(load_writes, writes_before, "refused shadow write not sent");
     write(REG_ERR_STICKY, 32'h7);
 
-    // Reads are fine while armed
+    // Reads while armed
     arm(6, Okay, xid);
     expect_read(REG_MODEL_DATA, 32'h0);
     expect_read(REG_SWAP_STATUS, 32'h1);
@@ -884,7 +884,7 @@ module tb_regs;
     expect_read(REG_SWAP_STATUS, {4'h0, xid, 16'h0006});
     expect_read(REG_STATUS, 32'h19);
 
-    // Model data refused both ways while draining
+    // Model data while draining
     write(REG_MODEL_ADDR, 32'h0000_0005);
     expect_read(REG_MODEL_DATA, 32'h0, SlvErr);
     write(REG_MODEL_DATA, 32'h1, SlvErr);
@@ -894,7 +894,7 @@ module tb_regs;
     write(REG_ERR_STICKY, 32'h7);
     write(REG_IRQ_STATUS, 32'h7FF);
 
-    // Drain ends 143 cycles after the swap slot starts
+    // Drain end, 143 cycles after the swap slot
     done_cycle = 0;
     while (!mreq.swap_done) @(negedge clk);
     done_cycle = cycle;
@@ -904,16 +904,16 @@ module tb_regs;
     expect_read(REG_IRQ_STATUS, 32'h1 << IRQ_SWAP_DONE);
     write(REG_IRQ_STATUS, 32'h7FF);
 
-    // Loads now reach bank 0
+    // Loads reach bank 0
     load_item(16'h0040, 46'h1234);
     expect_stored(1'b0, 16'h0040, 46'h1234, secded_check(46'h1234, 32),
                   "load after swap to bank 0");
 
-    // NOW is refused while running
+    // NOW while running
     write(REG_SWAP_CTRL, 32'h8000_0000, SlvErr);
     expect_read(REG_SWAP_STATUS, {4'h0, xid, 16'h0004});
 
-    // Soft reset cancels an armed swap
+    // Soft reset while armed
     write(REG_ERR_STICKY, 32'h7);
     arm(100, Okay, first);
     write(REG_CTRL, 32'h1);
@@ -923,7 +923,7 @@ module tb_regs;
     write(REG_ERR_STICKY, 32'h7);
     write(REG_IRQ_STATUS, 32'h7FF);
 
-    // NOW refused in soft reset, also with ARM set
+    // NOW in soft reset
     write(REG_SWAP_CTRL, 32'hC000_0000, SlvErr);
     write(REG_SWAP_CTRL, 32'h8000_0000);
     expect_read(REG_SWAP_STATUS, {4'h0, xid, 16'h0000});
@@ -932,7 +932,7 @@ module tb_regs;
     write(REG_ERR_STICKY, 32'h7);
     write(REG_IRQ_STATUS, 32'h7FF);
 
-    // Soft reset ends a drain at once
+    // Soft reset while draining
     seq_start_xid = 12'h300;
     write(REG_CTRL, 32'h0);
     wait_cycles(3);
@@ -948,7 +948,7 @@ module tb_regs;
   endtask
 
   task automatic test_soft_reset_load();
-    // A load write in flight when the soft reset begins still lands
+    // Load write across a soft reset
     logic shadow;
     shadow = !bank.active;
     write(REG_CTRL, 32'h0);

@@ -48,7 +48,7 @@ module tb_rx;
       .crc_o (crc_unit_out)
   );
 
-  // Everything the receiver drives, as seen in one cycle
+  // Receiver outputs of one cycle
   typedef struct packed {
     bit valid;
     bit sof;
@@ -205,7 +205,7 @@ module tb_rx;
       st_marker_xid[t] = xid;
     endfunction
 
-    // Markers and frames for crossings k_first to k_last of a stretch locked at m0
+    // Markers and frames of a locked stretch
     function void build_traffic(int m0, bit [XID_W-1:0] x0, int k_first, int k_last);
       for (int k = k_first; k <= k_last; k++) begin
         int m;
@@ -257,7 +257,7 @@ module tb_rx;
       end
     endfunction
 
-    // Reference receiver, evaluated over the recorded inputs of a whole scenario
+    // Reference receiver over a whole scenario
     function bit sof_at(int t, int lane, int first, int last);
       if (t < first || t > last || t >= cycles) return 1'b0;
       return st_valid[t][lane] && st_sof[t][lane];
@@ -480,7 +480,7 @@ module tb_rx;
       end
     endfunction
 
-    // What a scenario exercised, counted from the reference
+    // Scenario coverage counts
     function void report(string name);
       int crossings;
       int link;
@@ -513,7 +513,7 @@ module tb_rx;
           kinds[LANE_ERR_TIMING], kinds[LANE_ERR_XID], lost);
     endfunction
 
-    // Cycle-by-cycle comparison against the reference
+    // Comparison with the reference
     function void compare(string name);
       int errors;
       errors = 0;
@@ -555,7 +555,7 @@ module tb_rx;
     endfunction
 
 
-    // Helpers for directed checks on the recorded outputs
+    // Directed check helpers
     function int count_eof();
       int count;
       count = 0;
@@ -571,7 +571,7 @@ module tb_rx;
       return got[t].lane_crc | got[t].lane_length | got[t].lane_timing | got[t].lane_xid;
     endfunction
 
-    // Test bodies, each set up, run and then verified
+    // Test bodies
     function void setup_clean(int offset, bit max_skew);
       int lane_skew[NUM_LANES];
       name = $sformatf("clean R=%0d%s", offset, max_skew ? " max skew" : "");
@@ -591,7 +591,7 @@ module tb_rx;
       int lock_flagged;
       int lock_first;
 
-      // Exact timing from the plan alone
+      // Exact timing
       bad_timing   = 0;
       lock_flagged = 0;
       lock_first   = 0;
@@ -648,7 +648,7 @@ module tb_rx;
       int extra;
       bit [NUM_LANES-1:0] touched[MAX_CROSSINGS];
 
-      // Every planned fault shows in its own counter and untouched lanes stay quiet
+      // Planned faults in their counters
       missed = 0;
       extra  = 0;
       for (int k = 0; k < MAX_CROSSINGS; k++) touched[k] = '0;
@@ -751,7 +751,7 @@ module tb_rx;
       lost = 0;
       for (int t = 0; t < cycles; t++) lost += int'(got[t].lock_lost);
       if (good == 0 && bad == 0) begin
-        // One bad frame unlocks a locked lane and one good frame locks it again
+        // Unlock and relock of a lane
         check(lost == 5, $sformatf("%s: %0d lock losses, want 5", name, lost));
         check(!got[eof_of(m0, 0)].flags[FLAG_LOCK], $sformatf(
               "%s: first crossing flagged LOCK", name));
@@ -777,7 +777,7 @@ module tb_rx;
       m0 = 5;
       build_traffic(m0, 12'h7F0, 0, 70);
 
-      // Garbage on the idle lanes and enables that change under traffic
+      // Idle garbage and changing enables
       for (int t = 0; t < MAX_CYCLES; t++) begin
         for (int n = 13; n < NUM_LANES; n++) begin
           st_valid[t][n] = rnd(2) != 0;
@@ -819,7 +819,7 @@ module tb_rx;
       for (int n = 0; n < NUM_LANES; n++) lane_skew[n] = rnd(WINDOW + 1);
       set_skews(0, 99, lane_skew);
 
-      // Running traffic, a one-cycle reset, then a long one and a new marker phase
+      // Resets under traffic
       m0 = 10;
       build_traffic(m0, 12'h200, 0, 40);
       st_rst_n[m0+SLOT_CYCLES*15+4] = 1'b0;
@@ -886,7 +886,7 @@ module tb_rx;
 
   rx_bench bench;
 
-  // Drive the stimulus and record the outputs, cycle by cycle
+  // Stimulus and recording
   task automatic run();
     for (int t = 0; t < bench.cycles; t++) begin
       @(negedge clk);

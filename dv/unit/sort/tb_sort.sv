@@ -29,7 +29,7 @@ module tb_sort;
 
   `include "tb_load_port.svh"
 
-  // Model of the OBJ_THRESH items: value and error class per bank and type
+  // OBJ_THRESH item model
   logic [1:0][NUM_TYPES-1:0][ITEM_W-1:0] thresh_model;
   int unsigned thresh_errors[2][NUM_TYPES];
 
@@ -278,7 +278,7 @@ module tb_sort;
     void'($urandom(Seed));
     start_bench();
 
-    // Threshold items and their read-back
+    // Threshold items
     random_thresholds();
     for (int unsigned b = 0; b < 2; b++) begin
       for (int unsigned t = 0; t < NUM_TYPES; t++) begin
@@ -290,7 +290,7 @@ module tb_sort;
     load_read(1'b1, ITEM_FEATDEF + 16'h7F, 1'b0, '0);
     idle(8);
 
-    // Directed crossings, back to back
+    // Directed crossings
     drive(make_crossing(0, 0), FRAME_WORDS);
     drive(make_crossing(100, 0), FRAME_WORDS);
     drive(all_ties(), FRAME_WORDS);
@@ -306,7 +306,7 @@ module tb_sort;
     drive(make_crossing(60, 0), FRAME_WORDS);
     wait_drained();
 
-    // Random crossings at full rate with new thresholds now and then
+    // Random crossings
     for (int unsigned i = 0; i < RandomCrossings; i++) begin
       automatic int unsigned pick = $urandom_range(9);
       if (i % 50 == 49) begin
@@ -320,7 +320,7 @@ module tb_sort;
     end
     wait_drained();
 
-    // Corrected and uncorrectable threshold words, in each bank
+    // Corrected and uncorrectable words
     for (int unsigned b = 0; b < 2; b++) begin
       for (int unsigned bits = 1; bits <= 2; bits++) begin
         automatic int unsigned t = $urandom_range(NUM_TYPES - 1);
@@ -334,7 +334,7 @@ module tb_sort;
     drive(make_crossing(80, 0), FRAME_WORDS);
     wait_drained();
 
-    // Soft reset in mid-crossing and in the output pipeline, after which neither leaves
+    // Soft reset mid-crossing
     drive(make_crossing(90, 0), 6);
     dp_rst_ni = 1'b0;
     idle(3);

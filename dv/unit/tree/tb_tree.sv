@@ -75,7 +75,7 @@ module tb_tree;
       .esum     (sums)
   );
 
-  // The shared encoder checked against ours on every write
+  // Shared encoder against ours
   logic [ PAIR_W-1:0] clean_data;
   logic [CHECK_W-1:0] clean_check;
   logic               clean_wide;
@@ -283,7 +283,7 @@ module tb_tree;
     if (flip != '0) dirty[bank].push_back(engine * OFFSETS + offset);
   endtask
 
-  // Rewrite every injected word of a bank with its clean codeword
+  // Injected words cleaned
   task automatic clean_bank(bit bank);
     int unsigned words[$];
     words = dirty[bank];
@@ -322,7 +322,7 @@ module tb_tree;
     load.rd_valid <= 1'b0;
   endtask
 
-  // Read-back checks, and zero in every other cycle
+  // Read-back checks
   always @(posedge clk) begin
     if (rst_n) begin
       if (read_queue.size() > 0 && read_queue[0].due == cycle - 1) begin
@@ -420,7 +420,7 @@ module tb_tree;
     return 'h020 << (k - 1);
   endfunction
 
-  // A whole engine, with some shallow trees
+  // Whole engine
   task automatic load_engine(bit bank, int unsigned engine);
     int unsigned depth[SLOTS];
     load_write(bank, engine, 'h000, PAIR_W'(random_windows()), '0);
@@ -472,7 +472,7 @@ module tb_tree;
     end
   endtask
 
-  // Partial reload of an engine in the shadow bank, with injected errors
+  // Partial shadow reload with errors
   task automatic update_engine(bit bank, int unsigned engine, int unsigned error_engine,
                                err_mode_e mode);
     int unsigned offset;
@@ -551,7 +551,7 @@ module tb_tree;
     endcase
   endtask
 
-  // Crossing driver, one crossing per slot
+  // Crossing driver
   expect_t                 expect_queue            [$];
   logic        [XID_W-1:0] next_xid = '0;
   int unsigned             flagged_crossings = 0;
@@ -638,7 +638,7 @@ module tb_tree;
     end
   end
 
-  // Loads to the shadow bank while crossings run on the other one
+  // Shadow loads under traffic
   task automatic run_phase(bit traffic_bank, err_mode_e mode);
     bit done;
     int unsigned error_engine;
@@ -683,7 +683,7 @@ module tb_tree;
     repeat (3) @(posedge clk);
     dp_rst_n <= 1'b1;
 
-    // Both banks, then read-back of each item kind
+    // Loads and read-back
     for (int unsigned b = 0; b < 2; b++) begin
       for (int unsigned e = 0; e < ENGINES; e++) load_engine(b[0], e);
     end
@@ -706,7 +706,7 @@ module tb_tree;
     load_idle();
     repeat (10) @(posedge clk);
 
-    // Crossings of both banks back to back
+    // Crossings of both banks
     repeat (60) run_crossing(1'($urandom));
 
     run_phase(1'b0, ERR_SINGLE);
@@ -719,8 +719,7 @@ module tb_tree;
     run_phase(1'b1, ERR_SINGLE);
     repeat (60) run_crossing(1'($urandom));
 
-    // Soft reset under traffic drops the crossings in flight, and a load
-    // written during it still lands
+    // Soft reset under traffic, with a load written during it
     repeat (3) run_crossing(1'b0);
     repeat (5) @(posedge clk);
     dp_rst_n <= 1'b0;

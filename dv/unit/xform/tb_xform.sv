@@ -57,7 +57,7 @@ module tb_xform;
       .xout     (xout)
   );
 
-  // The load bus carries the check bits the model store would add
+  // Check bits the model store would add
   ashl_secded_enc #(
       .DATA_W(ITEM_W)
   ) u_enc (
@@ -149,7 +149,7 @@ module tb_xform;
     end
   end
 
-  // Read-back checker, zero in every cycle without a return
+  // Read-back checker
   always @(negedge clk) begin
     if (rst_n) begin
       if (reads.size() != 0 && reads[0].due == cycle) begin
@@ -173,7 +173,7 @@ module tb_xform;
     end
   end
 
-  // Accuracy of the order-4 logistic against the float64 reference
+  // Order-4 logistic accuracy
   task automatic check_accuracy(string path);
     int fd;
     int code;
