@@ -16,8 +16,7 @@ import gen_monitor  # noqa: E402
 from ashl_ref import batch, events, image, models, monitor, playback_case, regmap, system  # noqa: E402
 from ashl_ref.system import Op  # noqa: E402
 
-# Registers by name, from the register header. An indexed register is named with its
-# indices appended (TRIG_CTRL3, RATE_PRE0, LANE_ERR_5_2).
+# Registers by name, indices appended (TRIG_CTRL3, RATE_PRE0, LANE_ERR_5_2)
 REGISTERS = {name: regmap.DEFINES[name] for name in regmap.REGISTER_NAMES
              if not callable(regmap.DEFINES[name])}
 INDEXED = {name: regmap.DEFINES[name] for name in regmap.REGISTER_NAMES if callable(regmap.DEFINES[name])}
@@ -47,7 +46,7 @@ FAULTS = {"none": 0, "crc": 1, "missing": 2, "late": 3, "early": 4, "xid": 5, "l
 FAULTS["garbage"] = system.FAULT_GARBAGE
 MARKERS = {"normal": 0, "missing": 1, "mistimed": 2, "wrong": 3}
 RESPONSES = {"OKAY": 0, "SLVERR": 2}
-# Fields of a node or leaf that an injection entry can aim a double-bit error at
+# Node and leaf fields for double-bit errors
 NODE_FIELDS = ("leaf_clear", "leaf_set", "feature", "threshold", "value")
 
 

@@ -17,7 +17,7 @@ DRAIN_DONE_AT = 144
 CLEAR_ALL = "0x3FFF"
 UNMAPPED = "0x0068"
 
-# Longest time an access can take, as the model reckons it
+# Longest access spans
 SPAN = 9
 MODEL_SPAN = 14
 

@@ -12,7 +12,7 @@ results=$(ls dv/tests/cases/*.json | sort |
     xargs -P "$jobs" -n 1 dv/tb/run_case.sh)
 sort <<< "$results"
 
-# A failing case listed in dv/tests/known_issues.txt is reported but not counted
+# Known issues, reported but not counted
 known=0
 while read -r name; do
   [ -n "$name" ] || continue

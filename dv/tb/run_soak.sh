@@ -8,7 +8,7 @@ cd "$root" || exit 1
 out=build/soak
 mkdir -p "$out/cases" "$out/logs"
 
-# One line per seed: seed, testbench, crossings, redraws, seconds, result
+# One result line per seed
 one_seed() {
   local seed=$1 name top=standalone log json crossings redraws result status start=$SECONDS
   name=$(cd dv/model && python3 -c 'import sys, gen_soak; print(gen_soak.case_name(int(sys.argv[1])))' "$seed")
@@ -25,7 +25,7 @@ one_seed() {
   redraws=$(sed -n 's/.* slots, \([0-9]*\) redraws$/\1/p' "$log")
   crossings=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1]))["slots"])' "$json")
 
-  # The generator has written the case already, so it goes straight to the simulator
+  # Simulate the case the generator wrote
   result=$(simulate_case "$name" "$json")
   echo "$result" >>"$log"
   status=${result#case $name: }
@@ -39,7 +39,7 @@ export out
 
 [ $# -gt 0 ] || { echo "usage: run_soak.sh <seed>..."; exit 2; }
 
-# The commit, and whether a simulator predates the last change to what it is built from
+# Commit and stale simulators
 commit=$(git rev-parse --short HEAD)
 [ -z "$(git status --porcelain --untracked-files=no)" ] || commit="$commit with uncommitted changes"
 changed=$(git log -1 --format=%ct -- rtl dv/tb dv/macros)
@@ -49,7 +49,7 @@ for simulator in "${SIMULATOR:-build/tb/Vtb_top}" "${CASC_SIMULATOR:-build/tb_ca
   fi
 done
 
-# Seed lines as the seeds finish, kept in seed order in results.txt, then the summary
+# Seeds in parallel, then the summary
 started=$SECONDS
 printf '%s\n' "$@" | xargs -P "${JOBS:-4}" -I{} bash -c 'one_seed {}' | tee "$out/results.txt"
 elapsed=$((SECONDS - started))
@@ -83,7 +83,7 @@ awk '
 awk 'NR == 1 || $8 > longest { longest = $8; seed = $2; top = $3 }
   END { if (seed) printf "soak: longest seed %s %s %d s\n", seed, top, longest }' <<<"$results"
 
-# A failed seed is kept as its spec, which run_case.sh turns into a top-level case
+# Rerun hints for failed seeds
 while read -r line; do
   [ -n "$line" ] || continue
   seed=$(cut -d' ' -f2 <<<"$line")

@@ -1,6 +1,6 @@
 # Case simulation shared by run_case.sh and run_soak.sh, sourced from the repository root
 
-# Cases named casc_, and cases whose spec carries a cascade object, run on the cascade
+# Cases named casc_, or whose spec holds a cascade object, run on the cascade
 # testbench: case_simulator <name> [spec.json]
 case_simulator() {
   case $1 in
@@ -15,8 +15,7 @@ case_simulator() {
   esac
 }
 
-# Simulate the generated case in build/cases/<name> and print its result line:
-# simulate_case <name> <spec.json>
+# Simulate a generated case and print its result line: simulate_case <name> <spec.json>
 simulate_case() {
   local name=$1 json=$2 out=build/cases/$1 simulator seed result
   simulator=$(case_simulator "$name" "$json")
@@ -30,7 +29,7 @@ simulate_case() {
   seed=$(python3 -c 'import json, sys; print(int(json.load(open(sys.argv[1])).get("seed", 1)) & 0x7fffffff)' "$json")
   [ "$seed" -ne 0 ] || seed=1
 
-  # An instrumented testbench writes its coverage next to the case's files
+  # Coverage goes next to the case's files
   rm -f "$out/coverage.dat"
   "$simulator" +case="$out" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+coverage+file+"$out/coverage.dat" >"$out/sim.log" 2>&1

@@ -19,11 +19,11 @@ XFORM_BIT = 1 << system.FLAG_XFORM
 PARTIAL_FLAGS = (1 << system.FLAG_LINK) | (1 << system.FLAG_LOCK) | (1 << system.FLAG_MARKER)
 PARTNER_FLAGS = PARTIAL_FLAGS | (1 << system.FLAG_MODEL)
 
-# Partner conditions at a crossing's deadline, for functional coverage
+# Partner conditions for coverage
 (PARTNER_NONE, PARTNER_ON_TIME, PARTNER_LATE, PARTNER_MISSING, PARTNER_OTHER_ID,
  PARTNER_OTHER_GENERATION, PARTNER_FLAGGED, PARTNER_IGNORED) = range(8)
 
-# Registers the cascade top does not have
+# Rate registers, absent on the cascade top
 RATE_FIRST = regmap.RATE_PRE(0)
 RATE_LAST = regmap.RATE_STATUS
 

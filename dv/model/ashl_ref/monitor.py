@@ -9,7 +9,7 @@ RATE_PRE = regmap.RATE_PRE(0)
 RATE_POST = regmap.RATE_POST(0)
 SPY_REGISTERS = (SPY_CTRL, SPY_TRIG, SPY_POST, SPY_STATUS, SPY_ADDR, SPY_DATA)
 
-# The rate and spy pages end where the playback page starts
+# End of the rate and spy pages
 PAGES_END = regmap.PB_CTRL
 
 REGISTERS = {"RATE_PRE_ACCEPT": RATE_PRE_ACCEPT, "RATE_POST_ACCEPT": RATE_POST_ACCEPT,

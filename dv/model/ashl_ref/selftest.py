@@ -293,7 +293,7 @@ def test_playback():
     block = StubBlock(stream)
     injector = playback.Playback(block)
 
-    # Image through the address and data registers
+    # Image writes
     injector.write(playback.PB_ADDR, (5 << 12) | 86)
     for value in (1, 2, 3):
         injector.write(playback.PB_DATA_LO, value)
@@ -471,7 +471,7 @@ def test_monitor():
     check("spy wrap", read(monitor.SPY_DATA)[0] == 0x8000_0000 | (0x5000 + 32)
           and read(monitor.SPY_ADDR)[0] == 0)
 
-    # Fewer records than the buffer holds, then a soft reset keeps the frozen buffer
+    # Short capture across a soft reset
     write(monitor.SPY_POST, 0)
     write(monitor.SPY_TRIG, 1 << 8)
     write(monitor.SPY_CTRL, monitor.ARM)
@@ -540,7 +540,7 @@ def test_header():
           and system.VERSION_VALUE == regmap.VERSION_VALUE,
           [hex(system.CONFIG_VALUE), hex(system.VERSION_VALUE)])
 
-    # A line the parser cannot read stops the import
+    # Unreadable header lines
     for bad in ("#define ASHL_BDT_X 0x10u ^ 1u", "#define ASHL_BDT_X(n) (4u * (uint32_t)(m))",
                 "#define OTHER_X 1u", "#undef ASHL_BDT_ID", "#define ASHL_BDT_X",
                 "#define ASHL_BDT_X sizeof(int)", "ASHL_BDT_X = 1",

@@ -63,7 +63,7 @@ MARKER_NORMAL, MARKER_MISSING, MARKER_MISTIMED, MARKER_WRONG_ID = range(4)
 # The testbench sends a mistimed marker in this phase
 MISTIMED_PHASE = 5
 
-# Longest time an operation can take, from its start to the start of the next one
+# Longest operation spans
 WRITE_SPAN = 8
 MODEL_WRITE_SPAN = 13
 READ_SPAN = 8
