@@ -245,7 +245,7 @@ class Crossing:
 
 
 class Block:
-    """The standalone block, timed in core cycles from the marker of slot 0."""
+    """Block model, timed in core cycles from the marker of slot 0."""
     # A write accepted in cycle X takes effect in X + 1, ahead of any event in that cycle
 
     drain_cycles = DRAIN_CYCLES
