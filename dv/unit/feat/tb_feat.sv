@@ -364,7 +364,7 @@ module tb_feat;
     load_read(1'b1, ITEM_ENGINE_BASE, 1'b0, '0);
     idle(8);
 
-    // Crossing rate and closer
+    // Crossings at full rate and closer
     for (int unsigned i = 0; i < 40; i++) begin
       drive(make_crossing(i % 2 == 0 ? 100 : 60));
       idle(SLOT_CYCLES - 2);

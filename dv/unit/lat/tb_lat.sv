@@ -330,7 +330,7 @@ module tb_lat;
     end
   endfunction
 
-  // Soft reset drop
+  // Drop everything in flight
   function automatic void flush();
     int keys[$];
     foreach (release_at[c]) if (c > cyc) keys.push_back(c);
@@ -458,7 +458,7 @@ module tb_lat;
     start_seq($urandom_range(5));
   endtask
 
-  // Drain
+  // Wait for every release
   task automatic drain();
     seq_on = 1'b0;
     while (release_at.size() != 0 || xout_at.size() != 0) step();

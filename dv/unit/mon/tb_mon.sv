@@ -307,7 +307,7 @@ module tb_mon;
     return a;
   endfunction
 
-  // Capture record and freeze
+  // Capture of a released crossing
   function automatic bit spy_record(xing_t x);
     bit hit;
     if (m_state != Armed && m_state != Triggered) return 0;

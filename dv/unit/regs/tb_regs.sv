@@ -391,7 +391,7 @@ module tb_regs;
     join
     expect_equal(data, 32'h0204, "write with late data served first");
 
-    // Write before its response
+    // Write effect while B is held back
     fork
       write_ext(REG_LANE_ENABLE, 32'h0000_00F0, 4'hF, 0, 0, 6, resp);
       begin

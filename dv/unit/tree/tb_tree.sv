@@ -283,7 +283,7 @@ module tb_tree;
     if (flip != '0) dirty[bank].push_back(engine * OFFSETS + offset);
   endtask
 
-  // Injected words cleaned
+  // Clean rewrite of injected words
   task automatic clean_bank(bit bank);
     int unsigned words[$];
     words = dirty[bank];
