@@ -459,7 +459,7 @@ class Case:
             expect = 2 if refused_first else 0
             self.add("W", system.MODEL_DATA, data & 0xFFFFFFFF, setup=setup, expect=expect)
             if refused_first:
-                # The refused write leaves MODEL_ADDR where it was, so we send the item again
+                # Send the item again, because the refused write leaves MODEL_ADDR where it was
                 refused_first = False
                 self.add("W", system.MODEL_DATA, data & 0xFFFFFFFF, setup=setup, expect=0)
             next_address = address + 1

@@ -253,7 +253,7 @@ def spy_storm(seed):
         actions.append({"slot": end + 7, "phase": 4, "do": "spy_dump", "records": [0, 0], "word": 36})
         slot = end + 13
 
-    # Episodes overlap, so each access is pushed back until the one before has completed
+    # Push each access back until the one before has completed, because the episodes overlap
     actions.sort(key=lambda action: action["slot"] * SLOT_CYCLES + action["phase"])
     free = 0
     for action in actions:

@@ -1,6 +1,6 @@
 // Frame CRC reference and random numbers for the link benches
 
-  // Class methods keep Verilator from unrolling these loops at every call
+  // Keep these loops in class methods, so Verilator does not unroll them at every call
   class crc_ref;
     static function bit [15:0] update(bit [15:0] crc, bit [63:0] data, int width);
       for (int i = width - 1; i >= 0; i--) begin
