@@ -16,8 +16,7 @@ import gen_monitor  # noqa: E402
 from ashl_ref import batch, events, image, models, monitor, playback_case, regmap, system  # noqa: E402
 from ashl_ref.system import Op  # noqa: E402
 
-# Registers by name, from the register header. An indexed register is named with its
-# indices appended (TRIG_CTRL3, RATE_PRE0, LANE_ERR_5_2).
+# Registers by name, indices appended (TRIG_CTRL3, RATE_PRE0, LANE_ERR_5_2)
 REGISTERS = {name: regmap.DEFINES[name] for name in regmap.REGISTER_NAMES
              if not callable(regmap.DEFINES[name])}
 INDEXED = {name: regmap.DEFINES[name] for name in regmap.REGISTER_NAMES if callable(regmap.DEFINES[name])}
@@ -47,7 +46,7 @@ FAULTS = {"none": 0, "crc": 1, "missing": 2, "late": 3, "early": 4, "xid": 5, "l
 FAULTS["garbage"] = system.FAULT_GARBAGE
 MARKERS = {"normal": 0, "missing": 1, "mistimed": 2, "wrong": 3}
 RESPONSES = {"OKAY": 0, "SLVERR": 2}
-# Fields of a node or leaf that an injection entry can aim a double-bit error at
+# Node and leaf fields for double-bit errors
 NODE_FIELDS = ("leaf_clear", "leaf_set", "feature", "threshold", "value")
 
 
@@ -271,8 +270,7 @@ class Case:
                 self.flip(name, address, entry["kind"])
 
     def busy_slots(self, entry):
-        """First slot and number of slots whose crossings an injection entry counts, by
-        default every slot before the quiet tail."""
+        """First slot and number of slots an injection entry counts, by default all before the quiet tail."""
         first, last = entry.get("slots", [0, self.slots - self.tail - 1])
         if not 0 <= first <= last < self.slots - self.tail:
             raise ValueError(f"injection slots {first} to {last} outside the busy slots")
@@ -325,9 +323,8 @@ class Case:
             self.flip_bits(name, address, entry["kind"], [shift + b for b in bits], entry.get("below"))
 
     def read_alone(self, name, address, first, busy):
-        """Whether the word and every double-bit word already in the model keep a reader of
-        their own among the slots, as the clean model traverses them. Words that every
-        crossing reads, such as the global items, are left out."""
+        """Whether the word and every double-bit word already placed keep a reader of their own in the slots."""
+        # Readers come from the clean model's walk, and words every crossing reads are left out
         used = self.traced(name)[first:first + busy]
         words = [a for a, (data, check) in self.injections[name].items()
                  if data.bit_count() + check.bit_count() == 2] + [address]
@@ -354,8 +351,8 @@ class Case:
     def flip(self, name, address, kind):
         width = image.item_width(address)
         bits = self.rng.choice(width + 7, size=2 if kind == "dbe" else 1, replace=False)
-        # Entries without a field keep their double-bit errors off the leaf flags (bit 22 or 45
-        # of a pair), which is how their cases were first drawn
+        # Keep double-bit errors off the leaf flags (bit 22 or 45 of a pair), because the
+        # committed cases of entries without a field were drawn that way
         while kind == "dbe" and width == 46 and {22, 45} & set(int(b) for b in bits):
             bits = self.rng.choice(width + 7, size=2, replace=False)
         flip_data = sum(1 << int(b) for b in bits if b < width)
@@ -462,7 +459,7 @@ class Case:
             expect = 2 if refused_first else 0
             self.add("W", system.MODEL_DATA, data & 0xFFFFFFFF, setup=setup, expect=expect)
             if refused_first:
-                # The refused write leaves MODEL_ADDR where it was, so we send the item again
+                # Send the item again, because the refused write leaves MODEL_ADDR where it was
                 refused_first = False
                 self.add("W", system.MODEL_DATA, data & 0xFFFFFFFF, setup=setup, expect=0)
             next_address = address + 1

@@ -9,7 +9,7 @@ RATE_PRE = regmap.RATE_PRE(0)
 RATE_POST = regmap.RATE_POST(0)
 SPY_REGISTERS = (SPY_CTRL, SPY_TRIG, SPY_POST, SPY_STATUS, SPY_ADDR, SPY_DATA)
 
-# The rate and spy pages end where the playback page starts
+# End of the rate and spy pages
 PAGES_END = regmap.PB_CTRL
 
 REGISTERS = {"RATE_PRE_ACCEPT": RATE_PRE_ACCEPT, "RATE_POST_ACCEPT": RATE_POST_ACCEPT,
@@ -186,9 +186,8 @@ class Monitor:
     # Resets
 
     def soft_reset(self, last_release=None):
-        """A crossing released in the first reset cycle counts in the new
-        interval, and is recorded, and can freeze the buffer, before the spy
-        buffer goes idle."""
+        """A crossing released in the first reset cycle counts in the new interval,
+        and is recorded and can freeze the buffer before the spy buffer goes idle."""
         self.flush(self.block.now)
         self.live = self.zero_counts()
         self.seen = 0
@@ -206,8 +205,7 @@ class Monitor:
         self.records = []
         self.force_from = None
 
-    # Host writes take effect for crossings released from the cycle after
-    # the model's write cycle, which is A + 2 for a write accepted in A
+    # Host writes take effect for crossings released from A + 2 of a write accepted in A
 
     def flush(self, now):
         due = [entry for entry in self.pending if entry[0] <= now]
