@@ -98,8 +98,6 @@ class Case:
 
         for entry in spec.get("faults", []):
             self.apply_faults(stream, entry)
-        for entry in spec.get("extra_frames", []):
-            self.add_extra_frames(stream, entry)
         for entry in spec.get("markers", []):
             slots = entry["slots"] if "slots" in entry else [entry["slot"]]
             for k in slots:
@@ -113,6 +111,9 @@ class Case:
                 raise ValueError(f"marker shift {entry['shift']} is not a phase")
             for record in stream[entry["slot"]:]:
                 record.shift = entry["shift"]
+        # After the phase moves, so a frame placed at a word finds its slot's marker
+        for entry in spec.get("extra_frames", []):
+            self.add_extra_frames(stream, entry)
         playback_case.apply_links(self, stream)
         self.stream = stream
 
@@ -171,7 +172,9 @@ class Case:
                     stream[k].lanes[lane] = (skew, int(rng.choice(kinds)), words)
 
     def add_extra_frames(self, stream, entry):
-        """Further frame starts on a lane, with objects of their own."""
+        """Further frame starts on a lane, with objects of their own. An entry gives the
+        start as an offset from M + R of its slot, or as the cycle of a word of the lane's
+        on-time frame in that slot."""
         k = entry["slot"]
         self.check_not_tail(k)
         lanes = entry["lanes"] if "lanes" in entry else [entry["lane"]]
@@ -182,9 +185,24 @@ class Case:
             valid &= ~(1 << gap)
         kinds = ([system.KIND_XID] if entry.get("xid") else []) + ([system.KIND_CRC] if entry.get("crc") else [])
         for lane in lanes:
-            rng = np.random.default_rng(zlib.crc32(f"{self.name}:{k}:{lane}:{entry['offset']}".encode()))
+            slot, offset = (k, entry["offset"]) if "word" not in entry else self.word_start(
+                stream, k, lane, entry["word"])
+            rng = np.random.default_rng(zlib.crc32(f"{self.name}:{slot}:{lane}:{offset}".encode()))
             words = events.make_event(rng, entry.get("kind", "full"))[lane]
-            stream[k].extra.append(system.ExtraFrame(lane, entry["offset"], kinds, valid, words))
+            stream[slot].extra.append(system.ExtraFrame(lane, offset, kinds, valid, words))
+
+    def word_start(self, stream, k, lane, word):
+        """Slot and offset of a frame start in the cycle of the given word of the lane's
+        on-time frame in slot k. From M + R + 2 on, that start belongs to slot k + 1."""
+        if not 1 <= word <= 10:
+            raise ValueError(f"frame start at word {word}")
+        cycle = system.slot_marker(k, stream) + self.rx - stream[k].lanes[lane][0] + word
+        for slot in (k, k + 1):
+            offset = cycle - system.slot_marker(slot, stream) - self.rx
+            if -9 <= offset <= 1:
+                self.check_not_tail(slot)
+                return slot, offset
+        raise system.ModelError(f"word {word} of lane {lane} in slot {k} is between two marker phases")
 
     # Models
 

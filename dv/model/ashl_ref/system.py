@@ -188,7 +188,7 @@ def lane_results(stream, rx_offset, view=None):
         frames.sort(key=lambda frame: frame[0])
         starts = [frame[0] for frame in frames]
         if len(set(starts)) != len(starts):
-            raise ValueError(f"lane {lane}: two frame starts in one cycle")
+            raise ModelError(f"lane {lane}: two frame starts in one cycle")
         if view is not None:
             frames = view(lane, frames)
 
