@@ -22,6 +22,8 @@ WINDOWS = ("full", "narrow", "wide", "overlap", "overflow", "mixed")
 SKEWS = ("zero", "random", "random", "random", "split", "max", "descend")
 LANE_FAULTS = ("crc", "missing", "late", "early", "xid", "length")
 MARKER_FAULTS = ("missing", "mistimed", "wrong")
+RECUT_RATE = 0.4
+RECUT_KINDS = ("full", "full", "signal", "background", "ties", "empty")
 PRESCALES = (256, 256, 300, 384, 512, 640, 1000, 65535)
 HOST_READS = ("STATUS", "LANE_LOCKED", "SWAP_STATUS", "GEN_ACTIVE", "IRQ_STATUS", "ERR_STICKY",
               "SBE_COUNT", "DBE_COUNT", "MISSING_COUNT", "MARKER_ERRORS", "LMIN", "CONFIG",
@@ -56,6 +58,7 @@ class Plan:
         self.menu_extra = np.random.default_rng([seed, 3])
         self.reset_extra = np.random.default_rng([seed, 4])
         self.xform_extra = np.random.default_rng([seed, 5])
+        self.recuts = np.random.default_rng([seed, 6])
         self.spec = {"seed": seed}
         self.models = {}
         self.cursor = self.between(10, 16)
@@ -174,7 +177,48 @@ class Plan:
                 if entry["kind"] == "wrong":
                     entry["flip"] = hex(self.between(1, 0xFFF))
                 markers.append(entry)
+        self.recut(start, length)
         return start + length + self.quiet_gap()
+
+    def recut(self, start, length):
+        """Extra frame starts on a few lanes of a fault run, each in the cycle of a word of the
+        lane's own frame, so they land in its window, its late cycle or the next slot."""
+        rng = self.recuts
+        if rng.random() >= RECUT_RATE:
+            return
+        # A late frame in the slot or an early one in the next could start in the same cycle
+        faulted = {(fault["slot"], fault["lane"]) for fault in self.spec.get("faults", []) if "lane" in fault}
+        placed = set()
+        entries = self.spec.setdefault("extra_frames", [])
+        for _ in range(int(rng.integers(1, 4))):
+            # The last slot of the run is left clean, because a start placed in it can fall
+            # into the next slot, and the quiet gap is counted from the end of the run
+            slot = start + int(rng.integers(0, length - 1))
+            if rng.random() < 0.8:
+                lanes = [int(rng.integers(0, 16))]
+            else:
+                lanes = sorted(int(lane) for lane in rng.choice(16, size=int(rng.integers(2, 5)), replace=False))
+            words = sorted(int(word) for word in rng.choice(np.arange(1, 11), size=int(rng.integers(1, 3)),
+                                                             replace=False))
+            if any((slot + step, lane) in faulted for step in (0, 1) for lane in lanes):
+                continue
+            if any((slot, lane, word) in placed for lane in lanes for word in words):
+                continue
+            placed.update((slot, lane, word) for lane in lanes for word in words)
+            for word in words:
+                entry = {"slot": slot, "word": word}
+                if len(lanes) == 1:
+                    entry["lane"] = lanes[0]
+                else:
+                    entry["lanes"] = lanes
+                if rng.random() < 0.2:
+                    entry["xid"] = True
+                if rng.random() < 0.2:
+                    entry["crc"] = True
+                if rng.random() < 0.2:
+                    entry["gaps"] = sorted(set(int(gap) for gap in rng.integers(1, 11, size=int(rng.integers(1, 3)))))
+                entry["kind"] = RECUT_KINDS[int(rng.integers(0, len(RECUT_KINDS)))]
+                entries.append(entry)
 
 
 class StandalonePlan(Plan):
