@@ -189,7 +189,6 @@ class Plan:
         # A late frame in the slot or an early one in the next could start in the same cycle
         faulted = {(fault["slot"], fault["lane"]) for fault in self.spec.get("faults", []) if "lane" in fault}
         placed = set()
-        entries = self.spec.setdefault("extra_frames", [])
         for _ in range(int(rng.integers(1, 4))):
             # The last slot of the run is left clean, because a start placed in it can fall
             # into the next slot, and the quiet gap is counted from the end of the run
@@ -197,9 +196,10 @@ class Plan:
             if rng.random() < 0.8:
                 lanes = [int(rng.integers(0, 16))]
             else:
-                lanes = sorted(int(lane) for lane in rng.choice(16, size=int(rng.integers(2, 5)), replace=False))
-            words = sorted(int(word) for word in rng.choice(np.arange(1, 11), size=int(rng.integers(1, 3)),
-                                                             replace=False))
+                size = int(rng.integers(2, 5))
+                lanes = sorted(int(lane) for lane in rng.choice(16, size=size, replace=False))
+            size = int(rng.integers(1, 3))
+            words = sorted(int(word) for word in rng.choice(np.arange(1, 11), size=size, replace=False))
             if any((slot + step, lane) in faulted for step in (0, 1) for lane in lanes):
                 continue
             if any((slot, lane, word) in placed for lane in lanes for word in words):
@@ -216,9 +216,10 @@ class Plan:
                 if rng.random() < 0.2:
                     entry["crc"] = True
                 if rng.random() < 0.2:
-                    entry["gaps"] = sorted(set(int(gap) for gap in rng.integers(1, 11, size=int(rng.integers(1, 3)))))
+                    gaps = rng.integers(1, 11, size=int(rng.integers(1, 3)))
+                    entry["gaps"] = sorted(set(int(gap) for gap in gaps))
                 entry["kind"] = RECUT_KINDS[int(rng.integers(0, len(RECUT_KINDS)))]
-                entries.append(entry)
+                self.spec.setdefault("extra_frames", []).append(entry)
 
 
 class StandalonePlan(Plan):
