@@ -13,8 +13,9 @@ Every run uses the OpenROAD flow scripts with the ASAP7 platform, one flow
 configuration (``syn/config.mk``) and one constraint file
 (``syn/constraints.sdc``). The clock is 2273 ps and every port has a maximum
 delay of a fifth of the period and a minimum of zero on the far side.
-Timing is read at the slow corner (WC) after synthesis, with ideal clocks and
-no wire load, so the figures are not sign-off figures.
+Setup is read at the slow corner (WC) after synthesis, with ideal clocks and
+no wire load, so the figures are not sign-off figures. The stitched tops
+also read hold at the fast corner (BC).
 
 .. list-table::
    :header-rows: 1
@@ -36,7 +37,8 @@ after the other. ``make synth`` therefore works from one netlist per distinct
 unit and stitches the top from them:
 
 #. Every distinct unit is synthesized once, as ``make synth-units`` does it,
-   two runs at a time and only while more than 8 GB of memory is free. A
+   two runs at a time (``SYNTH_JOBS`` sets another count) and only while more
+   than 8 GB of memory is free. A
    netlist of ``make synth-units`` that is newer than its sources is used as
    it is. The 24 engines are one definition (``ashl_tree_engine``), so the
    engine is synthesized once.
@@ -45,7 +47,8 @@ unit and stitches the top from them:
    the source name (``ashl_feat``) by ``syn/unit_names.tcl``. OpenSTA times
    that module with every port given the port delays, and writes a timing
    model of its ports (``write_timing_model``) to
-   ``build/syn_<shell>_<variant>/<unit>.lib``.
+   ``build/syn_<shell>_<variant>/<unit>.lib``, and a second model at the
+   fast corner to ``<unit>_bc.lib``.
 #. The glue of the top (the top, the core, ``ashl_tree`` around the engines
    and, in the cascade top, ``ashl_casc_result``) is synthesized with every
    unit as a black box. Slang leaves the engine out because it has flat
@@ -53,7 +56,8 @@ unit and stitches the top from them:
    ``syn/unit_names.tcl``, because slang refuses a black box with interface
    ports. The black boxes then carry the same module and port names as the
    unit netlists (``feat.valid``, ``load.addr`` and so on).
-#. OpenSTA links the glue netlist with the unit models and times the top.
+#. OpenSTA links the glue netlist with the unit models and times the top,
+   setup with the slow corner models and hold with the fast corner models.
 
 Paths inside a unit are timed by the unit run, and paths between units and
 through the top ports by the stitched top. The cascade top needs its own
@@ -355,10 +359,12 @@ multiply. The step still takes two cycles, so the stage numbers,
 ``LAT_XFORM`` and ``L_MIN`` are unchanged. The split costs 20 flip-flops per
 step, 960 over the 48 steps of the four lanes.
 
-The table gives the worst slack per stage after the split, from the same
-``make synth-units`` run as the unit figures below. Both halves of the step
-now clear the margin by about 200 ps, and the worst path of the unit has
-moved to the class scores coming in on the port.
+The table gives the worst slack per stage after the split, from the
+``make synth-units`` run of that change. Both halves of the step now clear
+the margin by about 200 ps, and the worst path of the unit has moved to the
+class scores coming in on the port. In the run of the RTL that ships (see
+Measured figures) that port path has +673.1 ps, and the worst register to
+register path, from ``part_high_q`` into ``p_o``, has +688.5 ps.
 
 .. list-table::
    :header-rows: 1
@@ -382,28 +388,13 @@ Measured figures
 Every figure below is after synthesis at the slow corner with a 2273 ps
 clock and no wires. The unit figures are measured by ``make synth-units`` on
 the unit module alone, with every port given a fifth of the period on the far
-side, and the synthesis time is the wall time of the two yosys steps on the
-shared machine with two runs side by side.
-
-The feature former row is the RTL with the look-ahead definition decode, run
-alone after the others. The tree engine row is the RTL with the reset
-class-sum error flags, synthesized again while the machine ran at a load of
-about 30, which explains its longer time. The receiver, monitor and standalone
-score accumulator were synthesized again in the same pass and gave the same
-cells, area and slack as their rows below, in 27.1, 16.9 and 5.5 minutes. The
-broadcast was synthesized again from the current RTL with ``NUM_CORES=2`` and
-gave the same cells, area and slack as its row, in 34.2 minutes. The transform
-row is the run after its Horner multiply was split (see Transform above). The
-four cascade rows are from the current RTL, synthesized one at a time with
-``NUM_CORES=2``, the last three while a testbench build used two other cores.
-The score accumulator and model store came out as in their earlier runs. The
-cascade register block has the identification registers, and the cascade
-monitor has the spy buffer and rate counter fixes. The standalone register
-block row predates the identification registers, and the standalone monitor
-row predates the spy buffer fix (see Short paths). Both register block rows
-and the latency controller row also predate the fix of their flat-port shells
-(see Not run yet), so the paths behind the inputs that the shells left
-undriven are missing from them.
+side. Every row comes from one pass of ``make synth`` for both tops, which
+synthesized each unit from an empty ``build/`` four runs at a time
+(``SYNTH_JOBS=4``, two threads each) beside testbench builds, and the
+synthesis time is the wall time of the two yosys steps in that pass. The
+pass ran on commit 0dca1a6. The RTL that ships differs from it in comments
+only, and the Verilator preprocessor output of every RTL file, which drops the
+comments, is the same for both.
 
 .. list-table::
    :header-rows: 1
@@ -417,82 +408,82 @@ undriven are missing from them.
      - 68,478
      - 10,940
      - +1072.8
-     - 9.9
+     - 4.3
    * - sorter
-     - 137,038
-     - 17,933
-     - +1113.3
-     - 34.0
+     - 138,700
+     - 18,110
+     - +1158.8
+     - 15.9
    * - feature former
-     - 314,592
-     - 36,889
-     - +479.2
-     - 22.7
+     - 311,977
+     - 36,763
+     - +471.7
+     - 23.1
    * - feature broadcast, 24 engines
      - 351,952
      - 43,271
      - +1124.4
-     - 59.8
+     - 29.0
    * - one tree engine
      - 53,530
      - 12,822
      - +1274.9
-     - 10.7
+     - 3.0
    * - score accumulator, standalone
-     - 13,084
-     - 1,920
-     - +1107.2
-     - 3.9
+     - 12,965
+     - 1,916
+     - +1130.0
+     - 1.7
    * - score accumulator, cascade
-     - 19,714
-     - 2,888
-     - +1022.6
-     - 2.0
+     - 19,436
+     - 2,861
+     - +957.4
+     - 1.6
    * - transform
-     - 171,747
-     - 22,467
-     - +626.0
-     - 47.1
+     - 171,645
+     - 22,466
+     - +673.1
+     - 20.3
    * - decision unit
      - 6,452
      - 917
      - +1130.2
-     - 0.7
-   * - latency controller
-     - 18,641
-     - 2,639
-     - +1253.3
-     - 1.7
-   * - model store, standalone
-     - 2,053
-     - 291
-     - +1052.5
      - 0.6
-   * - model store, cascade
-     - 2,110
+   * - latency controller
+     - 18,441
+     - 2,626
+     - +1253.3
+     - 0.7
+   * - model store, standalone
+     - 2,080
      - 292
-     - +1025.1
-     - 0.4
+     - +1047.3
+     - 0.3
+   * - model store, cascade
+     - 2,011
+     - 285
+     - +1064.6
+     - 0.2
    * - register block, standalone
-     - 11,332
-     - 1,524
-     - +1361.8
-     - 2.0
+     - 11,161
+     - 1,518
+     - +1334.7
+     - 0.9
    * - register block, cascade
-     - 9,872
-     - 1,398
-     - +1446.9
-     - 1.1
+     - 9,871
+     - 1,399
+     - +1370.7
+     - 1.0
    * - monitor, standalone
-     - 33,252
-     - not read
-     - +792.7
-     - not read
+     - 34,006
+     - 13,546
+     - +793.5
+     - 2.1
    * - monitor, cascade
      - 27,648
      - 12,645
      - +991.5
-     - 3.8
+     - 2.0
 
 The engine area includes its 12 macros and the monitor area its 24 macros
 (spy buffer and playback images, all ``fakeram7_128x64``).
@@ -539,27 +530,20 @@ for its figure now).
 
 The first feature former path starts at the sorter's output register, so the
 sorter's clock-to-output delay comes on top of it in the block. The monitor
-is well clear. After the rate counters began to count the release in the
-first cycle of a soft reset, its worst path runs from ``dp_rst_ni`` through
-the end-of-interval compare to ``csr.rate_done`` (+792.7 ps), and its worst
-register to register path has +1274.5 ps, so neither the select fan-out nor
-the per-lane CRC of the injector needs a stage. That run predates the spy
-buffer fix, and the area and synthesis time of the standalone row were not
-read from it. The cascade build of the current RTL has +991.5 ps from
-``rel.word[27]`` to ``csr.spy_frozen``, and +1215.8 ps from register to
-register inside the injector.
+is well clear. Its worst path runs from ``dp_rst_ni`` through the
+end-of-interval compare of the rate counters to ``csr.rate_done``
+(+793.5 ps), and its worst register to register path, inside the playback
+injector, has +1244.5 ps, so neither the select fan-out nor the per-lane CRC
+of the injector needs a stage. The cascade build has +991.5 ps from
+``rel.word[27]`` to ``csr.spy_frozen``.
 
 Whole top
 ~~~~~~~~~
 
 The table gives the cells of both tops, stitched by ``make synth`` and
-``make synth TOP=ashl_bdt_cascade_top`` from an earlier set of unit
-netlists. The feature former netlist in that set is from before the
-look-ahead definition decode (304,203 cells), and the tree engine netlist
-from before the reset of its error flags. The stitch has not been run with
-the current netlists (see Not run yet). The glue (top, core, engine sums and
-load decode of ``ashl_tree``, and the result words of the cascade build)
-maps to 5,571 cells in each top.
+``make synth TOP=ashl_bdt_cascade_top`` from the unit netlists of the table
+above. The glue (top, core, engine sums and load decode of ``ashl_tree``,
+and the result words of the cascade build) maps to 5,571 cells in each top.
 
 .. list-table::
    :header-rows: 1
@@ -570,79 +554,105 @@ maps to 5,571 cells in each top.
      - cells, cascade
    * - tree engines
      - 24
-     - 1,281,888
-     - 1,281,888
+     - 1,284,720
+     - 1,284,720
    * - feature broadcast
      - 1
      - 351,952
      - 351,952
    * - feature former
      - 1
-     - 304,203
-     - 304,203
+     - 311,977
+     - 311,977
    * - transform
      - 1
-     - 164,228
-     - 164,228
+     - 171,645
+     - 171,645
    * - sorter
      - 1
-     - 137,038
-     - 137,038
+     - 138,700
+     - 138,700
    * - link receiver
      - 1
      - 68,478
      - 68,478
    * - monitor
      - 1
-     - 34,852
-     - 27,854
+     - 34,006
+     - 27,648
    * - score accumulator
      - 1
-     - 13,084
-     - 19,714
+     - 12,965
+     - 19,436
    * - latency controller
      - 1
-     - 18,641
-     - 18,641
+     - 18,441
+     - 18,441
    * - register block
      - 1
-     - 11,332
-     - 9,924
+     - 11,161
+     - 9,871
    * - decision unit
      - 1
      - 6,452
      - none
    * - model store
      - 1
-     - 2,053
-     - 2,110
+     - 2,080
+     - 2,011
    * - glue
      - 1
      - 5,571
      - 5,571
    * - total
      -
-     - 2,399,772
-     - 2,391,601
+     - 2,418,148
+     - 2,410,450
 
-In that run both tops had a worst setup slack of +588.2 ps between units and no
-negative path. The worst path was the same in both. The bank bit of the
-crossing context leaves the sorter's output register (``sorted.ctx[9]``,
-92.2 ps after the clock) and takes the feature former path of the table
-above. It is better than the unit figure because the sorter drives the port
-from a register instead of the fifth of the period that the unit run
-assumes. Every other path between units has more than 1,000 ps, the next
-being the class scores from the score accumulator into the transform
-(+1000.8 ps). Paths through the top ports start at +735.5 ps (standalone)
-and +935.0 ps (cascade), from ``rst_ni`` through the datapath reset gate to
-the unit reset inputs. That gate drives every unit and will be buffered
-in layout.
+Setup is read at the slow corner (WC) and hold at the fast corner (BC), each
+with the unit models of that corner. Both are before layout, with ideal
+clocks, no wires and no hold buffers.
 
-Both stitched runs used the transform netlist from before the Horner multiply
-was split, whose multiply was then the worst path inside any unit and so the
-worst of either top. With the split, the lowest unit figure is the feature
-former's. ``make synth`` has not been run again since.
+.. list-table::
+   :header-rows: 1
 
+   * - check
+     - standalone
+     - cascade
+   * - worst setup slack, WC
+     - +755.7 ps, ``rst_ni`` through the datapath reset gate to the monitor
+     - +1033.8 ps, the class scores from the score accumulator into the
+       transform
+   * - worst setup slack between units, WC
+     - +1033.8 ps, the same path as the cascade top's
+     - +1033.8 ps
+   * - worst hold slack between units, BC
+     - -1.5 ps at 512 endpoints, the feature former's output register
+       into the monitor
+     - the same
+   * - worst hold slack, BC, the input ports included
+     - -7.9 ps at 524 endpoints (hold TNS -799.6 ps), ``marker_xid_i``
+       into the receiver
+     - the same
+
+No setup path fails in either top. Every path between units has more than
+1,000 ps, because every unit registers its outputs and the stitch has no
+logic between units other than the reset gate and the engine sums of
+``ashl_tree``. Paths from the top ports take a fifth of the period at the
+port, and the worst of them runs from ``rst_ni`` through the datapath reset
+gate, which drives every unit and will be buffered in layout.
+
+The hold figure is negative in both tops. The 512 endpoints between units
+are the monitor inputs that carry the features of a crossing from the
+feature former's output register straight into the data pins of the spy
+buffer RAMs, whose library gives a hold time of 50 ps at every corner,
+against 48.5 ps of clock-to-output delay at BC. The other 12 are input
+ports, the 12 bits of ``marker_xid_i`` with their minimum delay of zero,
+into the receiver. Nothing repairs hold before layout. The monitor is laid
+out with the same constraint file, so its feature inputs reach the same RAM
+pins, and it meets +15.8 ps at BC after its hold repair (see Results below).
+The stitched top has not been laid out, so the hold of the paths between
+units is not signed off (see Not run yet).
 
 Layout
 ------
@@ -814,14 +824,14 @@ synthesized count before buffering.
      - 4,977 of 4,977
      - ``make pnr`` (``syn/pnr.sh``), second run
    * - ``ashl_regs_syn``
-     - 11,244
+     - 11,165
      - 0
      - 43%
-     - +984.4
-     - +10.6
+     - +1081.2
+     - +17.6
      - 0
-     - 11,747 of 11,747
-     - ``make pnr`` (``syn/pnr.sh``)
+     - 11,772 of 11,772
+     - ``make pnr`` (``syn/pnr.sh``), second run
    * - ``ashl_score_syn``
      - 12,842
      - 0
@@ -832,14 +842,14 @@ synthesized count before buffering.
      - 16,997 of 16,997
      - ``make pnr`` (``syn/pnr.sh``)
    * - ``ashl_lat_syn``
-     - 18,205
+     - 18,282
      - 0
      - 41%
-     - +425.4
-     - +23.8
+     - +481.7
+     - +20.0
      - 0
-     - 17,326 of 17,326
-     - ``make pnr`` (``syn/pnr.sh``)
+     - 17,624 of 17,624
+     - ``make pnr`` (``syn/pnr.sh``), second run
    * - ``ashl_score_casc_syn``
      - 19,599
      - 0
@@ -926,24 +936,33 @@ the machine, took 12 minutes with 411 hold buffers and 1.1 mW at WC, and its
 figures are those of the table. The worst setup path runs from the score input
 into the first stage register of the decision unit.
 
-The receiver slice, register block, both score accumulator builds and the
-latency controller ran side by side, three or four at a time, on a machine
-that also carried a CI run held to two cores and several testbench builds
-(load average 15 to 35 on 8 cores), which is why each took two to four hours,
-most of it in detailed routing. The first receiver slice run routed cleanly
-but ended at -1.3 ps of BC hold (-1.9 ps at WC), because the hold repair
-before routing aimed at zero and the routed parasitics took a little more. The
-configuration now repairs hold to 20 ps above zero (``HOLD_SLACK_MARGIN``),
-and the second run ended at +17.3 ps. The register block and latency
-controller runs had passed clock tree synthesis before that change and met
-hold without it. The latency controller keeps +425.4 ps of WC setup slack
-after routing, the least of the pieces, against +1253.3 ps after synthesis.
+The receiver slice and both score accumulator builds ran side by side, three
+or four at a time with the first runs of the register block and latency
+controller, on a machine that also carried a CI run held to two cores and
+several testbench builds (load average 15 to 35 on 8 cores), which is why
+each took two to four hours, most of it in detailed routing. The first
+receiver slice run routed cleanly but ended at -1.3 ps of BC hold (-1.9 ps at
+WC), because the hold repair before routing aimed at zero and the routed
+parasitics took a little more. The configuration now repairs hold to 20 ps
+above zero (``HOLD_SLACK_MARGIN``), and the second run ended at +17.3 ps.
 
-Every run above except the register block's and the latency controller's is
-of RTL and shells that have not changed since. The register block was laid out before the identification registers
-(``VERSION`` and the new ``CONFIG`` fields, constant read data) were added.
-The register block and latency controller were also laid out through their
-flat-port shells before the shell fix (see Not run yet).
+The register block and latency controller were laid out a second time after
+the fixes of their flat-port shells (see Measured figures), and the register
+block now has the identification registers. Each was the only layout on the
+machine with eight threads (``NUM_CORES=8``), while gate-level checks and
+timing runs of the stitched tops ran beside them. The register block took 23
+minutes with a 5.9 GB peak, and its worst setup path runs from the
+``menu_pending_i`` input into the per-lane error counters. The latency
+controller took 34 minutes with an 8.0 GB peak, and keeps +481.7 ps of WC
+setup slack after routing, on a path into the entries of the decision FIFO,
+against +1253.3 ps after synthesis. In their first runs, before the shell
+fixes, they had +984.4 ps and +425.4 ps.
+
+Both score accumulator builds were laid out before the item banks took the
+load request as one word, a change proved equal at both score accumulator
+shells. The receiver slice was laid out before comment edits and a lint
+waiver in its shell. Every other run in the table is of RTL and shells that
+have changed since in comments and formatting only.
 
 The transform slice, the feature former slice, the broadcast slice, the
 sorter type and the monitor ran one after another, each the only layout on the machine with
@@ -1542,62 +1561,16 @@ built into the cascade testbench.
 Not run yet
 -----------
 
-Layout sign-off exists for all thirteen pieces (see Results above). The
-register block and latency controller have not been laid out again since
-their shell fixes. A third run of the register block was started after the
-monitor, decision unit and model store runs and stopped in global placement
-so that a CI run could have the machine.
+Layout sign-off exists for all thirteen pieces (see Results above), not for
+the whole block. The floorplan of the 24 engine copies with the broadcast in
+three channels is planned (see Engine as a hard block) but has not been
+tried, so the paths between units, with their wires and their hold repair,
+are timed only in the stitched tops after synthesis.
 
-The flat-port shells through which ``make synth-units`` and ``make pnr`` take
-the latency controller and the register block left inputs undriven. These
-were the decision candidate bits of the controller and the monitor's three
-interrupt events of the register block. Both shells are fixed, and a lint of
-every shell now finds no undriven signal, but the synthesis and layout
-figures of these two pieces predate the fix and need a new run.
-
-The stitched tops are timed with a model of each unit's ports, so a path
-is never followed through a unit. Paths inside units come from the unit
-runs alone, and a unit is never timed with the constants that the top ties
-to it.
-
-The stitched timing has not been run with the current RTL. The tops were last
-stitched with the feature former netlist from before its look-ahead definition
-decode, in which the worst path between units ran from the sorter into the
-feature former's definition select. That path no longer exists. A new pass of
-``make synth`` was started from an empty ``build/`` and did not finish in the
-time we had, on a machine that ran at a load of 25 to 35 with under 8 GB of
-memory free for most of the pass, so that ``make synth`` started a second unit
-run only now and then.
-
-The first attempt emptied every unit. ``syn/synth_top.sh`` exported the
-black-box settings of the glue (``SYN_UNIT_MODE=blackbox`` and the engine in
-``SYNTH_BLACKBOXES``), and the unit runs it started inherited them, so the
-receiver, sorter, feature former and broadcast came out as empty shells in
-seconds and their timing failed. The earlier stitch never met this, because
-it found every unit netlist up to date. The script now clears those
-settings before the unit runs.
-
-In the new pass the tree engine, score accumulator, receiver and monitor
-were synthesized (figures in the table of measured figures). The feature
-former netlist was taken from its run after the look-ahead decode, whose
-sources are identical to the current ones. The transform, whose Horner
-multiply is now split into two registered partial products, was taken from
-the run of that change, whose sources differ from ours only in ``ashl_pkg``. The
-broadcast was still in synthesis, and the sorter, latency controller,
-decision unit, model store, register block and the cascade builds had not
-started.
-
-The identification registers added constants and types to ``ashl_pkg``,
-which every unit reads. No other unit uses them, so we kept the unit
-netlists made before that change and touched them after the merge, rather
-than synthesizing all of them again. The monitor netlist above
-predates the spy buffer fix and the register block has no netlist of the
-current RTL yet. Both are synthesized again by the next ``make synth``.
-
-``syn/synth_top.sh`` now also reports the hold check of the stitched top
-(``worst hold slack``, ``hold tns`` and the worst hold path). It is read at
-the slow corner only, since the unit models are written at that corner,
-and a unit model carries one clock-to-output delay for both checks. An
-output that goes through logic after its flop then looks slower than it is,
-which makes its hold figure optimistic.
-The check has not been read yet.
+The stitched tops are timed with a model of each unit's ports, so a path is
+never followed through a unit. Paths inside units come from the unit runs
+alone, and a unit is never timed with the constants that the top ties to it.
+The hold figure of the stitched tops is read before any hold repair, and it
+is negative at the monitor's spy buffer RAM inputs and at the marker ID
+inputs (see Whole top). The layout of the monitor repairs the first kind in
+the piece, but the top has no layout that would repair them between units.

@@ -101,16 +101,18 @@ awk '
   skip && /^  \) / { sub(/^  \)/, "  " cell); skip = 0; print; next }
   skip { next }
   { print }' "$glue" > "$work/glue.v"
-models=$(while read -r unit shell list cascade; do
-  variant=unit
-  [ "$cascade" = 1 ] && variant=casc
-  echo "$root/build/syn_${shell}_$variant/$unit.lib"
-done <<< "$units" | tr '\n' ' ')
+models() {
+  while read -r unit shell list cascade; do
+    variant=unit
+    [ "$cascade" = 1 ] && variant=casc
+    echo "$root/build/syn_${shell}_$variant/$unit${1:-}.lib"
+  done <<< "$units" | tr '\n' ' '
+}
 cat > "$work/sta.tcl" <<TCL
 foreach lib [glob $platform/lib/NLDM/*_RVT_SS_nldm*.lib*] {
   read_liberty \$lib
 }
-foreach lib {$models} {
+foreach lib {$(models)} {
   read_liberty \$lib
 }
 read_verilog $work/glue.v
@@ -121,19 +123,42 @@ puts "== between units and glue registers"
 report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] -group_path_count 10 -endpoint_path_count 1 -unique_paths_to_endpoint -digits 1
 puts "worst setup slack [format %.1f [worst_slack -max]]"
 puts "setup tns [format %.1f [total_negative_slack -max]]"
-puts "== hold"
-report_checks -path_delay min -group_path_count 10 -endpoint_path_count 1 -unique_paths_to_endpoint -digits 1
-puts "worst hold slack [format %.1f [worst_slack -min]]"
-puts "hold tns [format %.1f [total_negative_slack -min]]"
 puts "glue cells [llength [get_cells -hierarchical -filter {ref_name =~ *_ASAP7_*}]]"
 foreach unit {$(awk '{print $1}' <<< "$units" | tr '\n' ' ')} {
   puts "instances \$unit [llength [get_cells -hierarchical -filter "ref_name == \$unit"]]"
 }
 TCL
 sta -no_init -exit "$work/sta.tcl" > "$work/sta.log" 2>&1 || { tail -20 "$work/sta.log"; echo "synth: sta failed"; exit 1; }
-grep -q "^worst setup slack" "$work/sta.log" && grep -q "^worst hold slack" "$work/sta.log" ||
-  { echo "synth: no slack figure in $work/sta.log"; exit 1; }
-if grep -E "not found|Creating black box" "$work/sta.log"; then
+
+# Hold at the fast corner. No hold buffers are placed before layout, so
+# paths from the input ports, whose minimum delay is zero, are reported apart.
+cat > "$work/sta_bc.tcl" <<TCL
+foreach lib [glob $platform/lib/NLDM/*_RVT_FF_nldm*.lib*] {
+  read_liberty \$lib
+}
+foreach lib {$(models _bc)} {
+  read_liberty \$lib
+}
+read_verilog $work/glue.v
+link_design $top
+read_sdc $root/syn/constraints.sdc
+report_checks -path_delay min -group_path_count 10 -endpoint_path_count 1 -unique_paths_to_endpoint -digits 1
+puts "worst hold slack [format %.1f [worst_slack -min]]"
+puts "hold tns [format %.1f [total_negative_slack -min]]"
+puts "== between units and glue registers"
+report_checks -path_delay min -from [all_registers -clock_pins] -to [all_registers -data_pins] -group_path_count 10 -endpoint_path_count 1 -unique_paths_to_endpoint -digits 1
+set paths [find_timing_paths -path_delay min -from [all_registers -clock_pins] -to [all_registers -data_pins] -sort_by_slack -group_path_count 1]
+puts "worst hold slack between units [format %.1f [get_property [lindex \$paths 0] slack]]"
+set failing [find_timing_paths -path_delay min -from [all_registers -clock_pins] -to [all_registers -data_pins] -slack_max 0 -group_path_count 100000 -endpoint_path_count 1]
+puts "hold endpoints below zero between units [llength \$failing]"
+set failing [find_timing_paths -path_delay min -slack_max 0 -group_path_count 100000 -endpoint_path_count 1]
+puts "hold endpoints below zero [llength \$failing]"
+TCL
+sta -no_init -exit "$work/sta_bc.tcl" > "$work/sta_bc.log" 2>&1 || { tail -20 "$work/sta_bc.log"; echo "synth: sta at BC failed"; exit 1; }
+grep -q "^worst setup slack" "$work/sta.log" && grep -q "^worst hold slack" "$work/sta_bc.log" &&
+  grep -q "^worst hold slack between units" "$work/sta_bc.log" ||
+  { echo "synth: no slack figure in $work/sta.log or $work/sta_bc.log"; exit 1; }
+if grep -E "not found|Creating black box" "$work/sta.log" "$work/sta_bc.log"; then
   echo "synth: the stitched $top has a unit or pin without a model"
   exit 1
 fi
@@ -152,10 +177,12 @@ fi
   done <<< "$units"
   printf "%-18s %9d %9d %10d\n" glue 1 "$glue_cells" "$glue_cells"
   printf "%-18s %9s %9s %10d\n" total "" "" "$total"
-  grep -E "^worst setup slack|^setup tns|^worst hold slack|^hold tns" "$work/sta.log"
+  grep -E "^worst setup slack|^setup tns" "$work/sta.log"
+  grep -E "^worst hold slack|^hold tns|^hold endpoints" "$work/sta_bc.log" | sed 's/$/ (BC)/'
   awk '/^Startpoint:/ {print "worst path from " $2} /^Endpoint:/ {print "worst path to " $2; exit}' "$work/sta.log"
   awk '/^== between units/ {found = 1} found && /^Startpoint:/ {print "worst path between units from " $2}
        found && /^Endpoint:/ {print "worst path between units to " $2} found && /slack \(/ {print "worst slack between units " $1; exit}' "$work/sta.log"
-  awk '/^== hold/ {found = 1} found && /^Startpoint:/ {print "worst hold path from " $2}
-       found && /^Endpoint:/ {print "worst hold path to " $2; exit}' "$work/sta.log"
+  awk '/^Startpoint:/ {print "worst hold path from " $2} /^Endpoint:/ {print "worst hold path to " $2; exit}' "$work/sta_bc.log"
+  awk '/^== between units/ {found = 1} found && /^Startpoint:/ {print "worst hold path between units from " $2}
+       found && /^Endpoint:/ {print "worst hold path between units to " $2; exit}' "$work/sta_bc.log"
 } | tee "$work/summary.txt"

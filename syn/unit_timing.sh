@@ -40,7 +40,8 @@ fi
 # A netlist newer than every source and script is used again
 if [ -s "$netlist" ] && [ -z "$(find $sources "$filelist" "$root"/syn/unit_names.tcl "$root"/syn/config.mk -newer "$netlist")" ]; then
   echo "unit_timing: $top netlist is up to date, synthesis not run again"
-  if [ "$work/summary.txt" -nt "$netlist" ] && [ "$work/$unit.lib" -nt "$netlist" ]; then
+  if [ "$work/summary.txt" -nt "$netlist" ] && [ "$work/$unit.lib" -nt "$netlist" ] &&
+    [ "$work/${unit}_bc.lib" -nt "$netlist" ]; then
     cat "$work/summary.txt"
     exit 0
   fi
@@ -83,6 +84,19 @@ write_timing_model -library_name ${unit}_$variant $work/$unit.lib
 TCL
 sta -no_init -exit "$work/sta.tcl" > "$work/sta.log" 2>&1 || { tail -20 "$work/sta.log"; echo "unit_timing: sta failed"; exit 1; }
 [ -s "$work/$unit.lib" ] || { echo "unit_timing: no timing model for $unit"; exit 1; }
+
+# Fast corner model for the hold check of the stitched top
+cat > "$work/sta_bc.tcl" <<TCL
+foreach lib [glob $platform/lib/NLDM/*_RVT_FF_nldm*.lib* $platform/lib/NLDM/fakeram7_128x64.lib $platform/lib/NLDM/fakeram_256x64.lib] {
+  read_liberty \$lib
+}
+read_verilog $netlist
+link_design $unit
+read_sdc $root/syn/constraints.sdc
+write_timing_model -library_name ${unit}_${variant}_bc $work/${unit}_bc.lib
+TCL
+sta -no_init -exit "$work/sta_bc.tcl" > "$work/sta_bc.log" 2>&1 || { tail -20 "$work/sta_bc.log"; echo "unit_timing: sta at BC failed"; exit 1; }
+[ -s "$work/${unit}_bc.lib" ] || { echo "unit_timing: no BC timing model for $unit"; exit 1; }
 
 stat=$work/reports/asap7/$top/$variant/synth_stat.txt
 counted=$unit

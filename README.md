@@ -288,8 +288,8 @@ Reference model and top-level test cases describes the soak and the mutants.
 | target | what it does | needs | time and memory |
 |---|---|---|---|
 | `make soak` | random cases from `SEEDS` seeds (200) starting at `SEED0` (1), one in four on the cascade testbench | both testbenches (built if missing) | 9 min 19 s for 200 seeds at `JOBS=8` (67 CPU-min) |
-| `make synth-units` | synthesis and slow-corner timing of every unit alone, with a timing model of each | `FLOW_HOME` | about 4 hours of yosys in all, 0.6 to 60 minutes a unit, the broadcast the largest at 3.5 GB |
-| `make synth` | timing of a top (`TOP=ashl_bdt_top`, the default, or `TOP=ashl_bdt_cascade_top`), stitched from the unit netlists and timing models and a netlist of the glue | `FLOW_HOME`, and the unit netlists and models of `make synth-units`, which it makes first where they are missing or older than the RTL | the stitch itself not timed on the current RTL, and up to the 4 hours of `make synth-units` from a clean clone |
+| `make synth-units` | synthesis and slow-corner timing of every unit alone, with a timing model of each | `FLOW_HOME` | about 107 minutes of yosys in all, 0.2 to 29 minutes a unit, the broadcast the longest and the largest at 3.4 GB, then a few minutes of timing a unit |
+| `make synth` | timing of a top (`TOP=ashl_bdt_top`, the default, or `TOP=ashl_bdt_cascade_top`), stitched from the unit netlists and timing models and a netlist of the glue | `FLOW_HOME`, and the unit netlists and models of `make synth-units`, which it makes first where they are missing or older than the RTL, two at a time or `SYNTH_JOBS` at a time | 42 minutes for `ashl_bdt_top` from a clean clone with `SYNTH_JOBS=4` (3.5 GB at most) before the fast corner models were added, which take up to 9 minutes more a unit (the broadcast), so about 50 minutes. The cascade top then needs its four cascade units and the stitch, a few minutes more |
 | `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures | `FLOW_HOME`, and one piece at a time with nothing else large beside it | 45 minutes to 4 hours a piece, the tree engine 3 h 27 min and 23.6 GB |
 | `make gate` | unit netlists from reset with X in Icarus, the tree unit testbench with six engine netlists, `smoke` with netlists in the top-level testbench, and `casc_saturation` with the cascade score accumulator netlist in both chips | Icarus Verilog, `FLOW_HOME` and the netlists of `make synth-units` | reset checks of a few minutes each (the feature former 37), testbench builds with netlists of 10 to 25 minutes and 2 to 6.5 GB |
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent | eqy | up to 30 minutes a row, where `dv/mutants/equiv.sh` stops a proof |
@@ -323,28 +323,32 @@ Reference model and top-level test cases describes the soak and the mutants.
 ### Synthesis
 
 The table gives the worst setup slack of every unit alone after synthesis,
-and of both tops stitched from the unit netlists. Timing is at the slow
-corner (WC) and 2273 ps, without wires and with every port given a fifth of
-the period on the far side. These are not sign-off figures. Implementation,
-Synthesis, describes the runs.
+and the figures of both tops stitched from the unit netlists. Setup is read
+at the slow corner (WC) and hold at the fast corner (BC), at 2273 ps, with
+ideal clocks, no wires and every port given a fifth of the period on the far
+side. These are not sign-off figures. All rows come from one pass on commit
+0dca1a6, whose RTL differs from the RTL that ships in comments only.
+Implementation, Synthesis, describes the runs.
 
 | unit | cells | worst setup slack (ps) | measured by |
 |---|---|---|---|
 | link receiver | 68,478 | +1072.8 | `make synth-units` |
-| sorter | 137,038 | +1113.3 | `make synth-units` |
-| feature former | 314,592 | +479.2 | `make synth-units` |
+| sorter | 138,700 | +1158.8 | `make synth-units` |
+| feature former | 311,977 | +471.7 | `make synth-units` |
 | broadcast to 24 engines | 351,952 | +1124.4 | `make synth-units` |
 | one tree engine | 53,530 | +1274.9 | `make synth-units` |
-| score accumulator, standalone | 13,084 | +1107.2 | `make synth-units` |
-| score accumulator, cascade | 19,714 | +1022.6 | `make synth-units` |
-| transform | 171,747 | +626.0 | `make synth-units` |
-| decision unit | 6,452 | +1130.2 (predates the shell fix in the known issues) | `make synth-units` |
-| latency controller | 18,641 | +1253.3 (predates the shell fix in the known issues) | `make synth-units` |
-| model store, standalone / cascade | 2,053 / 2,110 | +1052.5 / +1025.1 | `make synth-units` |
-| register block, standalone / cascade | 11,332 / 9,872 | +1361.8 / +1446.9 (the standalone figure predates the identification registers, and both predate the shell fix in the known issues) | `make synth-units` |
-| monitor, standalone / cascade | 33,252 / 27,648 | +792.7 / +991.5 (the standalone figure predates the spy buffer fix) | `make synth-units` |
-| `ashl_bdt_top`, stitched, earlier feature former | 2,399,772 | +588.2 between units | `make synth` |
-| `ashl_bdt_cascade_top`, stitched, earlier feature former | 2,391,601 | +588.2 between units | `make synth TOP=ashl_bdt_cascade_top` |
+| score accumulator, standalone / cascade | 12,965 / 19,436 | +1130.0 / +957.4 | `make synth-units` |
+| transform | 171,645 | +673.1 | `make synth-units` |
+| decision unit | 6,452 | +1130.2 | `make synth-units` |
+| latency controller | 18,441 | +1253.3 | `make synth-units` |
+| model store, standalone / cascade | 2,080 / 2,011 | +1047.3 / +1064.6 | `make synth-units` |
+| register block, standalone / cascade | 11,161 / 9,871 | +1334.7 / +1370.7 | `make synth-units` |
+| monitor, standalone / cascade | 34,006 / 27,648 | +793.5 / +991.5 | `make synth-units` |
+
+| stitched top | cells | WC setup, worst / between units (ps) | BC hold, worst / between units (ps) | measured by |
+|---|---|---|---|---|
+| `ashl_bdt_top` | 2,418,148 | +755.7 / +1033.8 | -7.9 / -1.5 (miss, before hold repair) | `make synth` |
+| `ashl_bdt_cascade_top` | 2,410,450 | +1033.8 / +1033.8 | -7.9 / -1.5 (miss, before hold repair) | `make synth TOP=ashl_bdt_cascade_top` |
 
 ### Layout
 
@@ -365,9 +369,9 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
 | model store, whole | 2,030 | +924.8 | +20.1 | 0 | 0 of 2,629 | `make pnr` |
 | decision unit, whole | 6,503 | +718.3 | +17.2 | 0 | 0 of 7,831 | `make pnr` |
 | receiver slice (sequencer and one lane) | 4,860 | +852.2 | +17.3 | 0 | 0 of 4,977 | `make pnr` |
-| register block, whole, before the identification registers | 11,244 | +984.4 | +10.6 | 0 | 0 of 11,747 | `make pnr` |
+| register block, whole | 11,165 | +1081.2 | +17.6 | 0 | 0 of 11,772 | `make pnr` |
 | score accumulator, standalone, whole | 12,842 | +787.0 | +20.0 | 0 | 0 of 16,997 | `make pnr` |
-| latency controller, whole, before the shell fix | 18,205 | +425.4 | +23.8 | 0 | 0 of 17,326 | `make pnr` |
+| latency controller, whole | 18,282 | +481.7 | +20.0 | 0 | 0 of 17,624 | `make pnr` |
 | score accumulator, cascade, with the cascade score path | 19,599 | +678.5 | +13.9 | 0 | 0 of 23,564 | `make pnr` |
 | tree engine, whole, with its 12 macros (the hard block placed 24 times) | 53,530 | +424.6 | +17.6 | 0 | 0 of 54,506 | `make pnr` |
 | broadcast slice (entry register and the filter of one engine) | 14,828 | +625.9 | +17.7 | 0 | 0 of 17,814 | `make pnr` |
@@ -380,7 +384,7 @@ All thirteen pieces meet sign-off. The tree engine met it in its fourth run
 (3 h 27 min, 41% of a 182.3 um square die, 12 macros along its left and
 right edges), which peaked at 23.6 GB in detailed routing. The slices took 42
 to 49 minutes each as the only layout on the machine, the sorter type 87
-minutes and the monitor 80. The monitor has the least setup slack, on a path
+minutes, the monitor 80, the latency controller 34 and the register block 23. The monitor has the least setup slack, on a path
 from `rst_ni` through its playback select to `link_data_o`, with a fifth of
 the period taken at each port.
 
@@ -395,27 +399,16 @@ the period taken at each port.
   gives a piece no pin constraint.
 - `make synth` times a stitched top with a timing model per unit, so paths
   inside units come from the unit runs, and constants tied at the top are not
-  carried into the units. The stitched figures are older than the feature
-  former's look-ahead definition decode and the transform's split Horner
-  multiply, which moved the transform's worst path from +426.3 ps to
-  +626.0 ps (`make synth-units`). The stitched timing of the RTL that ships,
-  with its hold check, has not been run. These are timing figures only.
-- The synthesis and layout figures of some units are older than changes to
-  their flat-port shells or their RTL. `make lint` now lints every shell, and
-  found that the decision unit's shell had no output for the candidate bits,
-  so the decision unit's synthesis figure misses that logic. Its layout was
-  run again with the fixed shell. The latency controller's shell left the
-  candidate inputs undriven and the register block's shell three monitor
-  interrupt events. Both are fixed, but their synthesis and layout figures
-  predate the fixes, and the register block figures also predate the
-  identification registers and the `RELOCK` fix of the design review. The
-  sorter, feature former, score accumulator and transform figures predate the
-  single load request port. That change was proved equal at the item bank
-  wrappers, the feature former slice and both score accumulator shells, and
-  not at the sorter, feature former and transform shells. The model store was
-  laid out again after two small changes to it (a `MODEL_DATA` read judged in
-  the swap cycle is refused, and a swap arm takes the sequencer lock of cycle
-  `A` through two more flops), but its synthesis figure predates them.
+  carried into the units. Its hold check at BC is read before any hold
+  repair and misses in both tops: -1.5 ps at 512 endpoints between units,
+  where the feature former's output register drives the data pins of the
+  monitor's spy buffer RAMs (a 50 ps hold time in the RAM library), and
+  -7.9 ps at the 12 bits of `marker_xid_i` into the receiver. The monitor's
+  layout repairs the RAM inputs within the piece, but the top is not laid
+  out, so hold between units is not signed off. Setup has no failing path.
+- Both score accumulator layouts predate the item banks' single load
+  request word, which was proved equal at both score accumulator shells but
+  has not been laid out again.
 - `make gate` has not run since the gate wrappers became one per unit and
   the sorter, feature former, score accumulator and transform took their
   model load requests on one port. The wrappers were linted against port
@@ -447,16 +440,23 @@ the period taken at each port.
   such as an untimed model write that could be accepted on either side of
   the swap slot's start, because the model does not know its cycle. The soak
   reports these redraws per seed.
-- The soak draws no extra frame start inside a receive window, so only the
-  fixed cases place one.
-- A `REFUSED` event in the cycle after a soft reset begins is not placed,
-  because the refused access's response must be taken before the `CTRL`
-  write is accepted, and the testbench does not present a read together with
-  a `CTRL` write.
-- A host access in the first cycle after a soft reset ends cannot be made,
-  because the clearing write's own response has to be taken first. The cases
-  make the first access that the protocol allows (`soft_reset_first_cycle`),
-  and the link inputs and marker are driven in the first cycle itself.
+- The soak places extra frame starts only in its lane-fault runs, about one
+  seed in three. Each start goes at a word of the lane's own frame, so it
+  lands in the same receive window, in the late cycle, in the next slot's
+  early cycle or in the next window. It places none on a lane with a
+  single-lane fault in that slot or the next one. Extra starts that meet
+  playback, a reset or a marker phase move are placed by fixed cases only
+  (`meet_frame_recut`, `pb_reset_cut`).
+- A `REFUSED` event in the first cycle `F` of a soft reset or `RELOCK`
+  cannot be placed, because an access made before the `CTRL` write has been
+  answered before the write is accepted, and a read presented with the write
+  is served after it and samples no earlier than the end of `F + 1`. The
+  `meet_soft_reset_refused` cases place it in `F + 1` to `F + 3`.
+- A host write in the first cycle after a soft reset ends cannot be made,
+  because the clearing write's own response has to be taken first. A read
+  presented with the clearing write counts as accepted in that cycle
+  (`meet_soft_reset_refused`), and the link inputs and marker are driven in
+  it as well.
 - A crossing uses a model word with an uncorrectable error as stored
   (Ashland-BDT interface specification, SECDED), and is flagged `MODEL`, so
   the standalone top sends the default decision. The stored data can still
