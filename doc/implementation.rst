@@ -1298,8 +1298,8 @@ known at once).
    * - feature broadcast (``ashl_bcast``)
      - ``dp_rst_ni``
      - ``ffile.valid``, ``ffile.beat``, ``ffile.copy``, ``ffile.wr``
-     - not run
-     - not run
+     - 4 of 4
+     - pass
    * - score accumulator, cascade (``score_casc``)
      - as the standalone build
      - as the standalone build
@@ -1329,37 +1329,31 @@ read from the model items, which the specification leaves unreset. The trigger
 bits of the decision unit (``dec.trig``, ``dec.accept``, ``dec.candidate``)
 were known in every cycle of a first run that counted them as control outputs.
 
-The rows of the tree engine, the feature former and the four cascade builds
-are from netlists of the current RTL. The others are from the earlier netlists
-of ``make synth-units``, and the register block and monitor rows predate the
-identification registers and the spy buffer fix. The tree engine first failed
-here, because ``sum_sbe_o`` and ``sum_dbe_o`` were flip-flops without reset
-that stayed X until the engine summed its first crossing. Both flags are now
-reset in the RTL, and the new netlist (53,530 cells) passes, with all three
-outputs X before the first edge.
+Every row is from the netlists of the ``make synth`` pass in Measured
+figures, of the RTL that ships but for comments. ``make gate`` ran in three
+parts on a copy of that commit with ``NETLISTS=build``: the eleven standalone
+units with the tree bench and the first two ``smoke`` groups (43 minutes),
+the broadcast with its ``smoke`` group, and the four cascade builds with
+``casc_saturation`` (8 minutes, 1.5 GB at most). The parts differ only in
+``UNITS``, ``SMOKE``, ``CASC_SMOKE`` and ``TREE_ENGINES``, and together they
+are the default run. The tree engine once failed here, because
+``sum_sbe_o`` and ``sum_dbe_o`` were flip-flops without reset that stayed X
+until the engine summed its first crossing. Both flags are reset in the RTL
+now.
 
-The feature former check took 37 minutes on the loaded machine: 22 minutes
-for ``dv/gate/prep.sh`` to write and flatten the 314,592 cells, and about 15
-minutes in Icarus. Of its unit outputs, only ``feat.valid`` has a reset in
-the RTL. ``feat.beat`` and the features are data that the broadcast reads
-only under ``feat.valid``, so they are not control outputs here.
+The feature former check, whose ``dv/gate/prep.sh`` writes and flattens
+311,977 cells, took 8 minutes in this run and 37 on a loaded machine in an
+earlier one. Of its unit outputs, only
+``feat.valid`` has a reset in the RTL. ``feat.beat`` and the features are
+data that the broadcast reads only under ``feat.valid``, so they are not
+control outputs here.
 
-The broadcast was synthesized again from the current RTL for this check,
-with ``NUM_CORES=2`` while a layout run shared the machine. It came out as
-in its earlier run (351,952 cells, 43,271 um2, +1124.4 ps), after 34.2
-minutes of yosys with a peak of 3.5 GB (46.3 minutes for the whole
-``syn/unit_timing.sh``, of which the timing and the port model took 12).
-``dv/gate/prep.sh`` wrote and flattened it in 5.8 minutes, at a peak of
-4.4 GB. The reset check itself has not run on it. Icarus was held back
-because the layout run was routing and left less than 8 GB free for the
-rest of the time we had. Its control outputs are the entry controls that
-the engines write their files with. The lanes, ``ffile.sel_b``,
-``ffile.zero`` and ``ffile.ctx`` are data without reset in the RTL, so they
-are not checked.
+The broadcast check took 14 minutes from the preparation of its 351,952
+cells to the result. Its control outputs are the entry controls that the engines
+write their files with. The lanes, ``ffile.sel_b``, ``ffile.zero`` and
+``ffile.ctx`` are data without reset in the RTL, so they are not checked.
 
-The cascade builds ran with
-``make gate UNITS="score_casc model_casc regs_casc mon_casc" SMOKE=``, each
-in under two minutes. In the cascade score accumulator both control outputs
+The cascade builds took under two minutes each. In the cascade score accumulator both control outputs
 start at X, while the standalone build ties ``casc_out_valid_o`` to 0, which
 is why its row shows 1 of 2.
 
