@@ -1348,8 +1348,8 @@ earlier one. Of its unit outputs, only
 data that the broadcast reads only under ``feat.valid``, so they are not
 control outputs here.
 
-The broadcast check took 14 minutes from the preparation of its 351,952
-cells to the result. Its control outputs are the entry controls that the engines
+The broadcast part took 21 minutes, from the preparation of its 351,952
+cells through the reset check and the testbench build to ``smoke``. Its control outputs are the entry controls that the engines
 write their files with. The lanes, ``ffile.sel_b``, ``ffile.zero`` and
 ``ffile.ctx`` are data without reset in the RTL, so they are not checked.
 
@@ -1409,7 +1409,8 @@ form of the step, which kept them, with ``TREE_ENGINES`` set to the engines
 of the row. The 24-engine builds were ``dv/gate/unit_tree.sh`` run by hand.
 The build column is Verilator's own wall time with the C++ at ``-O0`` on two
 jobs, and the largest process was Verilator itself. The simulation column is
-CPU time. The whole step with six engines took 10.1 minutes.
+CPU time. The whole step with six engines took 10.1 minutes. It passed again
+with the netlist of the RTL that ships, 858 checks passed and 0 failed.
 
 .. list-table::
    :header-rows: 1
@@ -1484,12 +1485,12 @@ groups, with the units of a group joined by ``+`` (``SMOKE="dec+lat"``), and
      - pass, 50 decisions of 50 at exactly ``T0 + 80``
    * - decision unit, latency controller, model store, register block
      - pass, 50 decisions of 50 at exactly ``T0 + 80``
-   * - score accumulator
+   * - score accumulator (an earlier netlist)
      - pass, 50 decisions of 50 at exactly ``T0 + 80``
    * - tree engine
      - not built, Verilator ran out of memory
    * - feature broadcast
-     - not built, Verilator stopped at 6.5 GB
+     - pass, 50 decisions of 50 at exactly ``T0 + 80``
 
 The build with the tree engine netlist, whose 24 instances are each
 flattened into plain logic, grew to 9.2 GB in Verilator before the C++ was
@@ -1502,18 +1503,13 @@ The broadcast netlist flattens to 3.6 million lines. Its first build stopped
 in the Verilator parser, because yosys writes each lane port (12,288 bits) as
 one concatenation on a single line, and Verilator refuses a line of more
 than 40,000 preprocessor tokens. ``dv/gate/prep.sh`` now breaks those lines.
-The next build grew to 6.5 GB in Verilator within two minutes, before any
-C++ was written, while a layout run on the same machine was routing and left
-about 2 GB free. We stopped it there to protect the layout run. The
-broadcast has therefore not run ``smoke``, and the time and peak memory of
-its build are not known. The group stays in the default list of
-``make gate``, which fails at that step whenever the build or the case
-fails, including when the build runs out of memory. Icarus was not tried.
-The top-level testbench is built on classes and the checkers on concurrent
-assertions, which Icarus supports only in part.
+A later build was stopped at 6.5 GB to protect a layout run. With the machine
+to itself but for a testbench build, the build took about 13 minutes at a
+peak of 8.0 GB in Verilator, and ``smoke`` ran in 37 seconds.
 
 The receiver, sorter, transform, monitor and feature former netlists have
-not been built into the top.
+not been built into the top. Their reset checks above are their only
+gate-level runs.
 
 Cascade case with netlists in the pair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -291,7 +291,7 @@ Reference model and top-level test cases describes the soak and the mutants.
 | `make synth-units` | synthesis and slow-corner timing of every unit alone, with a timing model of each | `FLOW_HOME` | about 107 minutes of yosys in all, 0.2 to 29 minutes a unit, the broadcast the longest and the largest at 3.4 GB, then a few minutes of timing a unit |
 | `make synth` | timing of a top (`TOP=ashl_bdt_top`, the default, or `TOP=ashl_bdt_cascade_top`), stitched from the unit netlists and timing models and a netlist of the glue | `FLOW_HOME`, and the unit netlists and models of `make synth-units`, which it makes first where they are missing or older than the RTL, two at a time or `SYNTH_JOBS` at a time | 42 minutes for `ashl_bdt_top` from a clean clone with `SYNTH_JOBS=4` (3.5 GB at most) before the fast corner models were added, which take up to 9 minutes more a unit (the broadcast), so about 50 minutes. The cascade top then needs its four cascade units and the stitch, a few minutes more |
 | `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures | `FLOW_HOME`, and one piece at a time with nothing else large beside it | 45 minutes to 4 hours a piece, the tree engine 3 h 27 min and 23.6 GB |
-| `make gate` | unit netlists from reset with X in Icarus, the tree unit testbench with six engine netlists, `smoke` with netlists in the top-level testbench, and `casc_saturation` with the cascade score accumulator netlist in both chips | Icarus Verilog, `FLOW_HOME` and the netlists of `make synth-units` | reset checks of a few minutes each (the feature former 37), testbench builds with netlists of 10 to 25 minutes and 2 to 6.5 GB |
+| `make gate` | unit netlists from reset with X in Icarus, the tree unit testbench with six engine netlists, `smoke` with netlists in the top-level testbench, and `casc_saturation` with the cascade score accumulator netlist in both chips | Icarus Verilog, `FLOW_HOME` and the netlists of `make synth-units` | 72 minutes in all, run in three parts of 43, 21 and 8 minutes beside a layout run, with testbench builds of up to 13 minutes and 8.0 GB (the broadcast) |
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent | eqy | up to 30 minutes a row, where `dv/mutants/equiv.sh` stops a proof |
 | `dv/mutants/top.sh ID...` | the first top-level case that kills each given mutant, for the `top` column of `dv/mutants/mutants.tsv` | its own unmutated builds of both testbenches, made first | about 8 (standalone) and 17 minutes (cascade) for those builds with an empty compiler cache at `JOBS=2`, then 1 to 2.5 minutes a row, and 3.5 for a row that recompiles every file |
 
@@ -312,10 +312,10 @@ Reference model and top-level test cases describes the soak and the mutants.
 | formal proofs | every proof decided | 12 proofs pass in 74 s in the 8-core CI pass. Ten are full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer, and the latency controller by k-induction at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs), and two are the latency controller's 24-step bounded check and cover task at that size | `make formal` | met, the latency controller at reduced size only |
 | random soak | every seed passes | all 200 seeds (150 standalone, 50 cascade), 35,001 crossings, 39 redraws, all passed, in 9 min 19 s at `JOBS=8` with nothing else running. The longest seed took 88 s (seed 91, cascade). This was on commit a833d24, whose RTL differs from the RTL that ships in comments only, and before the reference model took four new timing rules | `make soak` | met |
 | soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed. All six ran at once (`JOBS=8`) in the 8-core CI pass on commit 20662e9, in 17 s from the first generation to the last result (the longest seed, 39 on the cascade testbench) | `make soak-ci` (in `make test`) | met |
-| control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for 15 unit netlists, the tree engine, the feature former and the cascade builds of the score accumulator, model store, register block and monitor among them. The broadcast netlist (351,952 cells) was prepared but not run | `make gate` | not run in full |
-| `smoke` with unit netlists in the top | pass | pass with the decision unit netlist, with the score accumulator netlist, and with the decision unit, latency controller, model store and register block netlists together. The broadcast build was stopped at 6.5 GB in Verilator while a layout routed, and the other units were not run | `make gate` | not run in full |
-| tree unit testbench with the engine netlist | every check passes | pass with six engine netlists in the array, 858 checks passed and 0 failed. Builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` | not run in full (6 of 24 engines) |
-| cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats, and `casc_pair_random` passes on the same build | `make gate` | met |
+| control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for all 16 unit netlists, the broadcast, tree engine and feature former and the cascade builds of the score accumulator, model store, register block and monitor among them | `make gate` | met |
+| `smoke` with unit netlists in the top | pass | pass, 50 of 50 decisions at exactly `T0 + 80`, with the decision unit netlist, with the decision unit, latency controller, model store and register block netlists together, and with the broadcast netlist. The receiver, sorter, feature former, transform, monitor and tree engine netlists were not built into the top | `make gate` | met for the default groups |
+| tree unit testbench with the engine netlist | every check passes | pass with six engine netlists in the array, 858 checks passed and 0 failed. Builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` | met with 6 of 24 engines |
+| cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats | `make gate` | met |
 | mutants | every one killed, at most two waived | 52 rows (27 control, 25 data), among them the two rows planted for the latency controller proof. 47 are killed, 3 proved equivalent (`make mutant-equiv`) and 2 waived | `make mutants` | met |
 | mutants, top-level column | measured outside CI | all 50 drawn rows measured (M36 again after the spy buffer fix). 44 are killed by a top-level case and 3 are equivalent. No case catches the waived M13 and M48, or M29. The proof rows M56 and M57 are not run at the top level | `dv/mutants/top.sh` | met for the 50 drawn rows |
 | CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 21.9 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit 20662e9 (`make lint` and `make elab` 2.9, `make test` 12.9, `make coverage` 0.06, `make formal` 0.7, `make mutants` 5.0). In that run two mutant rows of the model store failed to apply because their line numbers had moved. With the line numbers fixed (commit a957fda), `make mutants` passed again on the same clone in 8.5 min, 47 killed. Held to 2 cores it has not been measured on this commit (see known issues) | `.ci/run` (`make ci`) | met on 8 cores, not measured on 2 |
@@ -409,19 +409,14 @@ the period taken at each port.
 - Both score accumulator layouts predate the item banks' single load
   request word, which was proved equal at both score accumulator shells but
   has not been laid out again.
-- `make gate` has not run since the gate wrappers became one per unit and
-  the sorter, feature former, score accumulator and transform took their
-  model load requests on one port. The wrappers were linted against port
-  lists cut from each synthesis shell, and the decision unit and model store
-  netlists passed the reset check and `smoke` with the new wrappers. The
-  broadcast netlist has not been through the reset check or `smoke`. Its
-  build of the top grew past 6.5 GB in Verilator and was stopped to leave
-  memory to a layout run, and `make gate` builds it by default, so the target
-  fails there until it completes. A build of the top with the 24 tree engine
-  netlists grew to 9.2 GB in Verilator, so the engine netlist runs in the
-  tree unit testbench instead, six engines at a time. The score accumulator,
-  sorter and broadcast checkers now stay bound beside their netlists, but
-  have not yet run against one.
+- `make gate` ran in three parts, whose `UNITS`, `SMOKE`, `CASC_SMOKE` and
+  `TREE_ENGINES` settings together make the default run, on a copy of the
+  commit that the synthesis figures name. A build of the top with the 24 tree
+  engine netlists grew to 9.2 GB in Verilator, so the engine netlist runs in
+  the tree unit testbench instead, six engines at a time. The receiver,
+  sorter, feature former, transform and monitor netlists have had the reset
+  check only. The registers of the Verilator builds start at random values,
+  so X propagation is checked by the reset check alone.
 - The CI time held to 2 cores has not been measured on the current commit,
   which added 19 top-level cases. The 8-core pass of commit 20662e9 used about
   145 CPU-min (user and system time), 94 of them in `make test`. An earlier
