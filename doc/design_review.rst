@@ -316,7 +316,8 @@ These cases came up after the RTL was written.
      - Specified word by word as the receiver does it. A cut frame keeps the
        words it received, a later frame replaces only the words it receives,
        and a cut in-window frame has a length error and no CRC check.
-     - ``meet_frame_recut``
+     - ``meet_frame_recut``, ``casc_meet_frame_recut`` and the lane-fault
+       runs of ``make soak``
    * - A reset whose first cycle is the last played cycle fell under both the
        rule that events due in a reset's first cycle still happen and the rule
        that a reset ends playback without ``PB_DONE``.

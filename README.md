@@ -269,7 +269,7 @@ those lines counts one.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers, and Verilator `-Wall` on every synthesis shell and layout slice |
 | `make elab` | Yosys elaboration of both tops, failing on a latch, a loop, or an undriven or multiply driven net |
-| `make test` | model self-test, 11 unit testbenches, 144 top-level cases (103 on the standalone testbench, 41 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
+| `make test` | model self-test, 11 unit testbenches, 146 top-level cases (104 on the standalone testbench, 42 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
 | `make unit-NAME`, `make unit-tests` | one unit testbench (NAME is one of `secded rx sort feat tree xform lat regs casc mon play`), or all eleven |
 | `make model-selftest` | the reference model's own checks, the Padé coefficients against SciPy among them |
 | `make tb-build`, `make tb-casc-build` | the standalone and cascade testbenches |
