@@ -287,7 +287,7 @@ Reference model and top-level test cases describes the soak and the mutants.
 
 | target | what it does | needs | time and memory |
 |---|---|---|---|
-| `make soak` | random cases from `SEEDS` seeds (200) starting at `SEED0` (1), one in four on the cascade testbench | both testbenches (built if missing) | 9 min 19 s for 200 seeds at `JOBS=8` (67 CPU-min) |
+| `make soak` | random cases from `SEEDS` seeds (200) starting at `SEED0` (1), one in four on the cascade testbench | both testbenches (built if missing) | 7 min 1 s for 200 seeds at `JOBS=8` |
 | `make synth-units` | synthesis and slow-corner timing of every unit alone, with a timing model of each | `FLOW_HOME` | about 107 minutes of yosys in all, 0.2 to 29 minutes a unit, the broadcast the longest and the largest at 3.4 GB, then a few minutes of timing a unit |
 | `make synth` | timing of a top (`TOP=ashl_bdt_top`, the default, or `TOP=ashl_bdt_cascade_top`), stitched from the unit netlists and timing models and a netlist of the glue | `FLOW_HOME`, and the unit netlists and models of `make synth-units`, which it makes first where they are missing or older than the RTL, two at a time or `SYNTH_JOBS` at a time | 42 minutes for `ashl_bdt_top` from a clean clone with `SYNTH_JOBS=4` (3.5 GB at most) before the fast corner models were added, which take up to 9 minutes more a unit (the broadcast), so about 50 minutes. The cascade top then needs its four cascade units and the stitch, a few minutes more |
 | `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures | `FLOW_HOME`, and one piece at a time with nothing else large beside it | 45 minutes to 4 hours a piece, the tree engine 3 h 27 min and 23.6 GB |
@@ -307,18 +307,18 @@ Reference model and top-level test cases describes the soak and the mutants.
 | order-4 logistic error over \|x\| < 8 | within 2^-10 | 1.53e-4 (0.156 of 2^-10), constant outside the range | `make test` (`unit-xform`, model self-test) | met |
 | scores and trigger bits | bit-exact with the model | bit-exact in every passing case, the 528-tree pair sums included | `make test` (`casc_pair_random`, `casc_pair_trained`) | met |
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case and of both chips of every cascade case | `make test` | met |
-| RTL line and branch coverage | at least 90% each | 99.4% of lines (2302 of 2316), 97.9% of branches (703 of 718), merged over the 11 unit benches and 144 top-level cases | `make coverage` | met |
+| RTL line and branch coverage | at least 90% each | 99.4% of lines (2302 of 2316), 97.9% of branches (703 of 718), merged over the 11 unit benches and 146 top-level cases | `make coverage` | met |
 | functional cover points | every bin hit or listed | 378 of 383 bins hit, the 5 `MISSING` bins listed as misses with their reason | `make coverage` | met |
-| formal proofs | every proof decided | 12 proofs pass in 74 s in the 8-core CI pass. Ten are full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer, and the latency controller by k-induction at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs), and two are the latency controller's 24-step bounded check and cover task at that size | `make formal` | met, the latency controller at reduced size only |
-| random soak | every seed passes | all 200 seeds (150 standalone, 50 cascade), 35,001 crossings, 39 redraws, all passed, in 9 min 19 s at `JOBS=8` with nothing else running. The longest seed took 88 s (seed 91, cascade). This was on commit a833d24, whose RTL differs from the RTL that ships in comments only, and before the reference model took four new timing rules | `make soak` | met |
-| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed. All six ran at once (`JOBS=8`) in the 8-core CI pass on commit 20662e9, in 17 s from the first generation to the last result (the longest seed, 39 on the cascade testbench) | `make soak-ci` (in `make test`) | met |
+| formal proofs | every proof decided | 12 proofs pass in 40 s in the 8-core CI pass. Ten are full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer, and the latency controller by k-induction at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs), and two are the latency controller's 24-step bounded check and cover task at that size | `make formal` | met, the latency controller at reduced size only |
+| random soak | every seed passes | all 200 seeds (150 standalone, 50 cascade), 35,001 crossings, 39 redraws, all passed, in 7 min 1 s at `JOBS=8` with nothing else running, on commit 75a39b7, the RTL and testbench that ship. The longest seed took 69 s (seed 91, cascade). About one seed in three draws extra frame starts | `make soak` | met |
+| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed. All six ran at once (`JOBS=8`) in the 8-core CI pass on commit 314bd29, in 15 s from the first generation to the last result (the longest seed, 1 on the standalone testbench). Seeds 3, 36 and 39 now draw extra frame starts | `make soak-ci` (in `make test`) | met |
 | control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for all 16 unit netlists, the broadcast, tree engine and feature former and the cascade builds of the score accumulator, model store, register block and monitor among them | `make gate` | met |
 | `smoke` with unit netlists in the top | pass | pass, 50 of 50 decisions at exactly `T0 + 80`, with the decision unit netlist, with the decision unit, latency controller, model store and register block netlists together, and with the broadcast netlist. The receiver, sorter, feature former, transform, monitor and tree engine netlists were not built into the top | `make gate` | met for the default groups |
 | tree unit testbench with the engine netlist | every check passes | pass with six engine netlists in the array, 858 checks passed and 0 failed. Builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` | met with 6 of 24 engines |
 | cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats | `make gate` | met |
 | mutants | every one killed, at most two waived | 52 rows (27 control, 25 data), among them the two rows planted for the latency controller proof. 47 are killed, 3 proved equivalent (`make mutant-equiv`) and 2 waived | `make mutants` | met |
 | mutants, top-level column | measured outside CI | all 50 drawn rows measured (M36 again after the spy buffer fix). 44 are killed by a top-level case and 3 are equivalent. No case catches the waived M13 and M48, or M29. The proof rows M56 and M57 are not run at the top level | `dv/mutants/top.sh` | met for the 50 drawn rows |
-| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 21.9 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit 20662e9 (`make lint` and `make elab` 2.9, `make test` 12.9, `make coverage` 0.06, `make formal` 0.7, `make mutants` 5.0). In that run two mutant rows of the model store failed to apply because their line numbers had moved. With the line numbers fixed (commit a957fda), `make mutants` passed again on the same clone in 8.5 min, 47 killed. Held to 2 cores it has not been measured on this commit (see known issues) | `.ci/run` (`make ci`) | met on 8 cores, not measured on 2 |
+| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 20.5 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit 314bd29 (`make lint` and `make elab` 2.7, `make test` 12.4, `make coverage` 0.05, `make formal` 0.7, `make mutants` 4.7), 134 CPU-min in all. Held to 2 cores it has not been measured on this commit (see known issues) | `.ci/run` (`make ci`) | met on 8 cores, not measured on 2 |
 
 ### Synthesis
 
@@ -417,16 +417,13 @@ the period taken at each port.
   sorter, feature former, transform and monitor netlists have had the reset
   check only. The registers of the Verilator builds start at random values,
   so X propagation is checked by the reset check alone.
-- The CI time held to 2 cores has not been measured on the current commit,
-  which added 19 top-level cases. The 8-core pass of commit 20662e9 used about
-  145 CPU-min (user and system time), 94 of them in `make test`. An earlier
-  pass held to cores 0 and 1 (`JOBS` 2), on commit 3a5e2f2, took 5.2 minutes
-  for lint and elab, 49.6 for `make test` (86.6 CPU-min), 0.04 for coverage
-  and 0.8 for formal, all passing, and was stopped in `make mutants`. An
-  8-core pass of an earlier commit used 156 CPU-min in all, and about 80
-  minutes were expected from it on 2 cores. From the figures of the current
-  commit we expect about 80 minutes on 2 cores again, and that figure is an
-  estimate, not a measurement.
+- The CI time held to 2 cores has not been measured on the current commit.
+  The 8-core pass of commit 314bd29 used about 134 CPU-min (user and system
+  time). An earlier pass held to cores 0 and 1 (`JOBS` 2), on commit 3a5e2f2,
+  took 5.2 minutes for lint and elab, 49.6 for `make test` (86.6 CPU-min),
+  0.04 for coverage and 0.8 for formal, all passing, and was stopped in
+  `make mutants`. From these figures we expect about 75 minutes on 2 cores,
+  and that figure is an estimate, not a measurement.
 - The specification gives one outcome wherever host requests, resets, link
   frames and partner words meet on one resource, and the `meet_` and
   `casc_meet_` cases place each such meeting in every cycle of the window in
