@@ -7,7 +7,7 @@ module ashl_score_syn
     input  logic                                                     dp_rst_ni,
     input  logic                                                     esum_valid_i,
     input  xing_ctx_t                                                esum_ctx_i,
-    input  logic      [NUM_ENGINES-1:0][NUM_CLASSES-1:0][ESUM_W-1:0] esum_esum_i,
+    input  logic      [NUM_ENGINES-1:0][NUM_CLASSES-1:0][ESUM_W-1:0] esum_i,
     input  logic                                                     load_wr_valid_i,
     input  logic                                                     load_rd_valid_i,
     input  logic                                                     load_bank_i,
@@ -16,7 +16,7 @@ module ashl_score_syn
     input  logic      [    CHECK_W-1:0]                              load_wcheck_i,
     output logic      [     PAIR_W-1:0]                              load_rdata_o,
     output logic      [    CHECK_W-1:0]                              load_rcheck_o,
-    output logic      [      GEN_W-1:0]                              load_gen_active_o,
+    output logic      [      GEN_W-1:0]                              gen_active_o,
     output logic                                                     score_valid_o,
     output xing_ctx_t                                                score_ctx_o,
     output logic      [      GEN_W-1:0]                              score_gen_o,
@@ -30,7 +30,7 @@ module ashl_score_syn
 
   assign esum_bus.valid = esum_valid_i;
   assign esum_bus.ctx = esum_ctx_i;
-  assign esum_bus.esum = esum_esum_i;
+  assign esum_bus.esum = esum_i;
 
   assign load_bus.wr_valid = load_wr_valid_i;
   assign load_bus.rd_valid = load_rd_valid_i;
@@ -40,7 +40,7 @@ module ashl_score_syn
   assign load_bus.wcheck = load_wcheck_i;
   assign load_rdata_o = load_bus.rdata_score;
   assign load_rcheck_o = load_bus.rcheck_score;
-  assign load_gen_active_o = load_bus.gen_active;
+  assign gen_active_o = load_bus.gen_active;
 
   assign score_valid_o = score_bus.valid;
   assign score_ctx_o = score_bus.ctx;
