@@ -71,6 +71,12 @@ its inputs (the partial-score inputs of the standalone build, for example),
 so a unit netlist can be a little larger than a flat synthesis of the top
 would make it.
 
+From a clean clone, ``make synth`` took 42 minutes for ``ashl_bdt_top`` with
+``SYNTH_JOBS=4`` and used 3.5 GB at most. That run came before the fast
+corner models were added, which take up to 9 minutes more a unit (the
+broadcast), so we expect about 50 minutes now. The cascade top then needs
+its four cascade units and the stitch, a few minutes more.
+
 Tree engine
 -----------
 
