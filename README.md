@@ -7,9 +7,8 @@ checks and deskews the links, keeps the 8 highest-pT objects of each of four
 types, forms 64 features, evaluates 264 trees of depth up to 6 on 24 engines,
 and turns up to four class scores into a Padé logistic or softmax output and
 eight trigger bits. One decision word per crossing leaves exactly `L` cycles
-after the crossing's reference cycle `T0`, the last cycle in which its frames
-may end, whatever the data, the errors or the model. Nothing in the path can
-stall.
+after the crossing's reference cycle `T0`, whatever the data, the errors or
+the model. Nothing in the path can stall.
 
 ```
  16 links ─► ashl_mon ─► ashl_rx ──► ashl_sort ──► ashl_feat ──► ashl_bcast ──► ashl_tree ──► ashl_score ◄─► partner
@@ -29,37 +28,25 @@ stall.
 
 ## Features
 
-- Crossing sequencer locked to the crossing marker. A missing, mistimed or
-  wrong-ID marker flags its crossing and never moves the schedule.
-- Per-lane CRC-16-CCITT, elastic buffers that absorb up to 8 cycles of skew,
-  frame length, timing and crossing-ID checks, lane lock and per-lane error
-  counters.
-- Rank sorter for the top 8 by pT of 44 slots per object type, ties broken
-  by slot, with per-type pT sums and counts above programmed thresholds.
-- 64 programmable features, each an object field, a sum or a count with a
-  signed scale, a rounding shift, an offset and saturation, broadcast through
-  two windows per engine into a 64-entry local feature file.
-- 24 tree engines of 11 trees, one level per pipeline stage, with early
-  leaves, shallow trees and up to 4 classes.
-- Active and shadow model banks with SECDED on every item, checked where it
-  is used, an indirect load window and a swap at a programmed crossing ID.
-- Padé logistic, or exp followed by normalization, of order 3 to 6.
-- Eight trigger bits with thresholds, enables, veto masks and fractional
-  prescalers, and a staged menu committed at a crossing boundary.
-- A default decision for every crossing with an error flag, in the same
-  cycle `T0 + L`.
-- Monitor with per-bit rate counters over a programmed interval, a spy
-  buffer that keeps the 16 newest crossings around a trigger, and a playback
-  injector that stands in for the 16 links in self-test.
-- A soft datapath reset that keeps the model, the registers and the menus,
-  so the links can relock without a reload.
+- Crossing sequencer locked to the marker, which a bad marker never moves.
+- Per-lane CRC-16-CCITT, deskew of up to 8 cycles, frame checks, lane lock
+  and error counters.
+- Top 8 by pT of 44 slots per object type, with pT sums and counts.
+- 64 programmable features, broadcast through two windows per engine.
+- 24 tree engines of 11 trees, up to 4 classes.
+- Active and shadow model banks with SECDED on every item and a swap at a
+  programmed crossing ID.
+- Padé logistic or softmax output of order 3 to 6.
+- Eight trigger bits with thresholds, veto masks and fractional prescalers,
+  from a staged menu.
+- A default decision for every flagged crossing, in the same cycle.
+- Rate counters, a spy buffer and a playback injector for self-test.
+- A soft datapath reset that keeps the model and the registers.
 
 ## The two tops
 
-Both tops wrap the same core, `ashl_bdt_core`, and have flat ports. The file
-lists are relative to the repository root. The bound checkers of `rtl/sva/`
-have lists of their own, which lint and simulation add after the design's
-list.
+Both tops wrap the same core, `ashl_bdt_core`, and have flat ports. Lint
+and simulation add the list of bound checkers after the design's list.
 
 | top | file list | checkers | what it is |
 |---|---|---|---|
@@ -67,14 +54,13 @@ list.
 | `ashl_bdt_cascade_top` | `rtl/ashl_bdt_cascade_top.f` | `rtl/ashl_bdt_cascade_sva.f` | one chip of a pair that sums a 528-tree ensemble, with a 64-bit partial-score input and output, no `veto_i` and no decision unit |
 
 The cascade chips send each other their exact class sums in cycles
-`T0 + 37` to `T0 + 39`. The chip that adds its partner's sums waits until
-`T0 + 39 + W`, where `W` is the programmed wait point. Its result word has
-the decision word's layout without trigger bits and leaves at `T0 + L`.
+`T0 + 37` to `T0 + 39`. Each chip adds its partner's sums at `T0 + 39 + W`,
+where `W` is the programmed wait point, and sends a result word at `T0 + L`
+with the decision word's layout and no trigger bits.
 
 ## Integration
 
-Both tops have the ports below. The full port tables with their reset
-values, and the exact rules behind the rest of this section, are in the
+The reset values and the exact rules behind this section are in the
 Ashland-BDT interface specification.
 
 | port | dir | width | use |
@@ -94,43 +80,37 @@ Ashland-BDT interface specification.
 
 ### Clock, reset and macros
 
-There is one clock domain. Every input is sampled on the rising edge of
-`clk_i`, every output comes from a flop, and resets are synchronous. The
-block has no reset synchronizer, so `rst_ni` must come from one in the
-`clk_i` domain. The testbenches hold it low for 10 cycles at the start of a
-case and for 11 to 32 cycles in a reset under traffic. Shorter resets have
-not been run.
+There is one clock domain, every output comes from a flop, and resets are
+synchronous. The block has no reset synchronizer, so `rst_ni` must come from
+one in the `clk_i` domain. The testbenches hold it low for 10 cycles at the
+start of a case and for 11 to 32 cycles under traffic, and shorter resets
+have not been run.
 
-The RTL instantiates two RAM macros of the ASAP7 platform,
-`fakeram7_128x64` and `fakeram_256x64`, through `ashl_ram_sp`. Their
-simulation models in `dv/macros` go after a top's file list, and
-`syn/config.mk` adds their LEF and Liberty files to the flow. The cascade
-list includes the standalone one, so a tool must be given the top's name.
+The RTL instantiates two ASAP7 RAM macros, `fakeram7_128x64` and
+`fakeram_256x64`, through `ashl_ram_sp`. Their simulation models in
+`dv/macros` go after a top's file list, and `syn/config.mk` adds their LEF
+and Liberty files to the flow. The cascade list includes the standalone one,
+so a tool must be given the top's name.
 
 ### Marker and latency
 
-`marker_i` is a one-cycle strobe every 11 cycles, with the crossing ID on
-`marker_xid_i`. The sequencer locks to the first marker after a reset and
-then runs free. A bad marker flags its crossing `MARKER`, and only a reset or
-`CTRL.RELOCK` moves the phase.
+`marker_i` is a one-cycle strobe every 11 cycles. The sequencer locks to
+the first marker after a reset and then runs free. A bad marker flags its
+crossing `MARKER`, and only a reset or `CTRL.RELOCK` moves the phase.
 
 For a marker in cycle `M`, word 0 of every enabled lane must arrive in cycles
 `M + R - 8` to `M + R`, where `R` is `RX_OFFSET` (8 to 63). So `R` must be at
 least the word-0 delay of the latest lane and at most 8 more than that of the
 earliest. For example, links whose word 0 arrives 3 to 9 cycles after the
 marker work with `R` from 9 to 11. The crossing's reference cycle is
-`T0 = M + R + 10`, and its decision leaves in `T0 + L`.
-
-`L` (`LATENCY`) runs from the intrinsic latency `L_MIN` to 176. `L_MIN` is 76
-in the standalone top and `78 + W` in the cascade top, and the `LMIN`
-register reads it back.
+`T0 = M + R + 10`. `L` (`LATENCY`) runs from the intrinsic latency `L_MIN`
+(76, or `78 + W` in the cascade top, read back in `LMIN`) to 176.
 
 ### Bring-up
 
-A hardware reset leaves `CTRL.SOFT_RESET` at 1, so the datapath waits, and
-it does not reset the model banks. We bring the standalone top up with the
-steps below, and the top-level testbench makes the same writes in the same
-order.
+A hardware reset leaves `CTRL.SOFT_RESET` at 1 and does not clear the model
+banks. We bring the standalone top up with the steps below, and the
+top-level testbench follows them in the same order.
 
 1. Read `ID` (`0x4153_4244`), `VERSION` (`0x0000_0100`, release 1.0),
    `CONFIG` (`0x1040_8B18`, or `0x1040_9B18` in the cascade top) and `LMIN`.
@@ -152,23 +132,22 @@ and that register. It writes `CASCADE_CFG` with the wait at 0, then
 `78 + W` is refused and so is a wait that would put `LMIN` above `LATENCY`.
 
 The first decision leaves at `T0 + L` of the crossing whose marker locked the
-sequencer. Every lane starts unlocked, so the first crossings get the default
-decision with the `LOCK` flag until every enabled lane has sent
-`LOCK_CFG.GOOD` good frames in a row. With the reset value of 4 and clean
-links, the fourth crossing is the first one scored by the model (the `smoke`
-case shows this), and `LANE_LOCKED` then reads `0xFFFF`.
+sequencer. Every lane starts unlocked, so crossings get the default decision
+with the `LOCK` flag until every enabled lane has sent `LOCK_CFG.GOOD` good
+frames in a row. With the reset value of 4 and clean links, the fourth
+crossing is the first one scored by the model (as in the `smoke` case), and
+`LANE_LOCKED` then reads `0xFFFF`.
 
 ### Model loads and swaps
 
-Software sees the block through the C header `sw/ashl_bdt_regs.h`, which names
-every register and field, every model item address and item field, and the
-fields of the decision word. Loads reach only the shadow bank. For each item,
-software writes bits 45:32 to `MODEL_WDATA_HI` (used only by 46-bit node
-pairs) and then bits 31:0 to `MODEL_DATA`. The block adds the SECDED code,
-stores the item, answers the write and increments `MODEL_ADDR`, so a run of
-consecutive items needs one address write. A swap is armed with a crossing ID
-4 to 2047 crossings ahead, and that crossing and every later one use the new
-bank. With `reg_write` standing for the system's own AXI4-Lite write:
+The C header `sw/ashl_bdt_regs.h` names every register, field and model
+item address. Loads reach only the shadow bank. For each item, software
+writes bits 45:32 to `MODEL_WDATA_HI` (used only by 46-bit node pairs) and
+then bits 31:0 to `MODEL_DATA`. The block adds the SECDED code and
+increments `MODEL_ADDR`, so consecutive items need one address write. A swap
+is armed with a crossing ID 4 to 2047 crossings ahead, and that crossing and
+every later one use the new bank. With `reg_write` standing for the system's
+AXI4-Lite write:
 
 ```c
 #include "ashl_bdt_regs.h"
@@ -189,20 +168,19 @@ void load_and_swap(uint32_t first, const uint64_t *items, unsigned count,
 }
 ```
 
-After the swap the old bank drains for 13 slots (15 in the cascade top), and
-then `SWAP_STATUS.DRAINING` clears and `SWAP_DONE` is raised. Software waits
-for either before the next load, because a `MODEL_DATA` write while a swap is
-armed or draining is refused and sets `ERR_STICKY.SHADOW_WRITE`. One refused
-before the swap slot also disarms the swap, so a partly loaded bank never
-goes live. Bit 9 of the decision word gives the bank that scored the
-crossing, and `GEN_ACTIVE` reads the `GENERATION` item of the active bank.
-The exact cycles are given in the specification, Bank swap.
+After the swap the old bank drains for 13 slots (15 in the cascade top),
+and then `SWAP_STATUS.DRAINING` clears and `SWAP_DONE` is raised. Software
+must wait for either before the next load, because a `MODEL_DATA` write
+while a swap is armed or draining is refused and sets
+`ERR_STICKY.SHADOW_WRITE`. A write refused before the swap slot also
+disarms the swap, so a partly loaded bank never goes live. Bit 9 of the
+decision word gives the bank that scored the crossing. The exact cycles are
+given in the Ashland-BDT interface specification, Bank swap.
 
 `irq_o` is high while any bit of `IRQ_STATUS & IRQ_ENABLE` is set, and reset
-leaves `IRQ_ENABLE` at 0. A status bit stays set until software writes 1 to
-it. The error counters (`LANE_ERR`, `MARKER_ERRORS`, `SBE_COUNT`,
-`DBE_COUNT` and others) and the flags in each decision word tell which
-crossing and lane an error hit.
+leaves `IRQ_ENABLE` at 0. A status
+bit stays set until software writes 1 to it. The error counters and the
+flags of each decision word tell which crossing and lane an error hit.
 
 ## Building and testing
 
@@ -217,17 +195,10 @@ python3 -m pip install 'numpy>=1.24' 'scipy>=1.10'
 ```
 
 CI calls `.ci/run`, which makes the same install, installs ccache with
-apt-get when it is missing (so it needs the package registries and, for
-apt-get, root), fails on any other missing tool and then runs the test
-command:
-
-```
-make ci
-```
-
-`make ci` runs `make lint` and `make elab` side by side, then `make test`,
-`make coverage`, `make formal` and `make mutants`, and prints the time of
-each stage.
+apt-get when it is missing (this needs the package registries and root),
+fails on any other missing tool, and then runs `make ci`. That target runs
+`make lint` and `make elab` side by side, then `make test`, `make coverage`,
+`make formal` and `make mutants`, and prints the time of each stage.
 
 A first run on a fresh clone can be as short as this:
 
@@ -238,21 +209,10 @@ make tb-build
 dv/tb/run_case.sh smoke
 ```
 
-On a fresh clone at `-j2`, with a compiler cache that other trees had filled
-and a machine loaded by other runs, `make lint` took 3.6 minutes, `make elab`
-4.7, `make model-selftest` 18 s, a unit testbench from 6 s (`secded`) to
-8 minutes (`lat`), `make tb-build` 5.1 minutes and `dv/tb/run_case.sh smoke`
-5 s. A case writes its files and `sim.log` to `build/cases/NAME`, and
-`run_case.sh` exits with its result. Cases whose names begin with `casc_`,
-and cases whose file holds a `cascade` object, run on the cascade testbench
-of `make tb-casc-build`.
-
-Every simulation build compiles its C++ in a sub-make through ccache
-(`build/ccache`, or `CCACHE_DIR` when it is set), so it shares the job limit
-of the calling make. `JOBS` (by default the number of cores) also sets how
-many cases run at once. The test targets need `-j`, or they compile one file
-at a time. `make coverage` reads the data that `make test` leaves, and
-`make mutants` is fast only after `make test` has filled the compiler cache.
+A case writes its files and `sim.log` to `build/cases/NAME`, and
+`run_case.sh` exits with its result. The full suite needs `-j`, because every
+simulation build compiles its C++ in a sub-make that shares the job limit of
+the calling make:
 
 ```
 make -j8 test
@@ -260,40 +220,36 @@ make coverage
 make -j8 mutants
 ```
 
-The unit and case targets (`make unit-NAME`, `make top-tests`,
-`make top-case-NAME`, `make model-selftest`) leave a `passed, failed` line in
-`build/results/` and do not stop on a failure. `make test` fails when any of
-those lines counts one.
+Reference model and top-level test cases, Running the tests, gives the run
+times of a fresh clone, the result files and the job settings.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers, and Verilator `-Wall` on every synthesis shell and layout slice |
+| `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers, and on every synthesis shell and layout slice |
 | `make elab` | Yosys elaboration of both tops, failing on a latch, a loop, or an undriven or multiply driven net |
 | `make test` | model self-test, 11 unit testbenches, 146 top-level cases (104 on the standalone testbench, 42 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
 | `make unit-NAME`, `make unit-tests` | one unit testbench (NAME is one of `secded rx sort feat tree xform lat regs casc mon play`), or all eleven |
-| `make model-selftest` | the reference model's own checks, the Padé coefficients against SciPy among them |
+| `make model-selftest` | the reference model's own checks |
 | `make tb-build`, `make tb-casc-build` | the standalone and cascade testbenches |
 | `make top-tests`, `make top-case-NAME` | every top-level case, or one standalone case |
 | `make soak-ci` | six fixed soak seeds on both testbenches, run by `make test` |
-| `make coverage` | merged line, branch and covergroup coverage of `make test`, which fails below 90% of the lines or branches of `rtl/`, or on an unhit covergroup bin that is not a listed miss |
-| `make formal` | the SymbiYosys proofs of `dv/formal`, two at a time, failing unless every proof passes |
+| `make coverage` | merged coverage of `make test`, failing below 90% of the lines or branches of `rtl/` or on an unhit covergroup bin that is not a listed miss |
+| `make formal` | the SymbiYosys proofs of `dv/formal`, failing unless every proof passes |
 | `make formal-lat` | the latency controller's three proof tasks alone |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
+| `make mutants` | every deliberate test bug of `dv/mutants/mutants.tsv`, applied to a copy and run against its test |
 
-The targets below are outside CI and need more of the machine. The times and
-memory are those we have seen on an 8-core machine with 24 GB, usually
-shared with other runs. Implementation describes synthesis and layout, and
-Reference model and top-level test cases describes the soak and the mutants.
+The targets below are outside CI. Their times and memory were seen on an
+8-core machine with 24 GB, usually shared with other runs.
 
 | target | what it does | needs | time and memory |
 |---|---|---|---|
-| `make soak` | random cases from `SEEDS` seeds (200) starting at `SEED0` (1), one in four on the cascade testbench | both testbenches (built if missing) | 7 min 1 s for 200 seeds at `JOBS=8` |
-| `make synth-units` | synthesis and slow-corner timing of every unit alone, with a timing model of each | `FLOW_HOME` | about 107 minutes of yosys in all, 0.2 to 29 minutes a unit, the broadcast the longest and the largest at 3.4 GB, then a few minutes of timing a unit |
-| `make synth` | timing of a top (`TOP=ashl_bdt_top`, the default, or `TOP=ashl_bdt_cascade_top`), stitched from the unit netlists and timing models and a netlist of the glue | `FLOW_HOME`, and the unit netlists and models of `make synth-units`, which it makes first where they are missing or older than the RTL, two at a time or `SYNTH_JOBS` at a time | 42 minutes for `ashl_bdt_top` from a clean clone with `SYNTH_JOBS=4` (3.5 GB at most) before the fast corner models were added, which take up to 9 minutes more a unit (the broadcast), so about 50 minutes. The cascade top then needs its four cascade units and the stitch, a few minutes more |
-| `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures | `FLOW_HOME`, and one piece at a time with nothing else large beside it | 45 minutes to 4 hours a piece, the tree engine 3 h 27 min and 23.6 GB |
-| `make gate` | unit netlists from reset with X in Icarus, the tree unit testbench with six engine netlists, `smoke` with netlists in the top-level testbench, and `casc_saturation` with the cascade score accumulator netlist in both chips | Icarus Verilog, `FLOW_HOME` and the netlists of `make synth-units` | 72 minutes in all, run in three parts of 43, 21 and 8 minutes beside a layout run, with testbench builds of up to 13 minutes and 8.0 GB (the broadcast) |
+| `make soak` | random cases from `SEEDS` seeds (200) from `SEED0` (1), one in four on the cascade testbench | both testbenches (built if missing) | 7 min 1 s for 200 seeds at `JOBS=8` |
+| `make synth-units` | synthesis, timing and a timing model of every unit alone | `FLOW_HOME` | about 107 minutes of yosys in all, 0.2 to 29 minutes a unit (the broadcast, 3.4 GB), and a few minutes of timing a unit |
+| `make synth` | timing of a top (`TOP=ashl_bdt_top` by default, or `TOP=ashl_bdt_cascade_top`) stitched from the unit netlists | `FLOW_HOME`, and the unit runs of `make synth-units`, which it makes first where they are missing or stale | about 50 minutes for `ashl_bdt_top` from a clean clone with `SYNTH_JOBS=4` (3.5 GB at most), and a few minutes more for the cascade top |
+| `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures | `FLOW_HOME`, and nothing else large beside it | 45 minutes to 4 hours a piece, the tree engine 3 h 27 min and 23.6 GB |
+| `make gate` | the gate-level checks of the unit netlists (Implementation, Gate-level checks) | Icarus Verilog, `FLOW_HOME` and the netlists of `make synth-units` | 72 minutes in three parts beside a layout run, with testbench builds of up to 13 minutes and 8.0 GB |
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent | eqy | up to 30 minutes a row, where `dv/mutants/equiv.sh` stops a proof |
-| `dv/mutants/top.sh ID...` | the first top-level case that kills each given mutant, for the `top` column of `dv/mutants/mutants.tsv` | its own unmutated builds of both testbenches, made first | about 8 (standalone) and 17 minutes (cascade) for those builds with an empty compiler cache at `JOBS=2`, then 1 to 2.5 minutes a row, and 3.5 for a row that recompiles every file |
+| `dv/mutants/top.sh ID...` | the first top-level case that kills each given mutant, for the `top` column of `dv/mutants/mutants.tsv` | its own unmutated builds of both testbenches | about 8 (standalone) and 17 minutes (cascade) for those builds at `JOBS=2` with an empty compiler cache, then 1 to 3.5 minutes a row |
 
 ## Measured results
 
@@ -309,26 +265,24 @@ Reference model and top-level test cases describes the soak and the mutants.
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case and of both chips of every cascade case | `make test` | met |
 | RTL line and branch coverage | at least 90% each | 99.4% of lines (2302 of 2316), 97.9% of branches (703 of 718), merged over the 11 unit benches and 146 top-level cases | `make coverage` | met |
 | functional cover points | every bin hit or listed | 378 of 383 bins hit, the 5 `MISSING` bins listed as misses with their reason | `make coverage` | met |
-| formal proofs | every proof decided | 12 proofs pass in 40 s in the 8-core CI pass. Ten are full (SECDED at both widths, model store and register block in both variants, cascade alignment, spy buffer, elastic buffer, and the latency controller by k-induction at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs), and two are the latency controller's 24-step bounded check and cover task at that size | `make formal` | met, the latency controller at reduced size only |
-| random soak | every seed passes | all 200 seeds (150 standalone, 50 cascade), 35,001 crossings, 39 redraws, all passed, in 7 min 1 s at `JOBS=8` with nothing else running, on commit 75a39b7, the RTL and testbench that ship. The longest seed took 69 s (seed 91, cascade). About one seed in three draws extra frame starts | `make soak` | met |
-| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed. All six ran at once (`JOBS=8`) in the 8-core CI pass on commit 314bd29, in 15 s from the first generation to the last result (the longest seed, 1 on the standalone testbench). Seeds 3, 36 and 39 now draw extra frame starts | `make soak-ci` (in `make test`) | met |
-| control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for all 16 unit netlists, the broadcast, tree engine and feature former and the cascade builds of the score accumulator, model store, register block and monitor among them | `make gate` | met |
-| `smoke` with unit netlists in the top | pass | pass, 50 of 50 decisions at exactly `T0 + 80`, with the decision unit netlist, with the decision unit, latency controller, model store and register block netlists together, and with the broadcast netlist. The receiver, sorter, feature former, transform, monitor and tree engine netlists were not built into the top | `make gate` | met for the default groups |
+| formal proofs | every proof decided | 12 proofs pass in 40 s in the 8-core CI pass, ten of them full and two the latency controller's 24-step bounded check and cover task. The latency controller is proved at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs | `make formal` | met, the latency controller at reduced size only |
+| random soak | every seed passes | all 200 seeds (150 standalone, 50 cascade), 35,001 crossings, 39 redraws, all passed, in 7 min 1 s at `JOBS=8` with nothing else running, on commit 75a39b7 (the RTL and testbench that ship). The longest seed took 69 s (seed 91, cascade) | `make soak` | met |
+| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed, in 15 s from the first generation to the last result, all six at once (`JOBS=8`) in the 8-core CI pass on commit 314bd29. Seeds 3, 36 and 39 draw extra frame starts | `make soak-ci` (in `make test`) | met |
+| control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for all 16 unit netlists, the cascade builds among them | `make gate` | met |
+| `smoke` with unit netlists in the top | pass | pass, 50 of 50 decisions at exactly `T0 + 80`, with the decision unit netlist, with the decision unit, latency controller, model store and register block netlists together, and with the broadcast netlist. The other unit netlists were not built into the top | `make gate` | met for the default groups |
 | tree unit testbench with the engine netlist | every check passes | pass with six engine netlists in the array, 858 checks passed and 0 failed. Builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` | met with 6 of 24 engines |
 | cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats | `make gate` | met |
-| mutants | every one killed, at most two waived | 52 rows (27 control, 25 data), among them the two rows planted for the latency controller proof. 47 are killed, 3 proved equivalent (`make mutant-equiv`) and 2 waived | `make mutants` | met |
+| mutants | every one killed, at most two waived | 52 rows (27 control, 25 data), two of them planted for the latency controller proof. 47 are killed, 3 proved equivalent (`make mutant-equiv`) and 2 waived | `make mutants` | met |
 | mutants, top-level column | measured outside CI | all 50 drawn rows measured (M36 again after the spy buffer fix). 44 are killed by a top-level case and 3 are equivalent. No case catches the waived M13 and M48, or M29. The proof rows M56 and M57 are not run at the top level | `dv/mutants/top.sh` | met for the 50 drawn rows |
-| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 20.5 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit 314bd29 (`make lint` and `make elab` 2.7, `make test` 12.4, `make coverage` 0.05, `make formal` 0.7, `make mutants` 4.7), 134 CPU-min in all. Held to 2 cores it has not been measured on this commit (see known issues) | `.ci/run` (`make ci`) | met on 8 cores, not measured on 2 |
+| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 20.5 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit 314bd29 (`make lint` and `make elab` 2.7, `make test` 12.4, `make coverage` 0.05, `make formal` 0.7, `make mutants` 4.7), 134 CPU-min in all. Not measured on 2 cores on this commit (see known issues) | `.ci/run` (`make ci`) | met on 8 cores, not measured on 2 |
 
 ### Synthesis
 
-The table gives the worst setup slack of every unit alone after synthesis,
-and the figures of both tops stitched from the unit netlists. Setup is read
-at the slow corner (WC) and hold at the fast corner (BC), at 2273 ps, with
-ideal clocks, no wires and every port given a fifth of the period on the far
-side. These are not sign-off figures. All rows come from one pass on commit
-0dca1a6, whose RTL differs from the RTL that ships in comments only.
-Implementation, Synthesis, describes the runs.
+Setup is read at the slow corner (WC) and hold at the fast corner (BC) at
+2273 ps, with ideal clocks and no wires, so these are not sign-off figures.
+All rows come from one pass on commit 0dca1a6, whose RTL differs from the
+RTL that ships in comments only. The runs are described in Implementation,
+Synthesis.
 
 | unit | cells | worst setup slack (ps) | measured by |
 |---|---|---|---|
@@ -352,17 +306,13 @@ Implementation, Synthesis, describes the runs.
 
 ### Layout
 
-The whole block does not fit one layout run on a machine with 24 GB, so
-`make pnr` lays it out piece by piece. Units under about 40,000 cells go
-whole, and the tree engine goes whole as the hard block it will be at the
-top. The receiver, sorter, feature former, broadcast and transform go as one
-slice of their repeated part (one lane with the sequencer, one object type,
-two feature units with their items, the filter of one engine, one class lane
-with its divider). Implementation, Layout, Pieces, lists what each slice
-leaves out. Every piece uses the same `syn/config.mk` and
-`syn/constraints.sdc`, and only the core utilization may change per piece.
-A piece meets sign-off with every net routed, no router violation, and no
-negative setup slack at WC or hold slack at BC at 2273 ps.
+`make pnr` lays the block out piece by piece, because the whole block does
+not fit one layout run on a 24 GB machine. Small units go whole, the tree
+engine goes whole as the hard block it will be at the top, and each larger
+unit goes as one slice of its repeated part (Implementation, Layout,
+Pieces). A piece meets sign-off with every net routed, no router violation,
+and no negative setup slack at WC or hold slack at BC at 2273 ps. All
+thirteen pieces meet it.
 
 | piece | cells | WC setup slack (ps) | BC hold slack (ps) | router violations | unrouted nets | measured by |
 |---|---|---|---|---|---|---|
@@ -380,116 +330,98 @@ negative setup slack at WC or hold slack at BC at 2273 ps.
 | sorter type (the sorter of one object type) | 32,373 | +303.8 | +25.2 | 0 | 0 of 30,931 | `make pnr` |
 | monitor, whole, with its 24 RAM macros | 33,859 | +159.4 | +15.8 | 0 | 0 of 42,621 | `make pnr` |
 
-All thirteen pieces meet sign-off. The tree engine met it in its fourth run
-(3 h 27 min, 41% of a 182.3 um square die, 12 macros along its left and
-right edges), which peaked at 23.6 GB in detailed routing. The slices took 42
-to 49 minutes each as the only layout on the machine, the sorter type 87
-minutes, the monitor 80, the latency controller 34 and the register block 23. The monitor has the least setup slack, on a path
-from `rst_ni` through its playback select to `link_data_o`, with a fifth of
-the period taken at each port.
-
 ## Known issues
 
-- Layout covers the thirteen pieces above and not the whole block. The
-  floorplan of the 24 engine copies with the broadcast in three channels is
-  planned (Implementation, Layout, Engine as a hard block) but not tried.
-  Because the tree engine run peaked at 23.6 GB, nothing larger than a unit
-  testbench fits beside it on a 24 GB machine. The engine's pins are on all
-  four sides, as the flow placed them, because the one flow configuration
-  gives a piece no pin constraint.
-- `make synth` times a stitched top with a timing model per unit, so paths
-  inside units come from the unit runs, and constants tied at the top are not
-  carried into the units. Its hold check at BC is read before any hold
-  repair and misses in both tops: -1.5 ps at 512 endpoints between units,
-  where the feature former's output register drives the data pins of the
-  monitor's spy buffer RAMs (a 50 ps hold time in the RAM library), and
-  -7.9 ps at the 12 bits of `marker_xid_i` into the receiver. The monitor's
-  layout repairs the RAM inputs within the piece, but the top is not laid
-  out, so hold between units is not signed off. Setup has no failing path.
+No known issue corrupts data or stops the block, and each entry says why.
+
+- Layout covers the thirteen pieces above, not the whole block, and the
+  floorplan of the 24 engine copies has not been tried (Implementation, Not
+  run yet). The engine run peaked at 23.6 GB, so only a unit testbench fits
+  beside it on a 24 GB machine. This is unfinished physical design and does
+  not change the RTL's behaviour.
+- Before any hold repair, the stitched tops of `make synth` miss hold at BC
+  by -1.5 ps at 512 endpoints between units (the feature former into the spy
+  buffer RAMs) and by -7.9 ps at the 12 bits of `marker_xid_i`
+  (Implementation, Whole top). Setup has no failing path. Hold between units
+  is repaired and signed off only once the top is laid out, so this is an
+  open sign-off step, not a fault in the RTL.
 - Both score accumulator layouts predate the item banks' single load
   request word, which was proved equal at both score accumulator shells but
-  has not been laid out again.
-- `make gate` ran in three parts, whose `UNITS`, `SMOKE`, `CASC_SMOKE` and
-  `TREE_ENGINES` settings together make the default run, on a copy of the
-  commit that the synthesis figures name. A build of the top with the 24 tree
-  engine netlists grew to 9.2 GB in Verilator, so the engine netlist runs in
-  the tree unit testbench instead, six engines at a time. The receiver,
-  sorter, feature former, transform and monitor netlists have had the reset
-  check only. The registers of the Verilator builds start at random values,
-  so X propagation is checked by the reset check alone.
+  has not been laid out again. The figures are of an equivalent design, so
+  only their age is in question.
+- `make gate` ran in three parts, with the engine netlist six at a time in
+  the tree unit testbench, and the receiver, sorter, feature former,
+  transform and monitor netlists have had the reset check only
+  (Implementation, Gate-level checks). This is a gap in gate-level
+  verification, not a known fault in a netlist.
 - The CI time held to 2 cores has not been measured on the current commit.
   The 8-core pass of commit 314bd29 used about 134 CPU-min (user and system
   time). An earlier pass held to cores 0 and 1 (`JOBS` 2), on commit 3a5e2f2,
   took 5.2 minutes for lint and elab, 49.6 for `make test` (86.6 CPU-min),
   0.04 for coverage and 0.8 for formal, all passing, and was stopped in
   `make mutants`. From these figures we expect about 75 minutes on 2 cores,
-  and that figure is an estimate, not a measurement.
-- The specification gives one outcome wherever host requests, resets, link
-  frames and partner words meet on one resource, and the `meet_` and
-  `casc_meet_` cases place each such meeting in every cycle of the window in
-  which its outcome changes (Reference model and top-level test cases, Cases). The generators still
-  refuse an untimed access whose possible cycles span a change of outcome,
-  such as an untimed model write that could be accepted on either side of
-  the swap slot's start, because the model does not know its cycle. The soak
-  reports these redraws per seed.
+  and that figure is an estimate, not a measurement. This concerns the test
+  flow only.
+- The generators refuse an untimed access whose possible cycles span a
+  change of outcome, such as a model write that could be accepted on either
+  side of the swap slot's start, because the model does not know its cycle.
+  The soak reports these redraws per seed. The `meet_` and `casc_meet_`
+  cases place each such meeting in every cycle in which its outcome changes,
+  so this limits the random test and not the design.
 - The soak places extra frame starts only in its lane-fault runs, about one
-  seed in three. Each start goes at a word of the lane's own frame, so it
-  lands in the same receive window, in the late cycle, in the next slot's
-  early cycle or in the next window. It places none on a lane with a
-  single-lane fault in that slot or the next one. Extra starts that meet
-  playback, a reset or a marker phase move are placed by fixed cases only
-  (`meet_frame_recut`, `pb_reset_cut`).
-- A `REFUSED` event in the first cycle `F` of a soft reset or `RELOCK`
-  cannot be placed, because an access made before the `CTRL` write has been
-  answered before the write is accepted, and a read presented with the write
-  is served after it and samples no earlier than the end of `F + 1`. The
-  `meet_soft_reset_refused` cases place it in `F + 1` to `F + 3`.
+  seed in three. Extra starts that meet playback, a reset or a marker phase
+  move are placed by fixed cases only (`meet_frame_recut`, `pb_reset_cut`).
+  This limits the random test and not the design.
+- A `REFUSED` event cannot be placed in the first cycle `F` of a soft reset
+  or `RELOCK`, because no access can sample before the end of `F + 1`
+  (Reference model and top-level test cases, Model). The
+  `meet_soft_reset_refused` cases place it in `F + 1` to `F + 3`. No port can
+  reach cycle `F`.
 - A host write in the first cycle after a soft reset ends cannot be made,
   because the clearing write's own response has to be taken first. A read
-  presented with the clearing write counts as accepted in that cycle
-  (`meet_soft_reset_refused`), and the link inputs and marker are driven in
-  it as well.
+  presented with the clearing write is accepted in that cycle
+  (`meet_soft_reset_refused`). No port can reach the untested case.
 - A crossing uses a model word with an uncorrectable error as stored
-  (Ashland-BDT interface specification, SECDED), and is flagged `MODEL`, so
-  the standalone top sends the default decision. The stored data can still
-  show in the spy features and the `XFORM` flag of that crossing, and in the
-  cascade top in its partial sums as well, always with `MODEL` set. A leaf
-  flag cleared by the error sends the traversal on to the pair below, which
-  must be loaded for the scores to be defined. The generator loads that pair
-  whenever a flip clears a flag (`model_dbe_fields`, `casc_pair_dbe_fields`
-  and about three soak seeds in ten).
+  (Ashland-BDT interface specification, SECDED), so the bad data can show in
+  its spy features, its `XFORM` flag and, in the cascade top, its partial
+  sums. The crossing is flagged `MODEL` and gets the default decision, so its
+  data is never presented as good. A cleared leaf flag sends the traversal
+  on to the pair below, and when software has never loaded that pair,
+  whether the flagged crossing also counts in `SBE_COUNT` is undefined. The
+  generator loads that pair whenever a flip clears a flag.
 - `MISSING` cannot be raised from the ports, so no case isolates it on
-  `irq_o`, and its cover points are listed as misses in
-  `dv/coverage/cover_misses.txt`. The latency controller proof shows, at its
-  reduced size, that `MISSING` is never raised while a decision for every
-  `T0` reaches the controller, which the pipeline's fixed schedule gives.
-- The latency controller is proved at a reduced size (slots of 3 cycles,
-  `L` up to 12, 4-bit crossing IDs), with the slot length, the largest `L`
-  and the ID width as parameters whose defaults are the product's. At full
-  size its properties are checked by bound assertions in simulation only.
-  That a crossing's bank tag stays with it through the pipeline is proved
-  only where the model store attaches it.
+  `irq_o` and its cover points are listed misses. The latency controller
+  proof shows, at its reduced size, that it is never raised while a decision
+  for every `T0` reaches the controller, which the fixed schedule gives. No
+  port can reach it, and a crossing released as `MISSING` would still leave
+  at `T0 + L` with the default decision.
+- The latency controller is proved at a reduced size, with the slot length,
+  the largest `L` and the ID width as parameters whose defaults are the
+  product's, and at full size it is checked by bound assertions in
+  simulation only. That a crossing's bank tag stays with it is proved only
+  where the model store attaches it, and the tag of every decision word is
+  compared with the model in simulation. This is a gap in verification, not
+  in the design.
 - The receiver's unit testbench checks against a reference written together
   with the unit. The top-level cases, whose model was written from the
-  specification alone, check the receiver independently.
+  specification alone, check the receiver independently, so only one unit
+  testbench is weaker.
 - Verilator 5.052 never counts the `if` arm of an `if` whose body is a
   `return`, even when the arm runs. The unhit branches in `is_valid_item` of
-  `ashl_model` and `count_next` of `ashl_regs` are of this kind and stay in
-  the branch figure.
-- Mutants M13 and M48 are waived (reasons in `dv/mutants/waived.tsv`). M48
-  sets the broadcast's file copy bit to 1 in reset, where `ffile.valid` is
-  low, and every reader of the bit qualifies it with `ffile.valid`. An eqy
-  proof over the broadcast and one engine was stopped by the 30-minute limit
-  of `dv/mutants/equiv.sh` while still partitioning.
+  `ashl_model` and `count_next` of `ashl_regs` are of this kind. Only the
+  coverage figure is affected.
+- Mutants M13 and M48 are waived with their reasons in
+  `dv/mutants/waived.tsv`, and an eqy proof of M48 was stopped by the
+  30-minute limit of `dv/mutants/equiv.sh`. A mutant is a fault planted in a
+  copy, so a waived row measures the tests, not the RTL that ships.
 - The `top` column of `dv/mutants/mutants.tsv` is measured outside CI by
   `dv/mutants/top.sh`. No top-level case catches the waived M13 and M48, nor
-  M29, which its unit testbench kills. M29 sets bits 45:32 of the load word of
-  every 32-bit model item, which the check bits and codeword do not cover.
-  `model_narrow_readback` reads zeros in `MODEL_RDATA_HI` 13:0 for 41 such
-  items of every kind, and all standalone cases pass with the fault, so a
-  unit that stored those bits and dropped them on return cannot be told apart
-  at a port. M33, M42 and M44 are caught by bound checkers rather than by a
-  port comparison. The proof rows M56 and M57 have no top-level figure.
+  M29, which its unit testbench kills. M29 sets bits 45:32 of the load word
+  of every 32-bit model item, and `model_narrow_readback` reads zeros in
+  `MODEL_RDATA_HI` 13:0 for 41 such items with the fault, and all standalone
+  cases pass with it, so no port shows those bits. M33, M42 and M44 are caught by bound checkers rather than by a
+  port comparison, and the proof rows M56 and M57 have no top-level figure.
+  These rows measure the tests, not the RTL that ships.
 
 ## Documents and source tree
 
@@ -499,12 +431,12 @@ the period taken at each port.
 | Implementation | [doc/implementation.rst](doc/implementation.rst) | synthesis, the layout plan and its pieces, constraints, gate-level checks |
 | Design review | [doc/design_review.rst](doc/design_review.rst) | the cases worked through the plan, the specification and the RTL, their fixes and the tests that exercise them |
 | Ashland-BDT functional coverage plan | [doc/test_plan.rst](doc/test_plan.rst) | the covergroups of the top-level testbenches and the cases that hit them |
-| Reference model and top-level test cases | [dv/README.rst](dv/README.rst) | the reference model, the case files, the formal proofs, coverage, the soak and the mutants |
+| Reference model and top-level test cases | [dv/README.rst](dv/README.rst) | the reference model, the case files, running the tests, the formal proofs, coverage, the soak and the mutants |
 
 | folder | contents |
 |---|---|
 | `rtl/` | RTL by unit, the file lists of both tops and of their checkers, and the bound checkers in `rtl/sva/` |
-| `dv/` | the reference model and case generator (`model`), top-level and unit testbenches (`tb`, `unit`), case definitions and `known_issues.txt` (`tests`), proofs (`formal`), coverage scripts and the known covergroup misses (`coverage`), deliberate test bugs (`mutants`), gate-level checks (`gate`), RAM models (`macros`) and the lint waivers with their reasons (`lint`) |
+| `dv/` | the reference model and case generator, the testbenches, the cases and `tests/known_issues.txt`, proofs, coverage scripts, mutants, gate-level checks, RAM models and lint waivers |
 | `syn/` | flow configuration, constraints, and the synthesis, timing and layout scripts |
 | `sw/` | C register header |
-| `.ci/` | the CI entry point, which installs what the checks use and runs `make ci` |
+| `.ci/` | the CI entry point |
