@@ -245,7 +245,7 @@ The targets below are outside CI. Their times and memory were seen on an
 |---|---|---|---|
 | `make soak` | random cases from `SEEDS` seeds (200) from `SEED0` (1), one in four on the cascade testbench | both testbenches (built if missing) | 7 min 1 s for 200 seeds at `JOBS=8` |
 | `make synth-units` | synthesis, timing and a timing model of every unit alone | `FLOW_HOME` | about 107 minutes of yosys in all, 0.2 to 29 minutes a unit (the broadcast, 3.4 GB), and a few minutes of timing a unit |
-| `make synth` | timing of a top (`TOP=ashl_bdt_top` by default, or `TOP=ashl_bdt_cascade_top`) stitched from the unit netlists | `FLOW_HOME`, and the unit runs of `make synth-units`, which it makes first where they are missing or stale | about 50 minutes for `ashl_bdt_top` from a clean clone with `SYNTH_JOBS=4` (3.5 GB at most), and a few minutes more for the cascade top |
+| `make synth` | timing of a top (`TOP=ashl_bdt_top` by default, or `TOP=ashl_bdt_cascade_top`) stitched from the unit netlists | `FLOW_HOME`, and the unit runs of `make synth-units`, which it makes first where they are missing or stale | about 50 minutes for `ashl_bdt_top` from a clean clone with `SYNTH_JOBS=4`, estimated from a 42-minute run at 3.5 GB before the fast corner models were added, and a few minutes more for the cascade top |
 | `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures | `FLOW_HOME`, and nothing else large beside it | 45 minutes to 4 hours a piece, the tree engine 3 h 27 min and 23.6 GB |
 | `make gate` | the gate-level checks of the unit netlists (Implementation, Gate-level checks) | Icarus Verilog, `FLOW_HOME` and the netlists of `make synth-units` | 72 minutes in three parts beside a layout run, with testbench builds of up to 13 minutes and 8.0 GB |
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent | eqy | up to 30 minutes a row, where `dv/mutants/equiv.sh` stops a proof |
@@ -373,19 +373,20 @@ No known issue corrupts data or stops the block, and each entry says why.
   move are placed by fixed cases only (`meet_frame_recut`, `pb_reset_cut`).
   This limits the random test and not the design.
 - A `REFUSED` event cannot be placed in the first cycle `F` of a soft reset
-  or `RELOCK`, because no access can sample before the end of `F + 1`
-  (Reference model and top-level test cases, Model). The
+  or `RELOCK`. An earlier access is answered before the `CTRL` write is
+  accepted, and a read presented with the write samples no earlier than the
+  end of `F + 1` (Reference model and top-level test cases, Model). The
   `meet_soft_reset_refused` cases place it in `F + 1` to `F + 3`. No port can
   reach cycle `F`.
 - A host write in the first cycle after a soft reset ends cannot be made,
   because the clearing write's own response has to be taken first. A read
-  presented with the clearing write is accepted in that cycle
+  presented with the clearing write counts as accepted in that cycle
   (`meet_soft_reset_refused`). No port can reach the untested case.
 - A crossing uses a model word with an uncorrectable error as stored
   (Ashland-BDT interface specification, SECDED), so the bad data can show in
   its spy features, its `XFORM` flag and, in the cascade top, its partial
-  sums. The crossing is flagged `MODEL` and gets the default decision, so its
-  data is never presented as good. A cleared leaf flag sends the traversal
+  sums. The crossing is flagged `MODEL` (and gets the default decision in the
+  standalone top), so its data is never presented as good. A cleared leaf flag sends the traversal
   on to the pair below, and when software has never loaded that pair,
   whether the flagged crossing also counts in `SBE_COUNT` is undefined. The
   generator loads that pair whenever a flip clears a flag.
@@ -412,16 +413,18 @@ No known issue corrupts data or stops the block, and each entry says why.
   coverage figure is affected.
 - Mutants M13 and M48 are waived with their reasons in
   `dv/mutants/waived.tsv`, and an eqy proof of M48 was stopped by the
-  30-minute limit of `dv/mutants/equiv.sh`. A mutant is a fault planted in a
-  copy, so a waived row measures the tests, not the RTL that ships.
+  30-minute limit of `dv/mutants/equiv.sh`. Each reason shows that the
+  planted fault changes nothing that a reader of the signal sees, and
+  neither fault is in the RTL that ships.
 - The `top` column of `dv/mutants/mutants.tsv` is measured outside CI by
   `dv/mutants/top.sh`. No top-level case catches the waived M13 and M48, nor
   M29, which its unit testbench kills. M29 sets bits 45:32 of the load word
-  of every 32-bit model item, and `model_narrow_readback` reads zeros in
-  `MODEL_RDATA_HI` 13:0 for 41 such items with the fault, and all standalone
-  cases pass with it, so no port shows those bits. M33, M42 and M44 are caught by bound checkers rather than by a
-  port comparison, and the proof rows M56 and M57 have no top-level figure.
-  These rows measure the tests, not the RTL that ships.
+  of every 32-bit model item. With the fault, `model_narrow_readback` still
+  reads zeros in `MODEL_RDATA_HI` 13:0 for 41 such items and all standalone
+  cases pass, so no port shows those bits. M33, M42 and M44 are caught by
+  bound checkers rather than by a port comparison, and the proof rows M56 and
+  M57 have no top-level figure. This column measures the tests, and the
+  faults it lists are planted in copies, not in the RTL that ships.
 
 ## Documents and source tree
 
