@@ -627,8 +627,8 @@ commit is refused, and one accepted in ``T0 + 72`` or ``T0 + 73`` is written
 into the staged menu after the copy. A ``MENU_COMMIT`` accepted in
 ``T0 + 70`` or ``T0 + 71`` has no effect, and one accepted in ``T0 + 72`` or
 later makes a new commit pending, which the next crossing takes. A
-``MENU_STATUS`` read follows the general rule and samples the register at
-the end of ``A + 1``, so it reads the commit as pending when accepted in
+``MENU_STATUS`` read samples the register at the end of ``A + 1`` (see
+`AXI4-Lite behaviour`_), so it reads the commit as pending when accepted in
 ``T0 + 71`` and as taken, with the crossing's ID, when accepted in
 ``T0 + 72``.
 
@@ -1244,11 +1244,11 @@ nothing. A write with both set is refused, and one with neither has no effect.
 A write to ``PB_CFG``, ``PB_ADDR``, ``PB_DATA_LO`` or ``PB_DATA_HI`` is
 refused while playback is armed or running.
 
-Like every register access, a ``PB_CTRL`` read and a playback register write
-accepted in cycle ``A`` see the injector's state in cycle ``A + 1``. With
-``B`` the first cycle of the first played crossing (``M + R - K`` of its slot)
-and ``E`` the last cycle of the last one (``M + R - K + 10`` of its slot), an
-access of a run that has been armed sees:
+A ``PB_CTRL`` read and a playback register write accepted in cycle ``A``
+see the injector's state in cycle ``A + 1``. With ``B`` the first cycle of
+the first played crossing (``M + R - K`` of its slot) and ``E`` the last cycle
+of the last one (``M + R - K + 10`` of its slot), an access of a run that has
+been armed sees:
 
 .. list-table::
    :header-rows: 1
@@ -1676,7 +1676,7 @@ at the end of ``E``, so the bit reads as set and drives ``irq_o`` from cycle
 cycle wins and the bit stays set. A soft reset can drop or move an event, as
 given under `Soft datapath reset`_. A write of ``IRQ_STATUS`` or
 ``IRQ_ENABLE`` accepted in cycle ``A`` changes ``irq_o`` from cycle
-``A + 2``, as for every register.
+``A + 2``.
 
 .. list-table::
    :header-rows: 1
@@ -1761,76 +1761,121 @@ AXI4-Lite behaviour
 
 The slave handles one transaction at a time. While idle it holds
 ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` high, so an address
-and data presented together are accepted in the cycle they are presented. A
-write whose address and data have both been accepted by cycle ``A`` is
-performed at the end of cycle ``A + 1``, whatever the master does on the
-response channel, so the register holds the new value from cycle ``A + 2``
-and an event in cycle ``A + 1`` meets the write. A read accepted in cycle
-``A`` samples its register at the end of cycle ``A + 1``. A write to a
-read-only register is ignored and answered OKAY, and a read of
-``MENU_COMMIT`` or ``PB_DATA_HI`` returns 0. The write address and write
-data may arrive in either order or together. A new transaction is accepted
-only after the previous response has been accepted. When a read and a write
-are both pending in the same cycle, the write is served first. A read
-accepted in the same cycle as a write, or as the write's address or data
-alone, waits for that write and is then handled as if it had been accepted in
-the cycle in which the master takes the write response. For example, when
-both are presented to the idle slave in cycle ``A`` and ``s_axi_bready`` is
-high, the write response is taken in ``A + 2`` and the read samples a
-register of the register block at the end of ``A + 3``, so it sees the
-write. Responses are OKAY or SLVERR, never DECERR. The ``READY`` signals may
-stay low for any number of cycles, and the slave holds its response until
+and data presented together are accepted in the cycle they are presented. The
+write address and write data may arrive in either order or together, and a
+write counts as accepted in the cycle ``A`` by which both have been accepted.
+A new transaction is accepted only after the previous response has been
+accepted. When a read and a write are both pending in the same cycle, the
+write is served first. A read accepted in the same cycle as a write, or as the
+write's address or data alone, waits for that write and is then handled as if
+it had been accepted in the cycle in which the master takes the write
+response. Responses are OKAY or SLVERR, never DECERR. The ``READY`` signals
+may stay low for any number of cycles, and the slave holds its response until
 the master takes it.
 
-The model window and swap registers are the exception to this timing. They
-are held in the model store, which receives an access two cycles after the
-register block and answers it through the register block. For an access
-accepted in cycle ``A`` the cycles are as below. A write with a strobe other
-than ``0xF`` is refused by the register block and answered in ``A + 2`` as
-usual.
+Each access is judged, which decides whether it is refused, and performed in
+one cycle counted from ``A``. A write is performed at the end of that cycle,
+whatever the master does on the response channel, so the register holds the
+new value from the next cycle and an event in the same cycle meets the write.
+A read samples its register at the end of that cycle. The register block
+holds most registers and uses ``A + 1``. The model store holds the model
+window and swap registers and receives an access two cycles after the
+register block, so it uses ``A + 3``, and it answers through the register
+block. The monitor's registers use ``A + 1`` like the register block's own,
+but their answers take longer. The table gives the cycles by register, and
+the last column names the section that gives the special cases.
 
 .. list-table::
    :header-rows: 1
 
-   * - access
-     - judged or sampled
-     - performed
+   * - registers
+     - judged, performed or sampled in
      - ``s_axi_bvalid`` or ``s_axi_rvalid`` rises
-   * - write of ``MODEL_ADDR``, ``MODEL_WDATA_HI``, ``MODEL_INJECT_LO``,
-       ``MODEL_INJECT_HI`` or ``SWAP_CTRL``
-     - ``A + 3``
-     - end of ``A + 3``
-     - ``A + 5``
-   * - write of ``MODEL_RDATA_HI``, ``SWAP_STATUS`` or ``GEN_ACTIVE``
-       (ignored)
-     - ``A + 3``
-     -
-     - ``A + 5``
-   * - read of ``MODEL_ADDR``, ``MODEL_WDATA_HI``, ``MODEL_RDATA_HI``,
+     - see
+   * - ``ID``, ``CONFIG``, ``VERSION``, ``LMIN``, ``RX_OFFSET``,
+       ``LATENCY``, ``CASCADE_CFG``, ``ERR_STICKY``
+     - ``A + 1``
+     - ``A + 2``
+     - `Registers`_
+   * - ``SBE_COUNT``, ``DBE_COUNT``, ``MISSING_COUNT``, ``MARKER_ERRORS``,
+       ``CASCADE_ERRORS``, ``LANE_ERR``
+     - ``A + 1``
+     - ``A + 2``
+     - `Registers`_, for a read or clear that meets an increment
+   * - ``CTRL``
+     - ``A + 1``, and a soft reset or ``RELOCK`` begins in ``A + 2``
+     - ``A + 2``
+     - `Soft datapath reset`_
+   * - ``LANE_ENABLE``, ``LOCK_CFG``, ``LANE_LOCKED``
+     - ``A + 1``
+     - ``A + 2``
+     - `Lane lock and enable`_, for the cycles in which the receiver uses them
+   * - ``DEFAULT_DECISION``
+     - ``A + 1``
+     - ``A + 2``
+     - `Default decision`_
+   * - ``TRIG_CTRL``, ``TRIG_THRESH``, ``TRIG_PRESCALE``, ``MENU_COMMIT``,
+       ``MENU_STATUS``
+     - ``A + 1``, against the pending flag of ``A + 1``, and a commit is
+       pending from ``A + 3``
+     - ``A + 2``
+     - `Trigger decision`_
+   * - ``IRQ_STATUS``, ``IRQ_ENABLE``
+     - ``A + 1``, and ``irq_o`` follows from ``A + 2``
+     - ``A + 2``
+     - `Interrupts`_
+   * - ``RATE_PRE``, ``RATE_POST``, ``RATE_PRE_ACCEPT``,
+       ``RATE_POST_ACCEPT``, ``RATE_FLAGGED``, ``RATE_INTERVAL``,
+       ``RATE_STATUS``
+     - ``A + 1``
+     - ``A + 4``, and ``A + 3`` in the cascade top, which refuses them
+     - `Rate counters`_
+   * - ``SPY_CTRL``, ``SPY_TRIG``, ``SPY_POST``, ``SPY_STATUS``,
+       ``SPY_ADDR``, ``SPY_DATA``
+     - ``A + 1``
+     - ``A + 4``, and up to two cycles later for a ``SPY_DATA`` read that
+       meets the feature beats of a crossing
+     - `Spy buffer`_
+   * - ``PB_CTRL``, ``PB_CFG``, ``PB_ADDR``, ``PB_DATA_LO``, ``PB_DATA_HI``
+     - ``A + 1``
+     - ``A + 4``
+     - `Playback injector`_
+   * - ``MODEL_ADDR``, ``MODEL_WDATA_HI``, ``MODEL_RDATA_HI``,
        ``MODEL_INJECT_LO``, ``MODEL_INJECT_HI``, ``SWAP_CTRL``,
-       ``SWAP_STATUS`` or ``GEN_ACTIVE``, and ``STATUS`` bits 2 to 4
-     - end of ``A + 3``
-     -
-     - ``A + 5``
-   * - read of ``STATUS`` bits 0 and 1
-     - end of ``A + 4``
-     -
-     - ``A + 5``
-   * - ``MODEL_DATA`` write
+       ``SWAP_STATUS``, ``GEN_ACTIVE``
      - ``A + 3``
-     - address incremented and inject masks cleared at the end of ``A + 3``,
-       item in its memory by the end of ``A + 6``
+     - ``A + 5``
+     - `Bank swap`_
+   * - ``STATUS``
+     - bits 2 to 4 in ``A + 3``, bits 0 and 1 in ``A + 4``
+     - ``A + 5``
+     - `Bank swap`_
+   * - ``MODEL_DATA`` write
+     - judged in ``A + 3``, address incremented and inject masks cleared at
+       the end of ``A + 3``, item in its memory by the end of ``A + 6``
      - ``A + 10``
+     - `Loading`_, `Hardware reset`_
    * - ``MODEL_DATA`` read
-     - ``A + 3``, from the bank that is the shadow bank in ``A + 3``
-     - ``MODEL_RDATA_HI`` loaded and address incremented at the end of
+     - judged in ``A + 3`` on the bank that is the shadow bank then,
+       ``MODEL_RDATA_HI`` loaded and address incremented at the end of
        ``A + 10``
      - ``A + 12``
-   * - refused ``MODEL_DATA`` write or read, or refused ``SWAP_CTRL`` write
-     - ``A + 3``
-     - for a ``MODEL_DATA`` write while armed, the disarm at the end of
-       ``A + 3`` and ``ERR_STICKY.SHADOW_WRITE`` at the end of ``A + 4``
+     - `Loading`_
+   * - refused ``MODEL_DATA`` or ``SWAP_CTRL`` access
+     - ``A + 3``, and for a ``MODEL_DATA`` write while a swap is armed or
+       draining, the disarm of an armed swap at the end of ``A + 3`` and
+       ``ERR_STICKY.SHADOW_WRITE`` at the end of ``A + 4``
      - ``A + 5``
+     - `Bank swap`_
+
+A write with a strobe other than ``0xF`` is refused by the register block in
+``A + 1`` whatever its address, and answered in ``A + 2``. A write to a
+read-only register is ignored and answered OKAY, and a read of
+``MENU_COMMIT`` or ``PB_DATA_HI`` returns 0. A read that waits for a write
+counts its cycles from its new ``A``. For example, when both are presented to
+the idle slave in cycle ``A`` and ``s_axi_bready`` is high, the write response
+is taken in ``A + 2`` and a read of a register of the register block samples
+at the end of ``A + 3``, so it sees the write.
 
 ``STATUS`` bit 0 is set from ``M + 1`` of the marker that locks the
 sequencer, the cycle in which ``SEQ_LOCKED`` is raised, so a ``STATUS`` read
