@@ -7,8 +7,8 @@ of the plan gave a second set of cases. Every case below broke the plan as it
 stood, and the design carries the fix.
 
 The tests column names top-level cases as in ``dv/tests/cases``, unit
-testbenches by their make target (``unit-tree``) and formal proofs by their
-task name. ``make test`` runs the cases and unit testbenches, ``make formal``
+testbenches by their make target (``unit-tree``) and formal proofs by the
+names that ``make formal`` reports (``model_standalone``). ``make test`` runs the cases and unit testbenches, ``make formal``
 the proofs, and ``make synth-units`` the unit timing runs.
 
 .. list-table::
