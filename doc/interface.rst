@@ -1763,9 +1763,9 @@ The slave handles one transaction at a time. While idle it holds
 ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` high, so an address
 and data presented together are accepted in the cycle they are presented. The
 write address and write data may arrive in either order or together, and a
-write counts as accepted in the cycle ``A`` by which both have been accepted.
-A new transaction is accepted only after the previous response has been
-accepted. When a read and a write are both pending in the same cycle, the
+write counts as accepted in the cycle ``A`` in which the later of the two is
+accepted. A new transaction is accepted only after the previous response has
+been accepted. When a read and a write are both pending in the same cycle, the
 write is served first. A read accepted in the same cycle as a write, or as the
 write's address or data alone, waits for that write and is then handled as if
 it had been accepted in the cycle in which the master takes the write
@@ -1773,17 +1773,17 @@ response. Responses are OKAY or SLVERR, never DECERR. The ``READY`` signals
 may stay low for any number of cycles, and the slave holds its response until
 the master takes it.
 
-Each access is judged, which decides whether it is refused, and performed in
-one cycle counted from ``A``. A write is performed at the end of that cycle,
-whatever the master does on the response channel, so the register holds the
-new value from the next cycle and an event in the same cycle meets the write.
-A read samples its register at the end of that cycle. The register block
-holds most registers and uses ``A + 1``. The model store holds the model
-window and swap registers and receives an access two cycles after the
-register block, so it uses ``A + 3``, and it answers through the register
-block. The monitor's registers use ``A + 1`` like the register block's own,
-but their answers take longer. The table gives the cycles by register, and
-the last column names the section that gives the special cases.
+Each access is judged in one cycle, counted from ``A``, which decides whether
+it is refused. A write is performed at the end of that cycle, whatever the
+master does on the response channel, so the register holds the new value from
+the next cycle and an event in the same cycle meets the write. A read samples
+its register at the end of that cycle. The register block holds most registers
+and uses ``A + 1``. The model store holds the model window and swap registers
+and receives an access two cycles after the register block, so it uses
+``A + 3``, and it answers through the register block. The monitor's registers
+use ``A + 1`` like the register block's own, but their answers take longer.
+The table gives the cycles by register, and the last column names the section
+that gives the special cases.
 
 .. list-table::
    :header-rows: 1
