@@ -1781,7 +1781,8 @@ its register at the end of that cycle. The register block holds most registers
 and uses ``A + 1``. The model store holds the model window and swap registers
 and receives an access two cycles after the register block, so it uses
 ``A + 3``, and it answers through the register block. The monitor's registers
-use ``A + 1`` like the register block's own, but their answers take longer.
+use ``A + 1`` like the register block's own, and the cycle of their answer is
+left to the design.
 The table gives the cycles by register, and the last column names the section
 that gives the special cases.
 
@@ -1828,17 +1829,16 @@ that gives the special cases.
        ``RATE_POST_ACCEPT``, ``RATE_FLAGGED``, ``RATE_INTERVAL``,
        ``RATE_STATUS``
      - ``A + 1``
-     - ``A + 4``, and ``A + 3`` in the cascade top, which refuses them
+     - ``A + 2`` or later, left to the design
      - `Rate counters`_
    * - ``SPY_CTRL``, ``SPY_TRIG``, ``SPY_POST``, ``SPY_STATUS``,
        ``SPY_ADDR``, ``SPY_DATA``
      - ``A + 1``
-     - ``A + 4``, and up to two cycles later for a ``SPY_DATA`` read that
-       meets the feature beats of a crossing
+     - ``A + 2`` or later, left to the design
      - `Spy buffer`_
    * - ``PB_CTRL``, ``PB_CFG``, ``PB_ADDR``, ``PB_DATA_LO``, ``PB_DATA_HI``
      - ``A + 1``
-     - ``A + 4``
+     - ``A + 2`` or later, left to the design
      - `Playback injector`_
    * - ``MODEL_ADDR``, ``MODEL_WDATA_HI``, ``MODEL_RDATA_HI``,
        ``MODEL_INJECT_LO``, ``MODEL_INJECT_HI``, ``SWAP_CTRL``,
