@@ -839,14 +839,14 @@ synthesized count before buffering.
      - 11,772 of 11,772
      - ``make pnr`` (``syn/pnr.sh``), second run
    * - ``ashl_score_syn``
-     - 12,842
+     - 12,669
      - 0
      - 45%
-     - +787.0
-     - +20.0
+     - +800.5
+     - +20.8
      - 0
-     - 16,997 of 16,997
-     - ``make pnr`` (``syn/pnr.sh``)
+     - 16,823 of 16,823
+     - ``make pnr`` (``syn/pnr.sh``), second run
    * - ``ashl_lat_syn``
      - 18,282
      - 0
@@ -857,14 +857,14 @@ synthesized count before buffering.
      - 17,624 of 17,624
      - ``make pnr`` (``syn/pnr.sh``), second run
    * - ``ashl_score_casc_syn``
-     - 19,599
+     - 19,813
      - 0
      - 44%
-     - +678.5
-     - +13.9
+     - +757.4
+     - +18.3
      - 0
-     - 23,564 of 23,564
-     - ``make pnr`` (``syn/pnr.sh``)
+     - 23,768 of 23,768
+     - ``make pnr`` (``syn/pnr.sh``), second run
    * - ``ashl_tree_engine``
      - 53,530
      - 12
@@ -964,11 +964,18 @@ setup slack after routing, on a path into the entries of the decision FIFO,
 against +1253.3 ps after synthesis. In their first runs, before the shell
 fixes, they had +984.4 ps and +425.4 ps.
 
-Both score accumulator builds were laid out before the item banks took the
-load request as one word, a change proved equal at both score accumulator
-shells. The receiver slice was laid out before comment edits and a lint
-waiver in its shell. Every other run in the table is of RTL and shells that
-have changed since in comments and formatting only.
+Both score accumulator builds were laid out a second time on the RTL with the
+item banks' single load request word and the standalone shell's port names
+aligned with the cascade shell. Each was the only layout on the machine with
+eight threads, while testbench builds and mutant runs at low priority went
+beside them. The standalone build took 23 minutes with a 6.5 GB peak, and its
+worst setup path runs from the ``esum_ctx_i`` input into the first stage
+register. The cascade build took 35 minutes with an 8.7 GB peak, and detailed
+routing reached zero violations in its fifth pass (3,968, 484, 224, 4 and 0).
+Its worst setup path runs from the ``casc_ignore_i`` input into the cascade
+total register. The receiver slice was laid out before comment edits and a
+lint waiver in its shell. Every other run in the table is of RTL and shells
+that have changed since in comments and formatting only.
 
 The transform slice, the feature former slice, the broadcast slice, the
 sorter type and the monitor ran one after another, each the only layout on the machine with

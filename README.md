@@ -320,9 +320,9 @@ thirteen pieces meet it.
 | decision unit, whole | 6,503 | +718.3 | +17.2 | 0 | 0 of 7,831 | `make pnr` |
 | receiver slice (sequencer and one lane) | 4,860 | +852.2 | +17.3 | 0 | 0 of 4,977 | `make pnr` |
 | register block, whole | 11,165 | +1081.2 | +17.6 | 0 | 0 of 11,772 | `make pnr` |
-| score accumulator, standalone, whole | 12,842 | +787.0 | +20.0 | 0 | 0 of 16,997 | `make pnr` |
+| score accumulator, standalone, whole | 12,669 | +800.5 | +20.8 | 0 | 0 of 16,823 | `make pnr` |
 | latency controller, whole | 18,282 | +481.7 | +20.0 | 0 | 0 of 17,624 | `make pnr` |
-| score accumulator, cascade, with the cascade score path | 19,599 | +678.5 | +13.9 | 0 | 0 of 23,564 | `make pnr` |
+| score accumulator, cascade, with the cascade score path | 19,813 | +757.4 | +18.3 | 0 | 0 of 23,768 | `make pnr` |
 | tree engine, whole, with its 12 macros (the hard block placed 24 times) | 53,530 | +424.6 | +17.6 | 0 | 0 of 54,506 | `make pnr` |
 | broadcast slice (entry register and the filter of one engine) | 14,828 | +625.9 | +17.7 | 0 | 0 of 17,814 | `make pnr` |
 | feature former slice (two feature units with their items) | 20,447 | +611.3 | +21.1 | 0 | 0 of 22,854 | `make pnr` |
@@ -345,10 +345,6 @@ No known issue corrupts data or stops the block, and each entry says why.
   (Implementation, Whole top). Setup has no failing path. Hold between units
   is repaired and signed off only once the top is laid out, so this is an
   open sign-off step, not a fault in the RTL.
-- Both score accumulator layouts predate the item banks' single load
-  request word, which was proved equal at both score accumulator shells but
-  has not been laid out again. The figures are of an equivalent design, so
-  only their age is in question.
 - `make gate` ran in three parts, with the engine netlist six at a time in
   the tree unit testbench, and the receiver, sorter, feature former,
   transform and monitor netlists have had the reset check only
