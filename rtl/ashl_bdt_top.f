@@ -20,6 +20,7 @@ rtl/common/ashl_ram_sp.sv
 rtl/common/ashl_secded_enc.sv
 rtl/common/ashl_secded_dec.sv
 rtl/common/ashl_item_bank.sv
+rtl/common/ashl_axil_flat.sv
 rtl/regs/ashl_regs.sv
 rtl/model/ashl_model.sv
 rtl/rx/ashl_crc16_64.sv

@@ -44,23 +44,26 @@ module ashl_bdt_top
   assign unused_prot = ^{s_axi_awprot, s_axi_arprot};
 
   // AXI4-Lite channels
-  assign axi.awvalid = s_axi_awvalid;
-  assign axi.awaddr = s_axi_awaddr;
-  assign axi.wvalid = s_axi_wvalid;
-  assign axi.wdata = s_axi_wdata;
-  assign axi.wstrb = s_axi_wstrb;
-  assign axi.bready = s_axi_bready;
-  assign axi.arvalid = s_axi_arvalid;
-  assign axi.araddr = s_axi_araddr;
-  assign axi.rready = s_axi_rready;
-  assign s_axi_awready = axi.awready;
-  assign s_axi_wready = axi.wready;
-  assign s_axi_bvalid = axi.bvalid;
-  assign s_axi_bresp = axi.bresp;
-  assign s_axi_arready = axi.arready;
-  assign s_axi_rvalid = axi.rvalid;
-  assign s_axi_rdata = axi.rdata;
-  assign s_axi_rresp = axi.rresp;
+  ashl_axil_flat u_axil (
+      .awvalid_i(s_axi_awvalid),
+      .awready_o(s_axi_awready),
+      .awaddr_i (s_axi_awaddr),
+      .wvalid_i (s_axi_wvalid),
+      .wready_o (s_axi_wready),
+      .wdata_i  (s_axi_wdata),
+      .wstrb_i  (s_axi_wstrb),
+      .bvalid_o (s_axi_bvalid),
+      .bready_i (s_axi_bready),
+      .bresp_o  (s_axi_bresp),
+      .arvalid_i(s_axi_arvalid),
+      .arready_o(s_axi_arready),
+      .araddr_i (s_axi_araddr),
+      .rvalid_o (s_axi_rvalid),
+      .rready_i (s_axi_rready),
+      .rdata_o  (s_axi_rdata),
+      .rresp_o  (s_axi_rresp),
+      .axi      (axi)
+  );
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The standalone build has no partial-score ports.

@@ -75,23 +75,26 @@ module ashl_regs_syn
   ashl_mreq_if mreq_bus ();
   ashl_rreq_if rreq_bus ();
 
-  assign axi_bus.awvalid = axi_awvalid_i;
-  assign axi_awready_o = axi_bus.awready;
-  assign axi_bus.awaddr = axi_awaddr_i;
-  assign axi_bus.wvalid = axi_wvalid_i;
-  assign axi_wready_o = axi_bus.wready;
-  assign axi_bus.wdata = axi_wdata_i;
-  assign axi_bus.wstrb = axi_wstrb_i;
-  assign axi_bvalid_o = axi_bus.bvalid;
-  assign axi_bus.bready = axi_bready_i;
-  assign axi_bresp_o = axi_bus.bresp;
-  assign axi_bus.arvalid = axi_arvalid_i;
-  assign axi_arready_o = axi_bus.arready;
-  assign axi_bus.araddr = axi_araddr_i;
-  assign axi_rvalid_o = axi_bus.rvalid;
-  assign axi_bus.rready = axi_rready_i;
-  assign axi_rdata_o = axi_bus.rdata;
-  assign axi_rresp_o = axi_bus.rresp;
+  ashl_axil_flat u_axil (
+      .awvalid_i(axi_awvalid_i),
+      .awready_o(axi_awready_o),
+      .awaddr_i (axi_awaddr_i),
+      .wvalid_i (axi_wvalid_i),
+      .wready_o (axi_wready_o),
+      .wdata_i  (axi_wdata_i),
+      .wstrb_i  (axi_wstrb_i),
+      .bvalid_o (axi_bvalid_o),
+      .bready_i (axi_bready_i),
+      .bresp_o  (axi_bresp_o),
+      .arvalid_i(axi_arvalid_i),
+      .arready_o(axi_arready_o),
+      .araddr_i (axi_araddr_i),
+      .rvalid_o (axi_rvalid_o),
+      .rready_i (axi_rready_i),
+      .rdata_o  (axi_rdata_o),
+      .rresp_o  (axi_rresp_o),
+      .axi      (axi_bus)
+  );
 
   assign cfg_o = csr_bus.cfg;
   assign menu_o = csr_bus.menu;
