@@ -8,7 +8,8 @@ filelist=$3
 work=build/eqy/$id
 rm -rf "$work"
 mkdir -p "$work"
-files=$(grep -v -e '^\s*$' -e '^\s*//' "$filelist" | tr '\n' ' ')
+source syn/filelist.sh
+files=$(list_files "$filelist" | tr '\n' ' ')
 
 # Mutated copy of the sources
 IFS=$'\t' read -r _ _ file line _ old new _ < <(grep -P "^$id\t" dv/mutants/mutants.tsv)

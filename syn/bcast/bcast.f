@@ -1,5 +1,4 @@
-rtl/common/ashl_pkg.sv
-rtl/common/ashl_feat_if.sv
+-f syn/common.f
 rtl/bcast/ashl_ffile_if.sv
 rtl/bcast/ashl_bcast.sv
 syn/bcast/ashl_bcast_syn.sv

@@ -1,4 +1,4 @@
-rtl/common/ashl_pkg.sv
+-f syn/common.f
 rtl/xform/ashl_xform_pkg.sv
 rtl/xform/ashl_xform_mac.sv
 rtl/xform/ashl_xform_lane.sv

@@ -1,8 +1,4 @@
-rtl/common/ashl_pkg.sv
-rtl/common/ashl_csr_if.sv
-rtl/common/ashl_bank_if.sv
-rtl/common/ashl_seq_if.sv
-rtl/common/ashl_obj_if.sv
+-f syn/common.f
 rtl/rx/ashl_crc16_64.sv
 rtl/rx/ashl_rx_ebuf.sv
 rtl/rx/ashl_rx_lane.sv

@@ -1,8 +1,5 @@
 // One tree engine, timed alone
-rtl/common/ashl_pkg.sv
-rtl/common/ashl_ram_sp.sv
-rtl/common/ashl_secded_enc.sv
-rtl/common/ashl_secded_dec.sv
+-f syn/common.f
 rtl/tree/ashl_tree_ram.sv
 rtl/tree/ashl_tree_ffile.sv
 rtl/tree/ashl_tree_level.sv

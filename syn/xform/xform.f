@@ -1,10 +1,4 @@
-rtl/common/ashl_pkg.sv
-rtl/common/ashl_score_if.sv
-rtl/common/ashl_xout_if.sv
-rtl/common/ashl_load_if.sv
-rtl/common/ashl_secded_enc.sv
-rtl/common/ashl_secded_dec.sv
-rtl/common/ashl_item_bank.sv
+-f syn/common.f
 rtl/xform/ashl_xform_pkg.sv
 rtl/xform/ashl_xform_mac.sv
 rtl/xform/ashl_xform_lane.sv
