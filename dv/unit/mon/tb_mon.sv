@@ -900,6 +900,56 @@ module tb_mon;
     seq_next = driven + 3;
   endtask
 
+  // RATE_STATUS is 16 bits wide and wraps. With N = 1 every crossing ends an
+  // interval, so the wrap comes after at most 65,536 crossings.
+  task automatic directed_status_wrap();
+    logic [31:0] data;
+    logic err;
+    int start;
+    int to_wrap;
+    int first;
+    int released;
+
+    // Quiet datapath, spy buffer stopped
+    seq_on = 0;
+    run_cycles(latency + 20);
+    spy_write(REG_SPY_CTRL, 32'h4);
+    rate_write(REG_RATE_INTERVAL, 1);
+    access (0, 0, REG_RATE_STATUS, '0, data, err);
+    start   = data;
+    to_wrap = 65536 - start;
+    done_cycles.delete();
+    first = driven;
+
+    // Read just before and just after the wrap, each between two releases
+    seq_on = 1;
+    seq_next = driven + 3;
+    while (done_cycles.size() < to_wrap - 1) run_cycles(1);
+    access (0, 0, REG_RATE_STATUS, '0, data, err);
+    check(!err && data == 32'hFFFF, $sformatf("RATE_STATUS %0d before the wrap", data));
+    while (done_cycles.size() < to_wrap) run_cycles(1);
+    access (0, 0, REG_RATE_STATUS, '0, data, err);
+    check(!err && data == 0, $sformatf("RATE_STATUS %0d after the wrap", data));
+
+    // A few more intervals, then every release must have raised RATE_DONE once
+    while (done_cycles.size() < to_wrap + 3) run_cycles(1);
+    seq_on = 0;
+    run_cycles(latency + 20);
+    released = 0;
+    foreach (rel_at[c]) if (c > first && c <= driven) released++;
+    check(done_cycles.size() == released, $sformatf(
+          "RATE_DONE raised %0d times for %0d releases", done_cycles.size(), released));
+    access (0, 0, REG_RATE_STATUS, '0, data, err);
+    check(!err && data == 32'(released - to_wrap), $sformatf(
+          "RATE_STATUS %0d after the wrap, expected %0d", data, released - to_wrap));
+    $display("status wrap: RATE_STATUS from %0d through 0 to %0d, %0d intervals", start, data,
+             released);
+    done_cycles.delete();
+
+    seq_on   = 1;
+    seq_next = driven + 3;
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -974,6 +1024,7 @@ module tb_mon;
     check(m_state == Idle, "armed buffer idle after a soft reset");
 
     directed_restarts();
+    directed_status_wrap();
 
     seq_on = 0;
     run_cycles(L_MAX + 20);
