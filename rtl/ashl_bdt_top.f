@@ -1,26 +1,6 @@
-rtl/common/ashl_pkg.sv
+-f rtl/ashl_common.f
 rtl/xform/ashl_xform_pkg.sv
-rtl/common/ashl_axil_if.sv
-rtl/common/ashl_bank_if.sv
-rtl/common/ashl_csr_if.sv
-rtl/common/ashl_dec_if.sv
-rtl/common/ashl_esum_if.sv
-rtl/common/ashl_feat_if.sv
-rtl/common/ashl_load_if.sv
-rtl/common/ashl_mreq_if.sv
-rtl/common/ashl_obj_if.sv
-rtl/common/ashl_score_if.sv
-rtl/common/ashl_seq_if.sv
-rtl/common/ashl_sorted_if.sv
-rtl/common/ashl_xout_if.sv
-rtl/common/ashl_rreq_if.sv
-rtl/common/ashl_rel_if.sv
 rtl/bcast/ashl_ffile_if.sv
-rtl/common/ashl_ram_sp.sv
-rtl/common/ashl_secded_enc.sv
-rtl/common/ashl_secded_dec.sv
-rtl/common/ashl_item_bank.sv
-rtl/common/ashl_axil_flat.sv
 rtl/regs/ashl_regs.sv
 rtl/model/ashl_model.sv
 rtl/rx/ashl_crc16_64.sv

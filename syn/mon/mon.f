@@ -1,5 +1,5 @@
 // Monitor: rate counters, spy buffer and playback injector
--f syn/common.f
+-f rtl/ashl_common.f
 rtl/rx/ashl_crc16_64.sv
 rtl/mon/ashl_mon_rate.sv
 rtl/mon/ashl_mon_spy_ram.sv

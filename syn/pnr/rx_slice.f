@@ -1,4 +1,4 @@
--f syn/common.f
+-f rtl/ashl_common.f
 rtl/rx/ashl_crc16_64.sv
 rtl/rx/ashl_rx_ebuf.sv
 rtl/rx/ashl_rx_lane.sv

@@ -1,4 +1,4 @@
--f syn/common.f
+-f rtl/ashl_common.f
 rtl/sort/ashl_sort_merge.sv
 rtl/sort/ashl_sort_type.sv
 rtl/sort/ashl_sort_items.sv

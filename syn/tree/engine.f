@@ -1,5 +1,5 @@
 // One tree engine, timed alone
--f syn/common.f
+-f rtl/ashl_common.f
 rtl/tree/ashl_tree_ram.sv
 rtl/tree/ashl_tree_ffile.sv
 rtl/tree/ashl_tree_level.sv

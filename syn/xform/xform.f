@@ -1,4 +1,4 @@
--f syn/common.f
+-f rtl/ashl_common.f
 rtl/xform/ashl_xform_pkg.sv
 rtl/xform/ashl_xform_mac.sv
 rtl/xform/ashl_xform_lane.sv

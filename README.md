@@ -503,7 +503,7 @@ the period taken at each port.
 
 | folder | contents |
 |---|---|
-| `rtl/` | RTL by unit, the file lists of both tops and of their checkers, and the bound checkers in `rtl/sva/` |
+| `rtl/` | RTL by unit, the file lists of both tops, of their checkers and of the shared files in `rtl/common` (`rtl/ashl_common.f`, which the synthesis lists include as well), and the bound checkers in `rtl/sva/` |
 | `dv/` | the reference model and case generator (`model`), top-level and unit testbenches (`tb`, `unit`), case definitions and `known_issues.txt` (`tests`), proofs (`formal`), coverage scripts and the known covergroup misses (`coverage`), deliberate test bugs (`mutants`), gate-level checks (`gate`), RAM models (`macros`) and the lint waivers with their reasons (`lint`) |
 | `syn/` | flow configuration, constraints, and the synthesis, timing and layout scripts |
 | `sw/` | C register header |
