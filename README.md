@@ -434,7 +434,7 @@ No known issue corrupts data or stops the block, and each entry says why.
 
 | folder | contents |
 |---|---|
-| `rtl/` | RTL by unit, the file lists of both tops and of their checkers, and the bound checkers in `rtl/sva/` |
+| `rtl/` | RTL by unit, the file lists of both tops and of their checkers, the list of the shared files in `rtl/common` (`rtl/ashl_common.f`, which the synthesis lists include too), and the bound checkers in `rtl/sva/` |
 | `dv/` | the reference model and case generator, the testbenches, the cases and `tests/known_issues.txt`, proofs, coverage scripts, mutants, gate-level checks, RAM models and lint waivers |
 | `syn/` | flow configuration, constraints, and the synthesis, timing and layout scripts |
 | `sw/` | C register header |
