@@ -7,7 +7,7 @@ module ashl_score_align_formal
     input logic              marker_i,
     input logic [ XID_W-1:0] marker_xid_i,
     input logic [       3:0] wait_i,
-    input logic              xing_i,
+    input logic              crossing_i,
     input logic              casc_in_valid_i,
     input logic [CASC_W-1:0] casc_in_data_i,
     input logic              pick_i
@@ -26,7 +26,7 @@ module ashl_score_align_formal
       .marker_i       (marker_i),
       .marker_xid_i   (marker_xid_i),
       .wait_i         (wait_i),
-      .xing_i         (xing_i),
+      .crossing_i     (crossing_i),
       .casc_in_valid_i(casc_in_valid_i),
       .casc_in_data_i (casc_in_data_i),
       .take_valid_o   (take_valid),

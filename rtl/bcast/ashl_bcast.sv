@@ -26,11 +26,11 @@ module ashl_bcast
     return result;
   endfunction
 
-  logic      in_valid;
-  logic      in_beat;
-  xing_ctx_t in_ctx;
-  beat_t     in_feature;
-  logic      copy_q;
+  logic          in_valid;
+  logic          in_beat;
+  crossing_ctx_t in_ctx;
+  beat_t         in_feature;
+  logic          copy_q;
 
   // Entry register
   always_ff @(posedge clk_i) begin

@@ -22,8 +22,8 @@ package ashl_pkg;
   localparam int unsigned PT_W = 16;
   localparam int unsigned ETA_W = 12;
   localparam int unsigned PHI_W = 12;
-  localparam int unsigned QUAL_W = 7;
-  localparam int unsigned OBJ_W = 1 + PT_W + ETA_W + PHI_W + QUAL_W;
+  localparam int unsigned QUALITY_W = 7;
+  localparam int unsigned OBJ_W = 1 + PT_W + ETA_W + PHI_W + QUALITY_W;
   localparam int unsigned SUM_W = 22;
   localparam int unsigned COUNT_W = 6;
   localparam int unsigned SORT_KEY_W = 1 + PT_W + SLOT_IDX_W;
@@ -255,7 +255,7 @@ package ashl_pkg;
     logic [PT_W-1:0]         pt;
     logic signed [ETA_W-1:0] eta;
     logic signed [PHI_W-1:0] phi;
-    logic [QUAL_W-1:0]       quality;
+    logic [QUALITY_W-1:0]    quality;
   } obj_t;
 
   // Crossing context
@@ -265,7 +265,7 @@ package ashl_pkg;
     logic              bank;
     logic [FLAG_W-1:0] flags;
     logic              sbe;
-  } xing_ctx_t;
+  } crossing_ctx_t;
 
   // Partial-score word of one crossing
   typedef struct packed {

@@ -2,11 +2,11 @@
 interface ashl_score_if;
   import ashl_pkg::*;
 
-  logic                                     valid;
-  xing_ctx_t                                ctx;
-  logic      [      GEN_W-1:0]              gen;
-  logic      [NUM_CLASSES-1:0][SCORE_W-1:0] score;
-  logic      [NUM_CLASSES-1:0][ XSUM_W-1:0] xsum;
+  logic                                         valid;
+  crossing_ctx_t                                ctx;
+  logic          [      GEN_W-1:0]              gen;
+  logic          [NUM_CLASSES-1:0][SCORE_W-1:0] score;
+  logic          [NUM_CLASSES-1:0][ XSUM_W-1:0] xsum;
 
   modport src(output valid, ctx, gen, score, xsum);
   modport snk(input valid, ctx, gen, score, xsum);

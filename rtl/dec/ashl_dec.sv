@@ -76,14 +76,14 @@ module ashl_dec
     assign step_down[b] = StepW'(PRESCALE_ONE) - StepW'(factor);
   end
 
-  logic                                      s1_valid;
-  xing_ctx_t                                 s1_ctx;
-  logic      [      GEN_W-1:0]               s1_gen;
-  logic      [NUM_CLASSES-1:0][ SCORE_W-1:0] s1_score;
-  logic      [NUM_CLASSES-1:0][   OUT_W-1:0] s1_out;
-  logic      [   NUM_TRIG-1:0]               s1_candidate;
-  logic      [   NUM_TRIG-1:0][NUM_VETO-1:0] s1_veto_mask;
-  logic      [   NUM_TRIG-1:0][   StepW-1:0] s1_step_down;
+  logic                                          s1_valid;
+  crossing_ctx_t                                 s1_ctx;
+  logic          [      GEN_W-1:0]               s1_gen;
+  logic          [NUM_CLASSES-1:0][ SCORE_W-1:0] s1_score;
+  logic          [NUM_CLASSES-1:0][   OUT_W-1:0] s1_out;
+  logic          [   NUM_TRIG-1:0]               s1_candidate;
+  logic          [   NUM_TRIG-1:0][NUM_VETO-1:0] s1_veto_mask;
+  logic          [   NUM_TRIG-1:0][   StepW-1:0] s1_step_down;
 
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin

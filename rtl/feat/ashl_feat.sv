@@ -28,7 +28,7 @@ module ashl_feat
 
   // Crossing hold
   logic second_q;
-  xing_ctx_t hold_ctx_q;
+  crossing_ctx_t hold_ctx_q;
   obj_t [NUM_TYPES-1:0][TOP_N-1:0] hold_top_q;
   logic [NUM_TYPES-1:0][SUM_W-1:0] hold_sum_q;
   logic [NUM_TYPES-1:0][COUNT_W-1:0] hold_count_q;
@@ -51,7 +51,7 @@ module ashl_feat
   end
 
   logic pick_en;
-  xing_ctx_t src_ctx;
+  crossing_ctx_t src_ctx;
   obj_t [NUM_TYPES-1:0][TOP_N-1:0] src_top;
   logic [NUM_TYPES-1:0][SUM_W-1:0] src_sum;
   logic [NUM_TYPES-1:0][COUNT_W-1:0] src_count;
@@ -96,9 +96,9 @@ module ashl_feat
   logic pick_beat_q;
   logic mult_beat_q;
   logic add_beat_q;
-  xing_ctx_t pick_ctx_q;
-  xing_ctx_t mult_ctx_q;
-  xing_ctx_t add_ctx_q;
+  crossing_ctx_t pick_ctx_q;
+  crossing_ctx_t mult_ctx_q;
+  crossing_ctx_t add_ctx_q;
 
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin

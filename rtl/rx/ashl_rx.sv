@@ -151,7 +151,7 @@ module ashl_rx
   logic beat_sof_q;
   logic beat_eof_q;
   logic [WORD_IDX_W-1:0] beat_word_q;
-  xing_ctx_t beat_ctx_q;
+  crossing_ctx_t beat_ctx_q;
   obj_t [NUM_LANES-1:0] beat_obj_q;
   logic [NUM_LANES-1:0] lane_kind_q[NUM_LANE_ERR_KINDS];
   logic lock_lost_q;

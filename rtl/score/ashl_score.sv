@@ -81,12 +81,12 @@ module ashl_score
   end
 
   // Stage 1
-  logic                                    s1_valid;
-  xing_ctx_t                               s1_ctx;
-  logic      [      GEN_W-1:0]             s1_gen;
-  logic      [NUM_CLASSES-1:0][XSUM_W-1:0] s1_sum;
-  logic      [NUM_CLASSES-1:0][XSUM_W-1:0] s1_carry;
-  logic      [NUM_CLASSES-1:0][XSUM_W-1:0] s1_base;
+  logic                                        s1_valid;
+  crossing_ctx_t                               s1_ctx;
+  logic          [      GEN_W-1:0]             s1_gen;
+  logic          [NUM_CLASSES-1:0][XSUM_W-1:0] s1_sum;
+  logic          [NUM_CLASSES-1:0][XSUM_W-1:0] s1_carry;
+  logic          [NUM_CLASSES-1:0][XSUM_W-1:0] s1_base;
 
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
@@ -109,12 +109,12 @@ module ashl_score
   end
 
   // Stage 2
-  logic                                    s2_valid;
-  xing_ctx_t                               s2_ctx;
-  logic      [      GEN_W-1:0]             s2_gen;
-  logic      [NUM_CLASSES-1:0][XSUM_W-1:0] s2_xsum;
-  logic      [NUM_CLASSES-1:0][XSUM_W-1:0] base_sum;
-  logic      [NUM_CLASSES-1:0][XSUM_W-1:0] base_carry;
+  logic                                        s2_valid;
+  crossing_ctx_t                               s2_ctx;
+  logic          [      GEN_W-1:0]             s2_gen;
+  logic          [NUM_CLASSES-1:0][XSUM_W-1:0] s2_xsum;
+  logic          [NUM_CLASSES-1:0][XSUM_W-1:0] base_sum;
+  logic          [NUM_CLASSES-1:0][XSUM_W-1:0] base_carry;
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_base
     ashl_score_csa #(

@@ -11,7 +11,7 @@ module ashl_score_align
     input  logic                    marker_i,
     input  logic       [ XID_W-1:0] marker_xid_i,
     input  logic       [       3:0] wait_i,
-    input  logic                    xing_i,
+    input  logic                    crossing_i,
     input  logic                    casc_in_valid_i,
     input  logic       [CASC_W-1:0] casc_in_data_i,
     output logic                    take_valid_o,
@@ -38,7 +38,7 @@ module ashl_score_align
     if (!dp_rst_ni) begin
       due_q <= '0;
     end else begin
-      due_q <= {due_q[DueLen-2:0], xing_i};
+      due_q <= {due_q[DueLen-2:0], crossing_i};
     end
   end
 

@@ -13,11 +13,11 @@ module ashl_score_casc
     input  logic                                           ignore_i,
     input  logic             [            3:0]             wait_i,
     input  logic                                           esum_valid_i,
-    input  xing_ctx_t                                      esum_ctx_i,
+    input  crossing_ctx_t                                  esum_ctx_i,
     input  logic                                           base_dbe_i,
     input  logic             [      GEN_W-1:0]             gen_i,
     input  logic                                           own_valid_i,
-    input  xing_ctx_t                                      own_ctx_i,
+    input  crossing_ctx_t                                  own_ctx_i,
     input  logic             [      GEN_W-1:0]             own_gen_i,
     input  logic             [NUM_CLASSES-1:0][XSUM_W-1:0] own_xsum_i,
     input  logic                                           casc_in_valid_i,
@@ -34,7 +34,7 @@ module ashl_score_casc
   localparam logic signed [TotalW-1:0] XsumMin = -TotalW'(1 << (XSUM_W - 1));
 
   typedef struct packed {
-    xing_ctx_t                          ctx;
+    crossing_ctx_t                      ctx;
     logic [GEN_W-1:0]                   gen;
     logic [NUM_CLASSES-1:0][XSUM_W-1:0] xsum;
   } own_t;
@@ -75,7 +75,7 @@ module ashl_score_casc
       .marker_i       (marker_i),
       .marker_xid_i   (marker_xid_i),
       .wait_i         (wait_i),
-      .xing_i         (own_valid_i),
+      .crossing_i     (own_valid_i),
       .casc_in_valid_i(casc_in_valid_i),
       .casc_in_data_i (casc_in_data_i),
       .take_valid_o   (take_valid),
@@ -85,14 +85,14 @@ module ashl_score_casc
   );
 
   // Check and exact add
-  own_t                                    own;
-  logic                                    use_partner;
-  logic                                    casc_error;
-  logic      [     FLAG_W-1:0]             partner_flags;
-  logic                                    c1_valid;
-  xing_ctx_t                               c1_ctx;
-  logic      [      GEN_W-1:0]             c1_gen;
-  logic      [NUM_CLASSES-1:0][TotalW-1:0] c1_total;
+  own_t                                        own;
+  logic                                        use_partner;
+  logic                                        casc_error;
+  logic          [     FLAG_W-1:0]             partner_flags;
+  logic                                        c1_valid;
+  crossing_ctx_t                               c1_ctx;
+  logic          [      GEN_W-1:0]             c1_gen;
+  logic          [NUM_CLASSES-1:0][TotalW-1:0] c1_total;
 
   assign own = own_q[take_xid[0]];
   assign use_partner = take_present && !ignore_i;

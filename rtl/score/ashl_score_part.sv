@@ -2,15 +2,15 @@
 module ashl_score_part
   import ashl_pkg::*;
 (
-    input  logic                                    clk_i,
-    input  logic                                    dp_rst_ni,
-    input  logic                                    esum_valid_i,
-    input  xing_ctx_t                               esum_ctx_i,
-    input  logic                                    base_dbe_i,
-    input  logic      [      GEN_W-1:0]             gen_i,
-    input  logic      [NUM_CLASSES-1:0][XSUM_W-1:0] xsum_i,
-    output logic                                    casc_out_valid_o,
-    output logic      [     CASC_W-1:0]             casc_out_data_o
+    input  logic                                        clk_i,
+    input  logic                                        dp_rst_ni,
+    input  logic                                        esum_valid_i,
+    input  crossing_ctx_t                               esum_ctx_i,
+    input  logic                                        base_dbe_i,
+    input  logic          [      GEN_W-1:0]             gen_i,
+    input  logic          [NUM_CLASSES-1:0][XSUM_W-1:0] xsum_i,
+    output logic                                        casc_out_valid_o,
+    output logic          [     CASC_W-1:0]             casc_out_data_o
 );
 
   // Beat assembly

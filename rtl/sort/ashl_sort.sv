@@ -17,7 +17,7 @@ module ashl_sort
   logic in_first_q;
   logic in_last_q;
   logic [WORD_IDX_W-1:0] in_word_q;
-  xing_ctx_t in_ctx_q;
+  crossing_ctx_t in_ctx_q;
   obj_t [NUM_LANES-1:0] in_obj_q;
 
   always_ff @(posedge clk_i) begin
@@ -88,7 +88,7 @@ module ashl_sort
   end
 
   // Crossing context and threshold errors
-  xing_ctx_t tail_ctx_q;
+  crossing_ctx_t tail_ctx_q;
   logic tail_valid_q;
   logic place_valid_q;
 
@@ -112,7 +112,7 @@ module ashl_sort
 
   // Output register
   logic out_valid_q;
-  xing_ctx_t out_ctx_q;
+  crossing_ctx_t out_ctx_q;
   obj_t [NUM_TYPES-1:0][TOP_N-1:0] out_top_q;
   logic [NUM_TYPES-1:0][SUM_W-1:0] out_sum_q;
   logic [NUM_TYPES-1:0][COUNT_W-1:0] out_count_q;

@@ -28,7 +28,7 @@ module ashl_casc_chk
 );
 
   localparam int unsigned SlotW = $clog2(CASC_KEEP);
-  localparam int unsigned HistLen = CASC_WAIT_MAX + 2;
+  localparam int unsigned HistoryLength = CASC_WAIT_MAX + 2;
 
   logic [1:0] beat;
   logic [SlotW-1:0] slot_new;
@@ -74,13 +74,13 @@ module ashl_casc_chk
       && (beat != 2'd0 || out_data_i[2*XSUM_W-1:CASC_GEN_LSB+GEN_W] == '0));
 
   // Deadline timing
-  logic [HistLen-1:0] own_history;
+  logic [HistoryLength-1:0] own_history;
 
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
       own_history <= '0;
     end else begin
-      own_history <= {own_history[HistLen-2:0], own_valid_i};
+      own_history <= {own_history[HistoryLength-2:0], own_valid_i};
     end
   end
 

@@ -11,7 +11,7 @@ module ashl_feat_chk
     input logic ahead_bank_i,
     input logic feat_valid_i,
     input logic feat_beat_i,
-    input xing_ctx_t feat_ctx_i,
+    input crossing_ctx_t feat_ctx_i,
     input logic load_rd_valid_i,
     input logic [PAIR_W-1:0] load_rdata_i,
     input logic [CHECK_W-1:0] load_rcheck_i

@@ -4,19 +4,19 @@ module ashl_score_chk
 #(
     parameter bit CASCADE = 1'b0
 ) (
-    input logic                                     clk_i,
-    input logic                                     rst_ni,
-    input logic                                     dp_rst_ni,
-    input logic      [            3:0]              wait_i,
-    input logic                                     esum_valid_i,
-    input xing_ctx_t                                esum_ctx_i,
-    input logic                                     score_valid_i,
-    input xing_ctx_t                                score_ctx_i,
-    input logic      [NUM_CLASSES-1:0][SCORE_W-1:0] score_i,
-    input logic      [NUM_CLASSES-1:0][ XSUM_W-1:0] xsum_i,
-    input logic                                     rd_valid_i,
-    input logic      [     PAIR_W-1:0]              rdata_i,
-    input logic      [    CHECK_W-1:0]              rcheck_i
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input logic                                         dp_rst_ni,
+    input logic          [            3:0]              wait_i,
+    input logic                                         esum_valid_i,
+    input crossing_ctx_t                                esum_ctx_i,
+    input logic                                         score_valid_i,
+    input crossing_ctx_t                                score_ctx_i,
+    input logic          [NUM_CLASSES-1:0][SCORE_W-1:0] score_i,
+    input logic          [NUM_CLASSES-1:0][ XSUM_W-1:0] xsum_i,
+    input logic                                         rd_valid_i,
+    input logic          [     PAIR_W-1:0]              rdata_i,
+    input logic          [    CHECK_W-1:0]              rcheck_i
 );
 
   localparam logic [FLAG_W-1:0] KeptFlags = ~FLAG_W'(1 << FLAG_MODEL);
@@ -66,11 +66,11 @@ module ashl_score_chk
   end else begin : g_cascade
     // The partner add takes the place of the standalone stage and leaves the scores
     // 4 + W cycles later. Flags can only be added to those of the crossing.
-    localparam int unsigned HistLen = LAT_SCORE + 4 + CASC_WAIT_MAX;
+    localparam int unsigned HistoryLength = LAT_SCORE + 4 + CASC_WAIT_MAX;
 
-    logic      [HistLen-1:0] valid_history;
-    xing_ctx_t               ctx_history   [HistLen];
-    logic      [        4:0] back;
+    logic          [HistoryLength-1:0] valid_history;
+    crossing_ctx_t                     ctx_history   [HistoryLength];
+    logic          [              4:0] back;
 
     assign back = 5'(LAT_SCORE + 3) + 5'(wait_i);
 
@@ -78,10 +78,10 @@ module ashl_score_chk
       if (!dp_rst_ni) begin
         valid_history <= '0;
       end else begin
-        valid_history <= {valid_history[HistLen-2:0], esum_valid_i};
+        valid_history <= {valid_history[HistoryLength-2:0], esum_valid_i};
       end
       ctx_history[0] <= esum_ctx_i;
-      for (int unsigned i = 1; i < HistLen; i++) begin
+      for (int unsigned i = 1; i < HistoryLength; i++) begin
         ctx_history[i] <= ctx_history[i-1];
       end
     end

@@ -3,26 +3,26 @@ module ashl_xform_chk
   import ashl_pkg::*;
   import ashl_xform_pkg::*;
 (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic                    dp_rst_ni,
-    input logic                    score_valid,
-    input xing_ctx_t               score_ctx,
-    input logic      [  GEN_W-1:0] score_gen,
-    input logic                    xout_valid,
-    input xing_ctx_t               xout_ctx,
-    input logic      [  GEN_W-1:0] xout_gen,
-    input logic      [  ST_NORM:1] stage_valid,
-    input xf_ctl_t   [  ST_NORM:1] stage_ctl,
-    input logic                    rd_valid,
-    input logic      [ PAIR_W-1:0] rdata,
-    input logic      [CHECK_W-1:0] rcheck
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        dp_rst_ni,
+    input logic                        score_valid,
+    input crossing_ctx_t               score_ctx,
+    input logic          [  GEN_W-1:0] score_gen,
+    input logic                        xout_valid,
+    input crossing_ctx_t               xout_ctx,
+    input logic          [  GEN_W-1:0] xout_gen,
+    input logic          [  ST_NORM:1] stage_valid,
+    input xf_ctl_t       [  ST_NORM:1] stage_ctl,
+    input logic                        rd_valid,
+    input logic          [ PAIR_W-1:0] rdata,
+    input logic          [CHECK_W-1:0] rcheck
 );
 
   // We keep the input history in registers, because a long $past is slow in simulation.
   logic [LAT_XFORM:1] valid_hist;
   logic [ST_NORM:1] bank_hist;
-  xing_ctx_t ctx_hist[LAT_XFORM+1];
+  crossing_ctx_t ctx_hist[LAT_XFORM+1];
   logic [GEN_W-1:0] gen_hist[LAT_XFORM+1];
 
   always_ff @(posedge clk_i) begin
@@ -66,7 +66,7 @@ module ashl_xform_chk
   a_slots :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) score_valid |-> $countones(
       stage_valid[ST_NORM-1:1]
-  ) < XING_SLOTS);
+  ) < CROSSING_SLOTS);
 
   // Read-back timing
   a_read_quiet :

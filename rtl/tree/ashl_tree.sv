@@ -139,8 +139,8 @@ module ashl_tree
   end
 
   // Crossing context
-  logic      ctx_valid[CTX_DELAY];
-  xing_ctx_t ctx_line [CTX_DELAY];
+  logic          ctx_valid[CTX_DELAY];
+  crossing_ctx_t ctx_line [CTX_DELAY];
 
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
@@ -163,10 +163,10 @@ module ashl_tree
   end
 
   // Engine sums and model errors
-  logic      [ENGINES-1:0][NUM_CLASSES-1:0][ESUM_W-1:0] sum_q;
-  logic                                                 sbe_q;
-  logic                                                 dbe_q;
-  xing_ctx_t                                            ctx_out;
+  logic          [ENGINES-1:0][NUM_CLASSES-1:0][ESUM_W-1:0] sum_q;
+  logic                                                     sbe_q;
+  logic                                                     dbe_q;
+  crossing_ctx_t                                            ctx_out;
 
   always_ff @(posedge clk_i) begin
     sum_q <= sum;

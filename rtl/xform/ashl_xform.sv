@@ -32,8 +32,8 @@ module ashl_xform
   xf_ctl_t ctl_in;
   xf_ctl_t ctl_sum;
 
-  logic [XING_SLOT_W-1:0] slot_q;
-  xf_side_t side_q[XING_SLOTS];
+  logic [CROSSING_SLOT_W-1:0] slot_q;
+  xf_side_t side_q[CROSSING_SLOTS];
   xf_side_t side_in;
   xf_side_t side_out;
 
@@ -63,7 +63,7 @@ module ashl_xform
   logic [NUM_CLASSES-1:0] norm_flag;
 
   logic out_valid_q;
-  xing_ctx_t out_ctx_q;
+  crossing_ctx_t out_ctx_q;
   logic [GEN_W-1:0] out_gen_q;
   logic [NUM_CLASSES-1:0][SCORE_W-1:0] out_score_q;
   logic [NUM_CLASSES-1:0][OUT_W-1:0] out_q;

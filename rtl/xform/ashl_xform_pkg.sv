@@ -36,8 +36,8 @@ package ashl_xform_pkg;
   localparam int unsigned ST_OUT = ST_NORM + 1;
 
   // Side-buffer slots
-  localparam int unsigned XING_SLOTS = 4;
-  localparam int unsigned XING_SLOT_W = $clog2(XING_SLOTS);
+  localparam int unsigned CROSSING_SLOTS = 4;
+  localparam int unsigned CROSSING_SLOT_W = $clog2(CROSSING_SLOTS);
 
   typedef logic signed [COEF_W-1:0] coef_t;
 
@@ -55,17 +55,17 @@ package ashl_xform_pkg;
 
   // Per-stage crossing control
   typedef struct packed {
-    logic                   bank;
-    logic                   softmax;
-    logic [NUM_CLASSES-1:0] active;
-    logic [NUM_CLASSES-1:0] negative;
-    logic [XING_SLOT_W-1:0] slot;
-    logic                   xform;
+    logic                       bank;
+    logic                       softmax;
+    logic [NUM_CLASSES-1:0]     active;
+    logic [NUM_CLASSES-1:0]     negative;
+    logic [CROSSING_SLOT_W-1:0] slot;
+    logic                       xform;
   } xf_ctl_t;
 
   // Fields parked for output
   typedef struct packed {
-    xing_ctx_t                           ctx;
+    crossing_ctx_t                       ctx;
     logic [GEN_W-1:0]                    gen;
     logic [NUM_CLASSES-1:0][SCORE_W-1:0] score;
   } xf_side_t;

@@ -2,27 +2,27 @@
 module ashl_dec_syn
   import ashl_pkg::*;
 (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     dp_rst_ni,
-    input  logic      [   NUM_VETO-1:0]              veto_i,
-    input  trig_cfg_t [   NUM_TRIG-1:0]              menu_i,
-    input  logic                                     menu_commit_i,
-    output logic                                     menu_pending_o,
-    output logic      [      XID_W-1:0]              menu_first_xid_o,
-    input  logic                                     xout_valid_i,
-    input  xing_ctx_t                                xout_ctx_i,
-    input  logic      [      GEN_W-1:0]              xout_gen_i,
-    input  logic      [NUM_CLASSES-1:0][SCORE_W-1:0] xout_score_i,
-    input  logic      [NUM_CLASSES-1:0][  OUT_W-1:0] xout_out_i,
-    output logic                                     dec_valid_o,
-    output xing_ctx_t                                dec_ctx_o,
-    output logic      [      GEN_W-1:0]              dec_gen_o,
-    output logic      [   NUM_TRIG-1:0]              dec_trig_o,
-    output logic                                     dec_accept_o,
-    output logic      [   NUM_TRIG-1:0]              dec_candidate_o,
-    output logic      [NUM_CLASSES-1:0][SCORE_W-1:0] dec_score_o,
-    output logic      [NUM_CLASSES-1:0][  OUT_W-1:0] dec_out_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         dp_rst_ni,
+    input  logic          [   NUM_VETO-1:0]              veto_i,
+    input  trig_cfg_t     [   NUM_TRIG-1:0]              menu_i,
+    input  logic                                         menu_commit_i,
+    output logic                                         menu_pending_o,
+    output logic          [      XID_W-1:0]              menu_first_xid_o,
+    input  logic                                         xout_valid_i,
+    input  crossing_ctx_t                                xout_ctx_i,
+    input  logic          [      GEN_W-1:0]              xout_gen_i,
+    input  logic          [NUM_CLASSES-1:0][SCORE_W-1:0] xout_score_i,
+    input  logic          [NUM_CLASSES-1:0][  OUT_W-1:0] xout_out_i,
+    output logic                                         dec_valid_o,
+    output crossing_ctx_t                                dec_ctx_o,
+    output logic          [      GEN_W-1:0]              dec_gen_o,
+    output logic          [   NUM_TRIG-1:0]              dec_trig_o,
+    output logic                                         dec_accept_o,
+    output logic          [   NUM_TRIG-1:0]              dec_candidate_o,
+    output logic          [NUM_CLASSES-1:0][SCORE_W-1:0] dec_score_o,
+    output logic          [NUM_CLASSES-1:0][  OUT_W-1:0] dec_out_o
 );
 
   ashl_csr_if csr_bus ();

@@ -4,22 +4,22 @@ module ashl_bcast_slice
 #(
     parameter int unsigned ENGINES = 1
 ) (
-    input  logic                                                     clk_i,
-    input  logic                                                     dp_rst_ni,
-    input  logic                                                     feat_valid_i,
-    input  logic                                                     feat_beat_i,
-    input  xing_ctx_t                                                feat_ctx_i,
-    input  logic      [FEAT_UNITS-1:0][      FEAT_W-1:0]             feat_feature_i,
-    output logic                                                     file_valid_o,
-    output logic                                                     file_beat_o,
-    output logic                                                     file_copy_o,
-    output xing_ctx_t                                                file_ctx_o,
-    output logic      [   ENGINES-1:0][  FEAT_UNITS-1:0][FEAT_W-1:0] file_lane_a_o,
-    output logic      [   ENGINES-1:0][  FEAT_UNITS-1:0][FEAT_W-1:0] file_lane_b_o,
-    output logic      [   ENGINES-1:0][NUM_FEATURES-1:0]             file_wr_o,
-    output logic      [   ENGINES-1:0][NUM_FEATURES-1:0]             file_sel_b_o,
-    output logic      [   ENGINES-1:0][NUM_FEATURES-1:0]             file_zero_o,
-    input  windows_t  [   ENGINES-1:0][             1:0]             windows_i
+    input  logic                                                         clk_i,
+    input  logic                                                         dp_rst_ni,
+    input  logic                                                         feat_valid_i,
+    input  logic                                                         feat_beat_i,
+    input  crossing_ctx_t                                                feat_ctx_i,
+    input  logic          [FEAT_UNITS-1:0][      FEAT_W-1:0]             feat_feature_i,
+    output logic                                                         file_valid_o,
+    output logic                                                         file_beat_o,
+    output logic                                                         file_copy_o,
+    output crossing_ctx_t                                                file_ctx_o,
+    output logic          [   ENGINES-1:0][  FEAT_UNITS-1:0][FEAT_W-1:0] file_lane_a_o,
+    output logic          [   ENGINES-1:0][  FEAT_UNITS-1:0][FEAT_W-1:0] file_lane_b_o,
+    output logic          [   ENGINES-1:0][NUM_FEATURES-1:0]             file_wr_o,
+    output logic          [   ENGINES-1:0][NUM_FEATURES-1:0]             file_sel_b_o,
+    output logic          [   ENGINES-1:0][NUM_FEATURES-1:0]             file_zero_o,
+    input  windows_t      [   ENGINES-1:0][             1:0]             windows_i
 );
 
   ashl_feat_if feat_bus ();

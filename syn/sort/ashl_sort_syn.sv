@@ -9,7 +9,7 @@ module ashl_sort_syn
     input logic obj_sof_i,
     input logic obj_eof_i,
     input logic [WORD_IDX_W-1:0] obj_word_i,
-    input xing_ctx_t obj_ctx_i,
+    input crossing_ctx_t obj_ctx_i,
     input obj_t [NUM_LANES-1:0] obj_obj_i,
     input logic load_wr_valid_i,
     input logic load_rd_valid_i,
@@ -20,7 +20,7 @@ module ashl_sort_syn
     output logic [PAIR_W-1:0] load_rdata_o,
     output logic [CHECK_W-1:0] load_rcheck_o,
     output logic sorted_valid_o,
-    output xing_ctx_t sorted_ctx_o,
+    output crossing_ctx_t sorted_ctx_o,
     output obj_t [NUM_TYPES-1:0][TOP_N-1:0] sorted_top_o,
     output logic [NUM_TYPES-1:0][SUM_W-1:0] sorted_sum_o,
     output logic [NUM_TYPES-1:0][COUNT_W-1:0] sorted_count_o

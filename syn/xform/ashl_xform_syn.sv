@@ -2,27 +2,27 @@
 module ashl_xform_syn
   import ashl_pkg::*;
 (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     dp_rst_ni,
-    input  logic                                     score_valid_i,
-    input  xing_ctx_t                                score_ctx_i,
-    input  logic      [      GEN_W-1:0]              score_gen_i,
-    input  logic      [NUM_CLASSES-1:0][SCORE_W-1:0] score_score_i,
-    input  logic      [NUM_CLASSES-1:0][ XSUM_W-1:0] score_xsum_i,
-    input  logic                                     load_wr_valid_i,
-    input  logic                                     load_rd_valid_i,
-    input  logic                                     load_bank_i,
-    input  logic      [ITEM_ADDR_W-1:0]              load_addr_i,
-    input  logic      [     PAIR_W-1:0]              load_wdata_i,
-    input  logic      [    CHECK_W-1:0]              load_wcheck_i,
-    output logic      [     PAIR_W-1:0]              load_rdata_o,
-    output logic      [    CHECK_W-1:0]              load_rcheck_o,
-    output logic                                     xout_valid_o,
-    output xing_ctx_t                                xout_ctx_o,
-    output logic      [      GEN_W-1:0]              xout_gen_o,
-    output logic      [NUM_CLASSES-1:0][SCORE_W-1:0] xout_score_o,
-    output logic      [NUM_CLASSES-1:0][  OUT_W-1:0] xout_out_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         dp_rst_ni,
+    input  logic                                         score_valid_i,
+    input  crossing_ctx_t                                score_ctx_i,
+    input  logic          [      GEN_W-1:0]              score_gen_i,
+    input  logic          [NUM_CLASSES-1:0][SCORE_W-1:0] score_score_i,
+    input  logic          [NUM_CLASSES-1:0][ XSUM_W-1:0] score_xsum_i,
+    input  logic                                         load_wr_valid_i,
+    input  logic                                         load_rd_valid_i,
+    input  logic                                         load_bank_i,
+    input  logic          [ITEM_ADDR_W-1:0]              load_addr_i,
+    input  logic          [     PAIR_W-1:0]              load_wdata_i,
+    input  logic          [    CHECK_W-1:0]              load_wcheck_i,
+    output logic          [     PAIR_W-1:0]              load_rdata_o,
+    output logic          [    CHECK_W-1:0]              load_rcheck_o,
+    output logic                                         xout_valid_o,
+    output crossing_ctx_t                                xout_ctx_o,
+    output logic          [      GEN_W-1:0]              xout_gen_o,
+    output logic          [NUM_CLASSES-1:0][SCORE_W-1:0] xout_score_o,
+    output logic          [NUM_CLASSES-1:0][  OUT_W-1:0] xout_out_o
 );
 
   ashl_score_if score_bus ();

@@ -74,7 +74,7 @@ module tb_feat;
 
   // Crossings
   typedef struct {
-    xing_ctx_t ctx;
+    crossing_ctx_t ctx;
     obj_t [NUM_TYPES-1:0][TOP_N-1:0] top;
     logic [NUM_TYPES-1:0][SUM_W-1:0] pt_sum;
     logic [NUM_TYPES-1:0][COUNT_W-1:0] obj_count;
@@ -83,7 +83,7 @@ module tb_feat;
   typedef struct {
     int unsigned due;
     logic beat;
-    xing_ctx_t ctx;
+    crossing_ctx_t ctx;
     logic [FEAT_UNITS-1:0][FEAT_W-1:0] feature;
     logic [FEAT_UNITS-1:0] known;
   } expect_t;
@@ -192,7 +192,7 @@ module tb_feat;
       sorted_bus.count = head.x.obj_count;
     end else begin
       sorted_bus.valid = 1'b0;
-      sorted_bus.ctx   = xing_ctx_t'($urandom());
+      sorted_bus.ctx   = crossing_ctx_t'($urandom());
       sorted_bus.top   = {(NUM_TYPES * TOP_N) {obj_t'({$urandom(), $urandom()})}};
     end
   end
@@ -230,7 +230,7 @@ module tb_feat;
     obj_bus.valid = 1'($urandom());
     obj_bus.sof   = 1'($urandom());
     obj_bus.eof   = 1'b0;
-    obj_bus.ctx   = xing_ctx_t'($urandom());
+    obj_bus.ctx   = crossing_ctx_t'($urandom());
   endtask
 
   task automatic idle(int unsigned cycles);

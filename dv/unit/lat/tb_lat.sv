@@ -12,7 +12,7 @@ module tb_lat;
     logic [XID_W-1:0]                    xid;
     bit                                  has_dec;
     bit                                  pattern;
-    xing_ctx_t                           ctx;
+    crossing_ctx_t                       ctx;
     logic [GEN_W-1:0]                    gen;
     logic [NUM_CLASSES-1:0][SCORE_W-1:0] score;
     logic [NUM_CLASSES-1:0][OUT_W-1:0]   out;

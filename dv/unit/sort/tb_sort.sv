@@ -43,12 +43,12 @@ module tb_sort;
   // Crossings
   typedef struct {
     obj_t [NUM_TYPES-1:0][SLOTS_PER_TYPE-1:0] slot;
-    xing_ctx_t ctx;
+    crossing_ctx_t ctx;
   } crossing_t;
 
   typedef struct {
     int unsigned due;
-    xing_ctx_t ctx;
+    crossing_ctx_t ctx;
     obj_t [NUM_TYPES-1:0][TOP_N-1:0] top;
     logic [NUM_TYPES-1:0][SUM_W-1:0] pt_sum;
     logic [NUM_TYPES-1:0][COUNT_W-1:0] obj_count;

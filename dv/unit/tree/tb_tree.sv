@@ -562,7 +562,7 @@ module tb_tree;
   task automatic run_crossing(bit bank);
     logic [FEAT_W-1:0] features[NUM_FEATURES];
     expect_t expected;
-    xing_ctx_t ctx;
+    crossing_ctx_t ctx;
     for (int unsigned f = 0; f < NUM_FEATURES; f++) features[f] = random_value();
     ctx.xid   = next_xid;
     ctx.bank  = bank;

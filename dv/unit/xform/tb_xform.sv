@@ -80,7 +80,7 @@ module tb_xform;
   // Idle cycles carry random data so nothing can lean on held values
   task automatic quiet();
     score.valid = 1'b0;
-    score.ctx = xing_ctx_t'({$urandom, $urandom});
+    score.ctx = crossing_ctx_t'({$urandom, $urandom});
     score.gen = GEN_W'($urandom);
     score.score = {$urandom, $urandom};
     load.wr_valid = 1'b0;
