@@ -13,26 +13,26 @@ module ashl_xform_chk
     input crossing_ctx_t               xout_ctx,
     input logic          [  GEN_W-1:0] xout_gen,
     input logic          [  ST_NORM:1] stage_valid,
-    input xf_ctl_t       [  ST_NORM:1] stage_ctl,
+    input xform_ctrl_t   [  ST_NORM:1] stage_ctrl,
     input logic                        rd_valid,
     input logic          [ PAIR_W-1:0] rdata,
     input logic          [CHECK_W-1:0] rcheck
 );
 
   // We keep the input history in registers, because a long $past is slow in simulation.
-  logic [LAT_XFORM:1] valid_hist;
-  logic [ST_NORM:1] bank_hist;
-  crossing_ctx_t ctx_hist[LAT_XFORM+1];
-  logic [GEN_W-1:0] gen_hist[LAT_XFORM+1];
+  logic [LAT_XFORM:1] valid_stages;
+  logic [ST_NORM:1] bank_stages;
+  crossing_ctx_t ctx_stages[LAT_XFORM+1];
+  logic [GEN_W-1:0] gen_stages[LAT_XFORM+1];
 
   always_ff @(posedge clk_i) begin
-    valid_hist  <= {valid_hist[LAT_XFORM-1:1], score_valid};
-    bank_hist   <= {bank_hist[ST_NORM-1:1], score_ctx.bank};
-    ctx_hist[1] <= score_ctx;
-    gen_hist[1] <= score_gen;
+    valid_stages  <= {valid_stages[LAT_XFORM-1:1], score_valid};
+    bank_stages   <= {bank_stages[ST_NORM-1:1], score_ctx.bank};
+    ctx_stages[1] <= score_ctx;
+    gen_stages[1] <= score_gen;
     for (int n = 2; n <= LAT_XFORM; n++) begin
-      ctx_hist[n] <= ctx_hist[n-1];
-      gen_hist[n] <= gen_hist[n-1];
+      ctx_stages[n] <= ctx_stages[n-1];
+      gen_stages[n] <= gen_stages[n-1];
     end
   end
 
@@ -42,24 +42,24 @@ module ashl_xform_chk
     score_valid |-> ##LAT_XFORM xout_valid);
 
   a_no_extra :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) xout_valid |-> valid_hist[LAT_XFORM]);
+  assert property (@(posedge clk_i) disable iff (!dp_rst_ni) xout_valid |-> valid_stages[LAT_XFORM]);
 
   a_context :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
-    xout_valid |-> xout_ctx.xid == ctx_hist[LAT_XFORM].xid
-                   && xout_ctx.bank == ctx_hist[LAT_XFORM].bank
-                   && xout_gen == gen_hist[LAT_XFORM]);
+    xout_valid |-> xout_ctx.xid == ctx_stages[LAT_XFORM].xid
+                   && xout_ctx.bank == ctx_stages[LAT_XFORM].bank
+                   && xout_gen == gen_stages[LAT_XFORM]);
 
   a_flags_kept :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
-    xout_valid |-> (xout_ctx.flags & ctx_hist[LAT_XFORM].flags) == ctx_hist[LAT_XFORM].flags
-                   && (xout_ctx.sbe || !ctx_hist[LAT_XFORM].sbe));
+    xout_valid |-> (xout_ctx.flags & ctx_stages[LAT_XFORM].flags) == ctx_stages[LAT_XFORM].flags
+                   && (xout_ctx.sbe || !ctx_stages[LAT_XFORM].sbe));
 
   // Stage banks follow crossings
   for (genvar n = 1; n <= ST_NORM; n++) begin : g_stage
     a_stage_bank :
     assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
-      stage_valid[n] |-> stage_ctl[n].bank == bank_hist[n]);
+      stage_valid[n] |-> stage_ctrl[n].bank == bank_stages[n]);
   end
 
   // Free side-buffer slot
@@ -87,7 +87,7 @@ bind ashl_xform ashl_xform_chk u_ashl_xform_chk (
     .xout_ctx   (xout.ctx),
     .xout_gen   (xout.gen),
     .stage_valid(valid_q),
-    .stage_ctl  (ctl_q),
+    .stage_ctrl (ctrl_q),
     .rd_valid   (load.request.rd_valid),
     .rdata      (load.rdata_xform),
     .rcheck     (load.rcheck_xform)

@@ -21,25 +21,25 @@ module ashl_xform
   localparam int unsigned S_KEEP = HORNER_S_W - S_SHIFT;
   localparam logic [DIV_W-1:0] UnitDen = DIV_W'(1) << OUT_W;
 
-  xf_model_t [1:0] model;
+  xform_model_t [1:0] model;
   // Coefficients are picked per stage and never from the entry bank.
   /* verilator lint_off UNUSEDSIGNAL */
-  xf_model_t entry;
+  xform_model_t entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [ST_NORM:1] valid_q;
-  xf_ctl_t [ST_NORM:1] ctl_q;
-  xf_ctl_t ctl_in;
-  xf_ctl_t ctl_sum;
+  xform_ctrl_t [ST_NORM:1] ctrl_q;
+  xform_ctrl_t ctrl_in;
+  xform_ctrl_t ctrl_sum;
 
   logic [CROSSING_SLOT_W-1:0] slot_q;
-  xf_side_t side_q[CROSSING_SLOTS];
-  xf_side_t side_in;
-  xf_side_t side_out;
+  xform_side_t side_q[CROSSING_SLOTS];
+  xform_side_t side_in;
+  xform_side_t side_out;
 
-  logic [NUM_CLASSES-1:0][MAG_W-1:0] mag_d;
+  logic [NUM_CLASSES-1:0][MAGNITUDE_W-1:0] magnitude_d;
   logic [NUM_CLASSES-1:0][OFFSET_W-1:0] offset_d;
-  logic [NUM_CLASSES-1:0][MAG_W-1:0] mag_q;
+  logic [NUM_CLASSES-1:0][MAGNITUDE_W-1:0] magnitude_q;
   logic [NUM_CLASSES-1:0][OFFSET_W-1:0] offset_q;
   logic [SHAPE_W-1:0] range_q;
   logic signed [SHAPE_W-1:0] centre_q;
@@ -84,14 +84,14 @@ module ashl_xform
 
   // Entry control and side buffer
   always_comb begin
-    ctl_in.bank    = score.ctx.bank;
-    ctl_in.softmax = entry.softmax;
-    ctl_in.active  = entry.active;
+    ctrl_in.bank    = score.ctx.bank;
+    ctrl_in.softmax = entry.softmax;
+    ctrl_in.active  = entry.active;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      ctl_in.negative[c] = score.score[c][SCORE_W-1];
+      ctrl_in.negative[c] = score.score[c][SCORE_W-1];
     end
-    ctl_in.slot = slot_q;
-    ctl_in.xform = 1'b0;
+    ctrl_in.slot = slot_q;
+    ctrl_in.xform = 1'b0;
 
     side_in.ctx = score.ctx;
     side_in.ctx.flags[FLAG_MODEL] = score.ctx.flags[FLAG_MODEL] | entry.dbe;
@@ -116,8 +116,8 @@ module ashl_xform
 
   // Stage valids and control
   always_comb begin
-    ctl_sum = ctl_q[ST_RATIO];
-    ctl_sum.xform = ctl_q[ST_RATIO].xform | (|(ratio_flag & ctl_q[ST_RATIO].active));
+    ctrl_sum = ctrl_q[ST_RATIO];
+    ctrl_sum.xform = ctrl_q[ST_RATIO].xform | (|(ratio_flag & ctrl_q[ST_RATIO].active));
   end
 
   always_ff @(posedge clk_i) begin
@@ -129,20 +129,20 @@ module ashl_xform
   end
 
   always_ff @(posedge clk_i) begin
-    ctl_q[1] <= ctl_in;
+    ctrl_q[1] <= ctrl_in;
     for (int n = 2; n <= ST_NORM; n++) begin
-      ctl_q[n] <= (n == ST_SUM) ? ctl_sum : ctl_q[n-1];
+      ctrl_q[n] <= (n == ST_SUM) ? ctrl_sum : ctrl_q[n-1];
     end
   end
 
   // Class magnitudes
   always_comb begin
-    logic signed [MAG_W-1:0] diff[NUM_CLASSES][NUM_CLASSES];
+    logic signed [MAGNITUDE_W-1:0] diff[NUM_CLASSES][NUM_CLASSES];
     logic [NUM_CLASSES-1:0] winner;
 
     for (int i = 0; i < NUM_CLASSES; i++) begin
       for (int j = 0; j < NUM_CLASSES; j++) begin
-        diff[i][j] = MAG_W'($signed(score.score[i])) - MAG_W'($signed(score.score[j]));
+        diff[i][j] = MAGNITUDE_W'($signed(score.score[i])) - MAGNITUDE_W'($signed(score.score[j]));
       end
     end
 
@@ -157,28 +157,28 @@ module ashl_xform
 
     // Softmax keeps m - score for the clamp and score - m as the signed offset.
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      mag_d[c] = '0;
+      magnitude_d[c] = '0;
       offset_d[c] = '0;
       if (entry.active[c] && entry.softmax) begin
         for (int i = 0; i < NUM_CLASSES; i++) begin
           if (winner[i]) begin
-            mag_d[c] = diff[i][c];
+            magnitude_d[c] = diff[i][c];
             offset_d[c] = OFFSET_W'(diff[c][i]);
           end
         end
       end else if (entry.active[c]) begin
         if (score.score[c][SCORE_W-1]) begin
-          mag_d[c] = -MAG_W'($signed(score.score[c]));
+          magnitude_d[c] = -MAGNITUDE_W'($signed(score.score[c]));
         end else begin
-          mag_d[c] = MAG_W'(score.score[c]);
+          magnitude_d[c] = MAGNITUDE_W'(score.score[c]);
         end
-        offset_d[c] = OFFSET_W'(mag_d[c]);
+        offset_d[c] = OFFSET_W'(magnitude_d[c]);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    mag_q <= mag_d;
+    magnitude_q <= magnitude_d;
     offset_q <= offset_d;
     range_q <= entry.range;
     centre_q <= entry.centre;
@@ -192,7 +192,7 @@ module ashl_xform
   // Clamp, centre, scale and saturate
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (mag_q[c] > MAG_W'(range_q)) begin
+      if (magnitude_q[c] > MAGNITUDE_W'(range_q)) begin
         offset[c] = range_offset_q;
       end else begin
         offset[c] = $signed(offset_q[c]) - OFFSET_W'(centre_q);
@@ -214,11 +214,11 @@ module ashl_xform
   // Every stage picks its coefficients by the bank of the crossing it holds,
   // because crossings of both banks can be in the chains at once.
   always_ff @(posedge clk_i) begin
-    top_q[0] <= model[ctl_q[ST_MAG].bank].num[PADE_TERMS-1];
-    top_q[1] <= model[ctl_q[ST_MAG].bank].den[PADE_TERMS-1];
+    top_q[0] <= model[ctrl_q[ST_MAG].bank].num[PADE_TERMS-1];
+    top_q[1] <= model[ctrl_q[ST_MAG].bank].den[PADE_TERMS-1];
     for (int j = 0; j < MAC_STEPS; j++) begin
-      coef_q[j][0] <= model[ctl_q[ST_S+2*j].bank].num[MAC_STEPS-1-j];
-      coef_q[j][1] <= model[ctl_q[ST_S+2*j].bank].den[MAC_STEPS-1-j];
+      coef_q[j][0] <= model[ctrl_q[ST_S+2*j].bank].num[MAC_STEPS-1-j];
+      coef_q[j][1] <= model[ctrl_q[ST_S+2*j].bank].den[MAC_STEPS-1-j];
     end
   end
 
@@ -234,18 +234,18 @@ module ashl_xform
     );
 
     ashl_xform_div u_ratio (
-        .clk_i (clk_i),
-        .num_i (num[c]),
-        .den_i (den[c]),
-        .quot_o(ratio[c]),
+        .clk_i(clk_i),
+        .num_i(num[c]),
+        .den_i(den[c]),
+        .quotient_o(ratio[c]),
         .flag_o(ratio_flag[c])
     );
 
     ashl_xform_div u_norm (
-        .clk_i (clk_i),
-        .num_i (norm_num_q[c]),
-        .den_i (norm_den_q),
-        .quot_o(norm[c]),
+        .clk_i(clk_i),
+        .num_i(norm_num_q[c]),
+        .den_i(norm_den_q),
+        .quotient_o(norm[c]),
         .flag_o(norm_flag[c])
     );
   end
@@ -254,11 +254,11 @@ module ashl_xform
   always_comb begin
     exp_sum = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (ctl_q[ST_RATIO].active[c]) exp_sum = exp_sum + EXP_SUM_W'(ratio[c]);
+      if (ctrl_q[ST_RATIO].active[c]) exp_sum = exp_sum + EXP_SUM_W'(ratio[c]);
     end
 
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (!ctl_q[ST_RATIO].softmax && ctl_q[ST_RATIO].negative[c]) begin
+      if (!ctrl_q[ST_RATIO].softmax && ctrl_q[ST_RATIO].negative[c]) begin
         norm_num_d[c] = {(DIV_W - OUT_W)'(0), ~ratio[c]};
       end else begin
         norm_num_d[c] = {(DIV_W - OUT_W)'(0), ratio[c]};
@@ -268,11 +268,11 @@ module ashl_xform
 
   always_ff @(posedge clk_i) begin
     norm_num_q <= norm_num_d;
-    norm_den_q <= ctl_q[ST_RATIO].softmax ? DIV_W'(exp_sum) : UnitDen;
+    norm_den_q <= ctrl_q[ST_RATIO].softmax ? DIV_W'(exp_sum) : UnitDen;
   end
 
   // Output register
-  assign side_out = side_q[ctl_q[ST_NORM].slot];
+  assign side_out = side_q[ctrl_q[ST_NORM].slot];
 
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
@@ -284,12 +284,12 @@ module ashl_xform
 
   always_ff @(posedge clk_i) begin
     out_ctx_q <= side_out.ctx;
-    out_ctx_q.flags[FLAG_XFORM] <= side_out.ctx.flags[FLAG_XFORM] | ctl_q[ST_NORM].xform
-        | (|(norm_flag & ctl_q[ST_NORM].active));
+    out_ctx_q.flags[FLAG_XFORM] <= side_out.ctx.flags[FLAG_XFORM] | ctrl_q[ST_NORM].xform
+        | (|(norm_flag & ctrl_q[ST_NORM].active));
     out_gen_q <= side_out.gen;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      out_score_q[c] <= ctl_q[ST_NORM].active[c] ? side_out.score[c] : '0;
-      out_q[c] <= ctl_q[ST_NORM].active[c] ? norm[c] : '0;
+      out_score_q[c] <= ctrl_q[ST_NORM].active[c] ? side_out.score[c] : '0;
+      out_q[c] <= ctrl_q[ST_NORM].active[c] ? norm[c] : '0;
     end
   end
 

@@ -9,24 +9,24 @@ module ashl_xform_div
     input  logic                    clk_i,
     input  logic signed [DIV_W-1:0] num_i,
     input  logic signed [DIV_W-1:0] den_i,
-    output logic        [OUT_W-1:0] quot_o,
+    output logic        [OUT_W-1:0] quotient_o,
     output logic                    flag_o
 );
 
   // The remainder is kept in units of 2**-(DIV_W-1) of the normalized divisor, with
   // two guard bits so that twice the remainder cannot wrap.
-  localparam int unsigned MAG_BITS = DIV_W - 1;
+  localparam int unsigned MAGNITUDE_BITS = DIV_W - 1;
   localparam int unsigned REM_W = DIV_W + 2;
-  localparam int unsigned QUOT_W = OUT_W + 1;
-  localparam int unsigned EST_W = 4;
-  localparam int unsigned SHIFT_W = $clog2(MAG_BITS);
+  localparam int unsigned QUOTIENT_W = OUT_W + 1;
+  localparam int unsigned ESTIMATE_W = 4;
+  localparam int unsigned SHIFT_W = $clog2(MAGNITUDE_BITS);
   localparam int unsigned MID_STAGES = DIV_LAT - 2;
 
   typedef struct packed {
-    logic [REM_W-1:0]  residue;
-    logic [REM_W-1:0]  carry;
-    logic [QUOT_W-1:0] quot;
-    logic [QUOT_W-1:0] quot_m;
+    logic [REM_W-1:0] residue;
+    logic [REM_W-1:0] carry;
+    logic [QUOTIENT_W-1:0] quotient;
+    logic [QUOTIENT_W-1:0] quotient_less;
   } srt_t;
 
   typedef struct packed {
@@ -44,15 +44,15 @@ module ashl_xform_div
     logic [REM_W-1:0] twice_residue;
     logic [REM_W-1:0] twice_carry;
     logic [REM_W-1:0] addend;
-    logic [EST_W-1:0] estimate;
+    logic [ESTIMATE_W-1:0] estimate;
     logic plus;
     logic minus;
 
     twice_residue = {state.residue[REM_W-2:0], 1'b0};
     twice_carry = {state.carry[REM_W-2:0], 1'b0};
-    estimate = twice_residue[REM_W-1-:EST_W] + twice_carry[REM_W-1-:EST_W];
-    plus = !estimate[EST_W-1];
-    minus = estimate[EST_W-1] && (estimate != '1);
+    estimate = twice_residue[REM_W-1-:ESTIMATE_W] + twice_carry[REM_W-1-:ESTIMATE_W];
+    plus = !estimate[ESTIMATE_W-1];
+    minus = estimate[ESTIMATE_W-1] && (estimate != '1);
     addend = plus ? ~divisor : (minus ? divisor : '0);
 
     next.residue = twice_residue ^ twice_carry ^ addend;
@@ -64,22 +64,22 @@ module ashl_xform_div
     };
 
     if (plus) begin
-      next.quot   = {state.quot[QUOT_W-2:0], 1'b1};
-      next.quot_m = {state.quot[QUOT_W-2:0], 1'b0};
+      next.quotient = {state.quotient[QUOTIENT_W-2:0], 1'b1};
+      next.quotient_less = {state.quotient[QUOTIENT_W-2:0], 1'b0};
     end else if (minus) begin
-      next.quot   = {state.quot_m[QUOT_W-2:0], 1'b1};
-      next.quot_m = {state.quot_m[QUOT_W-2:0], 1'b0};
+      next.quotient = {state.quotient_less[QUOTIENT_W-2:0], 1'b1};
+      next.quotient_less = {state.quotient_less[QUOTIENT_W-2:0], 1'b0};
     end else begin
-      next.quot   = {state.quot[QUOT_W-2:0], 1'b0};
-      next.quot_m = {state.quot_m[QUOT_W-2:0], 1'b1};
+      next.quotient = {state.quotient[QUOTIENT_W-2:0], 1'b0};
+      next.quotient_less = {state.quotient_less[QUOTIENT_W-2:0], 1'b1};
     end
     return next;
   endfunction
 
   special_t special_d;
   logic [SHIFT_W-1:0] shift;
-  logic [MAG_BITS-1:0] num_norm;
-  logic [MAG_BITS-1:0] den_norm;
+  logic [MAGNITUDE_BITS-1:0] num_norm;
+  logic [MAGNITUDE_BITS-1:0] den_norm;
   srt_t first;
   srt_t last;
   logic remainder_negative;
@@ -106,17 +106,17 @@ module ashl_xform_div
   // Divisor normalization
   always_comb begin
     shift = '0;
-    for (int i = 0; i < MAG_BITS; i++) begin
-      if (den_i[i]) shift = SHIFT_W'(MAG_BITS - 1 - i);
+    for (int i = 0; i < MAGNITUDE_BITS; i++) begin
+      if (den_i[i]) shift = SHIFT_W'(MAGNITUDE_BITS - 1 - i);
     end
   end
 
-  assign den_norm = den_i[MAG_BITS-1:0] << shift;
-  assign num_norm = num_i[MAG_BITS-1:0] << shift;
+  assign den_norm = den_i[MAGNITUDE_BITS-1:0] << shift;
+  assign num_norm = num_i[MAGNITUDE_BITS-1:0] << shift;
 
   // First digit
   assign first = srt_step(
-      '{residue: REM_W'(num_norm), carry: '0, quot: '0, quot_m: '1}, REM_W'(den_norm)
+      '{residue: REM_W'(num_norm), carry: '0, quotient: '0, quotient_less: '1}, REM_W'(den_norm)
   );
 
   always_ff @(posedge clk_i) begin
@@ -141,13 +141,13 @@ module ashl_xform_div
 
   always_ff @(posedge clk_i) begin
     if (special_q[MID_STAGES].zero) begin
-      quot_o <= '0;
+      quotient_o <= '0;
     end else if (special_q[MID_STAGES].full) begin
-      quot_o <= '1;
+      quotient_o <= '1;
     end else if (remainder_negative) begin
-      quot_o <= last.quot_m[OUT_W-1:0];
+      quotient_o <= last.quotient_less[OUT_W-1:0];
     end else begin
-      quot_o <= last.quot[OUT_W-1:0];
+      quotient_o <= last.quotient[OUT_W-1:0];
     end
     flag_o <= special_q[MID_STAGES].flag;
   end

@@ -11,19 +11,19 @@ module ashl_xform_items
     input  logic                    clk_i,
     input  logic                    rst_ni,
            ashl_load_if.xform       load,
-    output xf_model_t         [1:0] model_o
+    output xform_model_t      [1:0] model_o
 );
 
-  logic      [           1:0][ITEM_COUNT-1:0][WORD_CW_W-1:0] cw;
+  logic         [           1:0][ITEM_COUNT-1:0][WORD_CW_W-1:0] cw;
 
   // Coefficients use bits 19:0 and the control item only a few fields.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [    ITEM_W-1:0]                                item_data[2] [ITEM_COUNT];
+  logic         [    ITEM_W-1:0]                                item_data[2] [ITEM_COUNT];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [ITEM_COUNT-1:0]                                item_sbe [2];
-  logic      [ITEM_COUNT-1:0]                                item_dbe [2];
-  xf_model_t [           1:0]                                model_d;
-  xf_model_t [           1:0]                                model_q;
+  logic         [ITEM_COUNT-1:0]                                item_sbe [2];
+  logic         [ITEM_COUNT-1:0]                                item_dbe [2];
+  xform_model_t [           1:0]                                model_d;
+  xform_model_t [           1:0]                                model_q;
 
   // XF_CTRL, shapes, coefficient sets
   ashl_item_bank #(

@@ -19,7 +19,7 @@ package ashl_xform_pkg;
   localparam int unsigned SHAPE_W = 16;
 
   // Datapath widths
-  localparam int unsigned MAG_W = SCORE_W + 1;
+  localparam int unsigned MAGNITUDE_W = SCORE_W + 1;
   localparam int unsigned OFFSET_W = HORNER_S_W;
   localparam int unsigned MAC_STEPS = PADE_TERMS - 1;
   localparam int unsigned DIV_W = COEF_W;
@@ -51,7 +51,7 @@ package ashl_xform_pkg;
     logic [PADE_TERMS-1:0][COEF_W-1:0] den;
     logic                              sbe;
     logic                              dbe;
-  } xf_model_t;
+  } xform_model_t;
 
   // Per-stage crossing control
   typedef struct packed {
@@ -61,13 +61,13 @@ package ashl_xform_pkg;
     logic [NUM_CLASSES-1:0]     negative;
     logic [CROSSING_SLOT_W-1:0] slot;
     logic                       xform;
-  } xf_ctl_t;
+  } xform_ctrl_t;
 
   // Fields parked for output
   typedef struct packed {
     crossing_ctx_t                       ctx;
     logic [GEN_W-1:0]                    gen;
     logic [NUM_CLASSES-1:0][SCORE_W-1:0] score;
-  } xf_side_t;
+  } xform_side_t;
 
 endpackage

@@ -24,10 +24,10 @@ module ashl_xform_slice
   );
 
   ashl_xform_div u_ratio (
-      .clk_i (clk_i),
-      .num_i (num),
-      .den_i (den),
-      .quot_o(ratio_o),
+      .clk_i(clk_i),
+      .num_i(num),
+      .den_i(den),
+      .quotient_o(ratio_o),
       .flag_o(ratio_flag_o)
   );
 
