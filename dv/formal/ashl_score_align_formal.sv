@@ -103,7 +103,7 @@ module ashl_score_align_formal
       end
 
       // Nothing is assembled or kept before the lock
-      if (!seq_locked_q) assert (u_align.asm_q == 2'd0 && u_align.held_q == '0);
+      if (!seq_locked_q) assert (u_align.assembly_q == 2'd0 && u_align.held_q == '0);
     end
   end
 

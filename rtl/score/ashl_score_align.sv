@@ -24,10 +24,10 @@ module ashl_score_align
   localparam int unsigned SlotW = $clog2(CASC_KEEP);
 
   typedef enum logic [1:0] {
-    AsmIdle,
-    AsmHead,
-    AsmFirst
-  } asm_e;
+    AssemblyIdle,
+    AssemblyHead,
+    AssemblyFirst
+  } assembly_state_e;
 
   // Deadline strobe
   // A deadline comes 2 + W cycles after each of our crossings.
@@ -61,34 +61,34 @@ module ashl_score_align
   end
 
   // Word assembly
-  logic                                beat_take;
-  logic       [       1:0]             beat;
-  logic                                beat_head;
-  logic                                beat_first;
-  logic                                complete;
-  asm_e                                asm_q;
-  logic       [ XID_W-1:0]             head_xid_q;
-  logic       [FLAG_W-1:0]             head_flags_q;
-  logic       [ GEN_W-1:0]             head_gen_q;
-  logic       [       1:0][XSUM_W-1:0] first_sum_q;
-  casc_word_t                          word;
+  logic                                     beat_take;
+  logic            [       1:0]             beat;
+  logic                                     beat_head;
+  logic                                     beat_first;
+  logic                                     complete;
+  assembly_state_e                          assembly_q;
+  logic            [ XID_W-1:0]             head_xid_q;
+  logic            [FLAG_W-1:0]             head_flags_q;
+  logic            [ GEN_W-1:0]             head_gen_q;
+  logic            [       1:0][XSUM_W-1:0] first_sum_q;
+  casc_word_t                               word;
 
   // Take beats from the marker cycle on, because the sequencer locks in that cycle.
   assign beat_take = casc_in_valid_i && (seq_locked_i || marker_i);
   assign beat = casc_in_data_i[CASC_BEAT_LSB+:2];
   assign beat_head = beat_take && beat == 2'd0;
-  assign beat_first = beat_take && beat == 2'd1 && asm_q == AsmHead;
-  assign complete = beat_take && beat == 2'd2 && asm_q == AsmFirst;
+  assign beat_first = beat_take && beat == 2'd1 && assembly_q == AssemblyHead;
+  assign complete = beat_take && beat == 2'd2 && assembly_q == AssemblyFirst;
 
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
-      asm_q <= AsmIdle;
+      assembly_q <= AssemblyIdle;
     end else if (beat_head) begin
-      asm_q <= AsmHead;
+      assembly_q <= AssemblyHead;
     end else if (beat_first) begin
-      asm_q <= AsmFirst;
+      assembly_q <= AssemblyFirst;
     end else begin
-      asm_q <= AsmIdle;
+      assembly_q <= AssemblyIdle;
     end
   end
 
