@@ -33,8 +33,8 @@ module ashl_sort_merge
   obj_t [LANES_PER_TYPE-1:0] new_obj_q;
   logic [LANES_PER_TYPE-1:0][SLOT_IDX_W-1:0] new_slot_q;
 
-  obj_t [Candidates-1:0] cmp_obj;
-  logic [Candidates-1:0][SLOT_IDX_W-1:0] cmp_slot;
+  obj_t [Candidates-1:0] compare_obj;
+  logic [Candidates-1:0][SLOT_IDX_W-1:0] compare_slot;
   obj_t [Candidates-1:0] sel_obj;
   logic [Candidates-1:0][SLOT_IDX_W-1:0] sel_slot;
 
@@ -43,16 +43,16 @@ module ashl_sort_merge
   always_comb begin
     for (int unsigned l = 0; l < LISTS; l++) begin
       for (int unsigned i = 0; i < TOP_N; i++) begin
-        cmp_obj[l*TOP_N+i]  = clear_i ? '0 : list_obj_i[l][i];
-        cmp_slot[l*TOP_N+i] = clear_i ? '0 : list_slot_i[l][i];
-        sel_obj[l*TOP_N+i]  = clear_q ? '0 : list_obj_i[l][i];
+        compare_obj[l*TOP_N+i] = clear_i ? '0 : list_obj_i[l][i];
+        compare_slot[l*TOP_N+i] = clear_i ? '0 : list_slot_i[l][i];
+        sel_obj[l*TOP_N+i] = clear_q ? '0 : list_obj_i[l][i];
         sel_slot[l*TOP_N+i] = clear_q ? '0 : list_slot_i[l][i];
       end
     end
     for (int unsigned j = 0; j < LANES_PER_TYPE; j++) begin
-      cmp_obj[ListCandidates+j]  = new_obj_i[j];
-      cmp_slot[ListCandidates+j] = new_slot_i[j];
-      sel_obj[ListCandidates+j]  = new_obj_q[j];
+      compare_obj[ListCandidates+j] = new_obj_i[j];
+      compare_slot[ListCandidates+j] = new_slot_i[j];
+      sel_obj[ListCandidates+j] = new_obj_q[j];
       sel_slot[ListCandidates+j] = new_slot_q[j];
     end
   end
@@ -66,13 +66,13 @@ module ashl_sort_merge
       // Known order within a list
       if (a < ListCandidates && b < ListCandidates && (a / TOP_N) == (b / TOP_N)) begin : g_known
         assign ahead_d[pair_index(a, b)] = 1'b1;
-      end else begin : g_cmp
+      end else begin : g_comparator
         assign ahead_d[pair_index(
             a, b
         )] = sort_key(
-            cmp_obj[a], cmp_slot[a]
+            compare_obj[a], compare_slot[a]
         ) > sort_key(
-            cmp_obj[b], cmp_slot[b]
+            compare_obj[b], compare_slot[b]
         );
       end
     end
