@@ -16,10 +16,10 @@ module ashl_rx_ebuf_formal
 
   localparam int unsigned Depth = 2 ** PTR_W;
 
-  logic                  win_run;
-  logic [   PHASE_W-1:0] win_phase;
-  logic [     XID_W-1:0] win_xid;
-  logic [     PTR_W-1:0] win_base;
+  logic                  window_run;
+  logic [   PHASE_W-1:0] window_phase;
+  logic [     XID_W-1:0] window_xid;
+  logic [     PTR_W-1:0] window_base;
   logic                  rd_active;
   logic [WORD_IDX_W-1:0] rd_word;
   logic [     PTR_W-1:0] rd_base;
@@ -42,14 +42,14 @@ module ashl_rx_ebuf_formal
       .lane_enable_i ('1),
       .bank_tag_i    (1'b0),
       .locked_o      (),
-      .locked_evt_o  (),
+      .locked_event_o(),
       .slot_start_o  (),
       .slot_xid_o    (),
       .marker_error_o(),
-      .win_run_o     (win_run),
-      .win_phase_o   (win_phase),
-      .win_xid_o     (win_xid),
-      .win_base_o    (win_base),
+      .window_run_o  (window_run),
+      .window_phase_o(window_phase),
+      .window_xid_o  (window_xid),
+      .window_base_o (window_base),
       .rd_active_o   (rd_active),
       .rd_word_o     (rd_word),
       .rd_base_o     (rd_base),
@@ -64,28 +64,28 @@ module ashl_rx_ebuf_formal
   ashl_rx_lane #(
       .PTR_W(PTR_W)
   ) u_lane (
-      .clk_i       (clk_i),
-      .rst_ni      (dp_rst_ni),
-      .link_data_i (link_data_i),
-      .link_valid_i(link_valid_i),
-      .link_sof_i  (link_sof_i),
-      .win_run_i   (win_run),
-      .win_phase_i (win_phase),
-      .win_xid_i   (win_xid),
-      .win_base_i  (win_base),
-      .judge_i     (rd_active && rd_word == WORD_IDX_W'(FRAME_WORDS - 1)),
-      .judge_half_i(rd_xid[0]),
-      .enable_i    (1'b1),
-      .lock_good_i (8'd1),
-      .lock_bad_i  (8'd1),
-      .wr_en_o     (wr_en),
-      .wr_base_o   (wr_base),
-      .wr_word_o   (wr_word),
-      .wr_obj_o    (wr_obj),
-      .error_o     (),
-      .unlocked_o  (),
-      .lock_lost_o (),
-      .locked_o    ()
+      .clk_i         (clk_i),
+      .rst_ni        (dp_rst_ni),
+      .link_data_i   (link_data_i),
+      .link_valid_i  (link_valid_i),
+      .link_sof_i    (link_sof_i),
+      .window_run_i  (window_run),
+      .window_phase_i(window_phase),
+      .window_xid_i  (window_xid),
+      .window_base_i (window_base),
+      .judge_i       (rd_active && rd_word == WORD_IDX_W'(FRAME_WORDS - 1)),
+      .judge_half_i  (rd_xid[0]),
+      .enable_i      (1'b1),
+      .lock_good_i   (8'd1),
+      .lock_bad_i    (8'd1),
+      .wr_en_o       (wr_en),
+      .wr_base_o     (wr_base),
+      .wr_word_o     (wr_word),
+      .wr_obj_o      (wr_obj),
+      .error_o       (),
+      .unlocked_o    (),
+      .lock_lost_o   (),
+      .locked_o      ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -166,10 +166,10 @@ module ashl_rx_ebuf_formal
   logic [  PTR_W-1:0] offset         [Depth];
   logic [  PHASE_W:0] frame_start_at;
 
-  assign phase = u_seq.win_phase_q;
+  assign phase = u_seq.window_phase_q;
   assign late_half = phase >= ReadPhase;
-  assign prev_base = win_base - BaseStep;
-  assign frame_start_at = (u_lane.own_base_q == win_base)
+  assign prev_base = window_base - BaseStep;
+  assign frame_start_at = (u_lane.own_base_q == window_base)
       ? {1'b0, phase} - 5'(u_lane.word_q)
       : {1'b0, phase} + 5'(SLOT_CYCLES) - 5'(u_lane.word_q);
 
@@ -183,14 +183,14 @@ module ashl_rx_ebuf_formal
     if (started_q && dp_rst_ni) begin
       // Sequencer
       assert (phase <= PHASE_W'(SLOT_CYCLES - 1));
-      if (!u_seq.locked_q) assert (!u_seq.win_pending_q && !win_run);
-      if (u_seq.win_pending_q) assert (!win_run);
-      if (!win_run) assert (phase == '0 && !rd_active && held_q == '0);
-      if (win_run && !rd_active) assert (!late_half);
+      if (!u_seq.locked_q) assert (!u_seq.window_pending_q && !window_run);
+      if (u_seq.window_pending_q) assert (!window_run);
+      if (!window_run) assert (phase == '0 && !rd_active && held_q == '0);
+      if (window_run && !rd_active) assert (!late_half);
       if (rd_active) begin
-        assert (win_run);
+        assert (window_run);
         assert (rd_word == (late_half ? WORD_IDX_W'(phase - ReadPhase) : WORD_IDX_W'(phase + 4'd2)));
-        assert (rd_base == (late_half ? win_base : prev_base));
+        assert (rd_base == (late_half ? window_base : prev_base));
       end
 
       // Lane
@@ -198,8 +198,8 @@ module ashl_rx_ebuf_formal
         assert (u_lane.word_q >= WORD_IDX_W'(1) && u_lane.word_q <= WORD_IDX_W'(FRAME_WORDS - 1));
       end
       if (u_lane.in_frame_q && u_lane.own_window_q) begin
-        assert (win_run);
-        assert (u_lane.own_base_q == win_base || (u_lane.own_base_q == prev_base && rd_active));
+        assert (window_run);
+        assert (u_lane.own_base_q == window_base || (u_lane.own_base_q == prev_base && rd_active));
         assert (frame_start_at <= 5'(SLIP_MAX));
       end
 
@@ -207,7 +207,7 @@ module ashl_rx_ebuf_formal
       for (int e = 0; e < Depth; e++) begin
         if (held_q[e]) begin
           assert (offset[e] <= PTR_W'(FRAME_WORDS - 1));
-          if (owner_q[e] == win_base) begin
+          if (owner_q[e] == window_base) begin
             assert (PHASE_W'(offset[e]) < phase);
             assert (5'(offset[e]) + 5'(ReadPhase) >= 5'(phase));
           end else begin

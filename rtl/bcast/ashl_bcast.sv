@@ -77,7 +77,7 @@ module ashl_bcast
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
     windows_t                    window;
     logic     [  FEAT_IDX_W-1:0] start_b;
-    logic     [     WIN_LEN_W:0] end_b;
+    logic     [  WINDOW_LEN_W:0] end_b;
     logic     [NUM_FEATURES-1:0] in_a;
     logic     [NUM_FEATURES-1:0] in_b;
     logic     [NUM_FEATURES-1:0] write;
@@ -93,8 +93,8 @@ module ashl_bcast
         logic [FEAT_IDX_W-1:0] source_b;
         source_a = window.base_a + FEAT_IDX_W'(i);
         source_b = start_b + FEAT_IDX_W'(i);
-        in_a[i]  = WIN_LEN_W'(i) < window.len_a;
-        in_b[i]  = !in_a[i] && ((WIN_LEN_W + 1)'(i) < end_b);
+        in_a[i]  = WINDOW_LEN_W'(i) < window.len_a;
+        in_b[i]  = !in_a[i] && ((WINDOW_LEN_W + 1)'(i) < end_b);
         if (in_a[i]) begin
           write[i] = source_a[FEAT_IDX_W-1] == in_beat;
         end else if (in_b[i]) begin

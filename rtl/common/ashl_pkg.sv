@@ -35,7 +35,7 @@ package ashl_pkg;
   localparam int unsigned FEAT_UNITS = 32;
   localparam int unsigned FEAT_BEATS = NUM_FEATURES / FEAT_UNITS;
   localparam int unsigned RAW_W = 24;
-  localparam int unsigned WIN_LEN_W = 7;
+  localparam int unsigned WINDOW_LEN_W = 7;
 
   // Engines and trees
   localparam int unsigned NUM_ENGINES = 24;
@@ -283,10 +283,10 @@ package ashl_pkg;
   } node_t;
 
   typedef struct packed {
-    logic [WIN_LEN_W-1:0]  len_b;
-    logic [FEAT_IDX_W-1:0] base_b;
-    logic [WIN_LEN_W-1:0]  len_a;
-    logic [FEAT_IDX_W-1:0] base_a;
+    logic [WINDOW_LEN_W-1:0] len_b;
+    logic [FEAT_IDX_W-1:0]   base_b;
+    logic [WINDOW_LEN_W-1:0] len_a;
+    logic [FEAT_IDX_W-1:0]   base_a;
   } windows_t;
 
   // Trigger bit settings

@@ -23,14 +23,14 @@ module ashl_rx
 
   // Crossing sequencer
   logic locked;
-  logic locked_evt;
+  logic locked_event;
   logic slot_start;
   logic [XID_W-1:0] slot_xid;
   logic marker_error;
-  logic win_run;
-  logic [PHASE_W-1:0] win_phase;
-  logic [XID_W-1:0] win_xid;
-  logic [PTR_W-1:0] win_base;
+  logic window_run;
+  logic [PHASE_W-1:0] window_phase;
+  logic [XID_W-1:0] window_xid;
+  logic [PTR_W-1:0] window_base;
   logic rd_active;
   logic [WORD_IDX_W-1:0] rd_word;
   logic [PTR_W-1:0] rd_base;
@@ -52,14 +52,14 @@ module ashl_rx
       .lane_enable_i (csr.cfg.lane_enable),
       .bank_tag_i    (bank.tag),
       .locked_o      (locked),
-      .locked_evt_o  (locked_evt),
+      .locked_event_o(locked_event),
       .slot_start_o  (slot_start),
       .slot_xid_o    (slot_xid),
       .marker_error_o(marker_error),
-      .win_run_o     (win_run),
-      .win_phase_o   (win_phase),
-      .win_xid_o     (win_xid),
-      .win_base_o    (win_base),
+      .window_run_o  (window_run),
+      .window_phase_o(window_phase),
+      .window_xid_o  (window_xid),
+      .window_base_o (window_base),
       .rd_active_o   (rd_active),
       .rd_word_o     (rd_word),
       .rd_base_o     (rd_base),
@@ -89,28 +89,28 @@ module ashl_rx
     ashl_rx_lane #(
         .PTR_W(PTR_W)
     ) u_lane (
-        .clk_i       (clk_i),
-        .rst_ni      (dp_rst_ni),
-        .link_data_i (link_data_i[n*LANE_W+:LANE_W]),
-        .link_valid_i(link_valid_i[n]),
-        .link_sof_i  (link_sof_i[n]),
-        .win_run_i   (win_run),
-        .win_phase_i (win_phase),
-        .win_xid_i   (win_xid),
-        .win_base_i  (win_base),
-        .judge_i     (judge),
-        .judge_half_i(rd_xid[0]),
-        .enable_i    (rd_enable[n]),
-        .lock_good_i (csr.cfg.lock_good),
-        .lock_bad_i  (csr.cfg.lock_bad),
-        .wr_en_o     (lane_wr_en[n]),
-        .wr_base_o   (lane_wr_base[n]),
-        .wr_word_o   (lane_wr_word[n]),
-        .wr_obj_o    (lane_wr_obj[n]),
-        .error_o     (lane_error[n]),
-        .unlocked_o  (lane_unlocked[n]),
-        .lock_lost_o (lane_lock_lost[n]),
-        .locked_o    (lane_locked[n])
+        .clk_i         (clk_i),
+        .rst_ni        (dp_rst_ni),
+        .link_data_i   (link_data_i[n*LANE_W+:LANE_W]),
+        .link_valid_i  (link_valid_i[n]),
+        .link_sof_i    (link_sof_i[n]),
+        .window_run_i  (window_run),
+        .window_phase_i(window_phase),
+        .window_xid_i  (window_xid),
+        .window_base_i (window_base),
+        .judge_i       (judge),
+        .judge_half_i  (rd_xid[0]),
+        .enable_i      (rd_enable[n]),
+        .lock_good_i   (csr.cfg.lock_good),
+        .lock_bad_i    (csr.cfg.lock_bad),
+        .wr_en_o       (lane_wr_en[n]),
+        .wr_base_o     (lane_wr_base[n]),
+        .wr_word_o     (lane_wr_word[n]),
+        .wr_obj_o      (lane_wr_obj[n]),
+        .error_o       (lane_error[n]),
+        .unlocked_o    (lane_unlocked[n]),
+        .lock_lost_o   (lane_lock_lost[n]),
+        .locked_o      (lane_locked[n])
     );
 
     ashl_rx_ebuf #(
@@ -211,7 +211,7 @@ module ashl_rx
   assign csr.lane_xid = lane_kind_q[LANE_ERR_XID];
   assign csr.marker_error = marker_error;
   assign csr.lock_lost = lock_lost_q;
-  assign csr.seq_locked_evt = locked_evt;
+  assign csr.seq_locked_evt = locked_event;
   assign csr.seq_locked = locked;
   assign csr.lane_locked = lane_locked;
 

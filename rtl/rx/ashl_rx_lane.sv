@@ -12,10 +12,10 @@ module ashl_rx_lane
     input  logic [            LANE_W-1:0] link_data_i,
     input  logic                          link_valid_i,
     input  logic                          link_sof_i,
-    input  logic                          win_run_i,
-    input  logic [           PHASE_W-1:0] win_phase_i,
-    input  logic [             XID_W-1:0] win_xid_i,
-    input  logic [             PTR_W-1:0] win_base_i,
+    input  logic                          window_run_i,
+    input  logic [           PHASE_W-1:0] window_phase_i,
+    input  logic [             XID_W-1:0] window_xid_i,
+    input  logic [             PTR_W-1:0] window_base_i,
     input  logic                          judge_i,
     input  logic                          judge_half_i,
     input  logic                          enable_i,
@@ -72,11 +72,11 @@ module ashl_rx_lane
   logic is_early;
   logic window_half;
 
-  assign frame_start = win_run_i && sof_q;
-  assign in_window = win_phase_i <= WINDOW_END;
-  assign is_late = win_phase_i == LATE_PHASE;
-  assign is_early = win_phase_i == EARLY_PHASE;
-  assign window_half = win_xid_i[0];
+  assign frame_start = window_run_i && sof_q;
+  assign in_window = window_phase_i <= WINDOW_END;
+  assign is_late = window_phase_i == LATE_PHASE;
+  assign is_early = window_phase_i == EARLY_PHASE;
+  assign window_half = window_xid_i[0];
 
   // Frame tracking
   logic in_frame_q;
@@ -104,7 +104,7 @@ module ashl_rx_lane
       in_frame_q <= 1'b1;
       own_window_q <= in_window;
       own_half_q <= window_half;
-      own_base_q <= win_base_i;
+      own_base_q <= window_base_i;
       word_q <= WORD_IDX_W'(1);
       short_q <= 1'b0;
     end else if (in_frame_q) begin
@@ -149,7 +149,7 @@ module ashl_rx_lane
       window_sof = frame_start && in_window && window_half == h[0];
 
       event_err[h].started = window_sof;
-      event_err[h].xid = window_sof && data_q[XID_LSB+:XID_W] != win_xid_i;
+      event_err[h].xid = window_sof && data_q[XID_LSB+:XID_W] != window_xid_i;
       event_err[h].timing = frame_start && ((is_late && window_half == h[0])
                                          || (is_early && window_half != h[0]));
       event_err[h].length = own_frame && (frame_start || !valid_q);
@@ -176,7 +176,7 @@ module ashl_rx_lane
 
   // Elastic buffer write
   assign wr_en_o   = valid_q && (frame_start ? in_window : (in_frame_q && own_window_q));
-  assign wr_base_o = frame_start ? win_base_i : own_base_q;
+  assign wr_base_o = frame_start ? window_base_i : own_base_q;
   assign wr_word_o = frame_start ? '0 : word_q;
   assign wr_obj_o  = data_q[OBJ_W-1:0];
 

@@ -16,14 +16,14 @@ module ashl_rx_seq
     input  logic [  NUM_LANES-1:0] lane_enable_i,
     input  logic                   bank_tag_i,
     output logic                   locked_o,
-    output logic                   locked_evt_o,
+    output logic                   locked_event_o,
     output logic                   slot_start_o,
     output logic [      XID_W-1:0] slot_xid_o,
     output logic                   marker_error_o,
-    output logic                   win_run_o,
-    output logic [    PHASE_W-1:0] win_phase_o,
-    output logic [      XID_W-1:0] win_xid_o,
-    output logic [      PTR_W-1:0] win_base_o,
+    output logic                   window_run_o,
+    output logic [    PHASE_W-1:0] window_phase_o,
+    output logic [      XID_W-1:0] window_xid_o,
+    output logic [      PTR_W-1:0] window_base_o,
     output logic                   rd_active_o,
     output logic [ WORD_IDX_W-1:0] rd_word_o,
     output logic [      PTR_W-1:0] rd_base_o,
@@ -48,7 +48,7 @@ module ashl_rx_seq
 
   // Slot counter
   logic locked_q;
-  logic locked_evt_q;
+  logic locked_event_q;
   logic slot_start_q;
   logic [PHASE_W-1:0] phase_q;
   logic [XID_W-1:0] slot_xid_q;
@@ -61,18 +61,18 @@ module ashl_rx_seq
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       locked_q <= 1'b0;
-      locked_evt_q <= 1'b0;
+      locked_event_q <= 1'b0;
       slot_start_q <= 1'b0;
       phase_q <= '0;
       slot_xid_q <= '0;
     end else if (lock_now) begin
       locked_q <= 1'b1;
-      locked_evt_q <= 1'b1;
+      locked_event_q <= 1'b1;
       slot_start_q <= 1'b1;
       phase_q <= '0;
       slot_xid_q <= marker_xid_i;
     end else if (locked_q) begin
-      locked_evt_q <= 1'b0;
+      locked_event_q <= 1'b0;
       slot_start_q <= slot_wrap;
       phase_q <= slot_wrap ? '0 : phase_q + 1'b1;
       if (slot_wrap) begin
@@ -103,7 +103,7 @@ module ashl_rx_seq
 
   // We skip the locking marker itself but check the rest of its slot.
   always_comb begin
-    if (!locked_q || locked_evt_q) begin
+    if (!locked_q || locked_event_q) begin
       marker_bad = 1'b0;
     end else if (phase_q == '0) begin
       marker_bad = !marker_q || marker_xid_q != slot_xid_q;
@@ -153,45 +153,45 @@ module ashl_rx_seq
   end
 
   // Receive-window counter
-  logic [RX_OFFSET_W-1:0] win_wait;
-  logic [RX_OFFSET_W-1:0] win_count_q;
-  logic win_pending_q;
-  logic win_run_q;
-  logic [PHASE_W-1:0] win_phase_q;
-  logic [XID_W-1:0] win_xid_q;
-  logic [PTR_W-1:0] win_base_q;
-  logic win_wrap;
+  logic [RX_OFFSET_W-1:0] window_wait;
+  logic [RX_OFFSET_W-1:0] window_count_q;
+  logic window_pending_q;
+  logic window_run_q;
+  logic [PHASE_W-1:0] window_phase_q;
+  logic [XID_W-1:0] window_xid_q;
+  logic [PTR_W-1:0] window_base_q;
+  logic window_wrap;
 
-  assign win_wait = (rx_offset_i > RX_OFFSET_W'(RX_OFFSET_MIN))
+  assign window_wait = (rx_offset_i > RX_OFFSET_W'(RX_OFFSET_MIN))
                   ? rx_offset_i - RX_OFFSET_W'(RX_OFFSET_MIN) : '0;
-  assign win_wrap = win_phase_q == LAST_PHASE;
+  assign window_wrap = window_phase_q == LAST_PHASE;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      win_count_q <= '0;
-      win_pending_q <= 1'b0;
-      win_run_q <= 1'b0;
-      win_phase_q <= '0;
-      win_xid_q <= '0;
-      win_base_q <= '0;
+      window_count_q <= '0;
+      window_pending_q <= 1'b0;
+      window_run_q <= 1'b0;
+      window_phase_q <= '0;
+      window_xid_q <= '0;
+      window_base_q <= '0;
     end else if (lock_now) begin
-      win_count_q <= win_wait;
-      win_pending_q <= win_wait != '0;
-      win_run_q <= win_wait == '0;
-      win_phase_q <= '0;
-      win_xid_q <= marker_xid_i;
-      win_base_q <= '0;
-    end else if (win_pending_q) begin
-      win_count_q <= win_count_q - 1'b1;
-      if (win_count_q == RX_OFFSET_W'(1)) begin
-        win_pending_q <= 1'b0;
-        win_run_q <= 1'b1;
+      window_count_q <= window_wait;
+      window_pending_q <= window_wait != '0;
+      window_run_q <= window_wait == '0;
+      window_phase_q <= '0;
+      window_xid_q <= marker_xid_i;
+      window_base_q <= '0;
+    end else if (window_pending_q) begin
+      window_count_q <= window_count_q - 1'b1;
+      if (window_count_q == RX_OFFSET_W'(1)) begin
+        window_pending_q <= 1'b0;
+        window_run_q <= 1'b1;
       end
-    end else if (win_run_q) begin
-      win_phase_q <= win_wrap ? '0 : win_phase_q + 1'b1;
-      if (win_wrap) begin
-        win_xid_q  <= win_xid_q + 1'b1;
-        win_base_q <= win_base_q + BASE_STEP;
+    end else if (window_run_q) begin
+      window_phase_q <= window_wrap ? '0 : window_phase_q + 1'b1;
+      if (window_wrap) begin
+        window_xid_q  <= window_xid_q + 1'b1;
+        window_base_q <= window_base_q + BASE_STEP;
       end
     end
   end
@@ -205,7 +205,7 @@ module ashl_rx_seq
   logic rd_bank_q;
   logic [NUM_LANES-1:0] rd_enable_q;
 
-  assign rd_start = win_run_q && win_phase_q == WINDOW_END;
+  assign rd_start = window_run_q && window_phase_q == WINDOW_END;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -222,10 +222,10 @@ module ashl_rx_seq
 
   always_ff @(posedge clk_i) begin
     if (rd_start) begin
-      rd_base_q <= win_base_q;
-      rd_xid_q <= win_xid_q;
-      rd_bank_q <= ctx_bank_q[win_xid_q[CTX_W-1:0]];
-      rd_enable_q <= ctx_enable_q[win_xid_q[CTX_W-1:0]];
+      rd_base_q <= window_base_q;
+      rd_xid_q <= window_xid_q;
+      rd_bank_q <= ctx_bank_q[window_xid_q[CTX_W-1:0]];
+      rd_enable_q <= ctx_enable_q[window_xid_q[CTX_W-1:0]];
     end
   end
 
@@ -247,14 +247,14 @@ module ashl_rx_seq
 
   // Output assignments
   assign locked_o = locked_q;
-  assign locked_evt_o = locked_evt_q;
+  assign locked_event_o = locked_event_q;
   assign slot_start_o = slot_start_q;
   assign slot_xid_o = slot_xid_q;
   assign marker_error_o = marker_error_q;
-  assign win_run_o = win_run_q;
-  assign win_phase_o = win_phase_q;
-  assign win_xid_o = win_xid_q;
-  assign win_base_o = win_base_q;
+  assign window_run_o = window_run_q;
+  assign window_phase_o = window_phase_q;
+  assign window_xid_o = window_xid_q;
+  assign window_base_o = window_base_q;
   assign rd_active_o = rd_active_q;
   assign rd_word_o = rd_word_q;
   assign rd_base_o = rd_base_q;

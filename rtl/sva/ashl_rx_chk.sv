@@ -7,7 +7,7 @@ module ashl_rx_chk
     input logic                  clk_i,
     input logic                  dp_rst_ni,
     input logic                  locked_i,
-    input logic                  locked_evt_i,
+    input logic                  locked_event_i,
     input logic                  slot_start_i,
     input logic [     XID_W-1:0] slot_xid_i,
     input logic                  marker_error_i,
@@ -66,7 +66,7 @@ module ashl_rx_chk
 
   a_lock_starts_slot :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
-      locked_evt_i |-> slot_start_i && locked_i && !$past(
+      locked_event_i |-> slot_start_i && locked_i && !$past(
       locked_i
   ));
 
@@ -189,7 +189,7 @@ bind ashl_rx ashl_rx_chk #(
     .clk_i         (clk_i),
     .dp_rst_ni     (dp_rst_ni),
     .locked_i      (locked),
-    .locked_evt_i  (locked_evt),
+    .locked_event_i(locked_event),
     .slot_start_i  (slot_start),
     .slot_xid_i    (slot_xid),
     .marker_error_i(marker_error),

@@ -34,10 +34,10 @@ module ashl_rx_slice
   localparam int unsigned PTR_W = 4;
   localparam logic [WORD_IDX_W-1:0] LAST_WORD = WORD_IDX_W'(FRAME_WORDS - 1);
 
-  logic win_run;
-  logic [PHASE_W-1:0] win_phase;
-  logic [XID_W-1:0] win_xid;
-  logic [PTR_W-1:0] win_base;
+  logic window_run;
+  logic [PHASE_W-1:0] window_phase;
+  logic [XID_W-1:0] window_xid;
+  logic [PTR_W-1:0] window_base;
   logic rd_active;
   logic [WORD_IDX_W-1:0] rd_word;
   logic [PTR_W-1:0] rd_base;
@@ -62,14 +62,14 @@ module ashl_rx_slice
       .lane_enable_i (lane_enable_i),
       .bank_tag_i    (bank_tag_i),
       .locked_o      (locked_o),
-      .locked_evt_o  (locked_evt_o),
+      .locked_event_o(locked_evt_o),
       .slot_start_o  (slot_start_o),
       .slot_xid_o    (slot_xid_o),
       .marker_error_o(marker_error_o),
-      .win_run_o     (win_run),
-      .win_phase_o   (win_phase),
-      .win_xid_o     (win_xid),
-      .win_base_o    (win_base),
+      .window_run_o  (window_run),
+      .window_phase_o(window_phase),
+      .window_xid_o  (window_xid),
+      .window_base_o (window_base),
       .rd_active_o   (rd_active),
       .rd_word_o     (rd_word),
       .rd_base_o     (rd_base),
@@ -86,28 +86,28 @@ module ashl_rx_slice
   ashl_rx_lane #(
       .PTR_W(PTR_W)
   ) u_lane (
-      .clk_i       (clk_i),
-      .rst_ni      (dp_rst_ni),
-      .link_data_i (link_data_i),
-      .link_valid_i(link_valid_i),
-      .link_sof_i  (link_sof_i),
-      .win_run_i   (win_run),
-      .win_phase_i (win_phase),
-      .win_xid_i   (win_xid),
-      .win_base_i  (win_base),
-      .judge_i     (judge),
-      .judge_half_i(rd_xid_o[0]),
-      .enable_i    (rd_enable[0]),
-      .lock_good_i (lock_good_i),
-      .lock_bad_i  (lock_bad_i),
-      .wr_en_o     (wr_en),
-      .wr_base_o   (wr_base),
-      .wr_word_o   (wr_word),
-      .wr_obj_o    (wr_obj),
-      .error_o     (lane_error_o),
-      .unlocked_o  (lane_unlocked_o),
-      .lock_lost_o (lane_lock_lost_o),
-      .locked_o    (lane_locked_o)
+      .clk_i         (clk_i),
+      .rst_ni        (dp_rst_ni),
+      .link_data_i   (link_data_i),
+      .link_valid_i  (link_valid_i),
+      .link_sof_i    (link_sof_i),
+      .window_run_i  (window_run),
+      .window_phase_i(window_phase),
+      .window_xid_i  (window_xid),
+      .window_base_i (window_base),
+      .judge_i       (judge),
+      .judge_half_i  (rd_xid_o[0]),
+      .enable_i      (rd_enable[0]),
+      .lock_good_i   (lock_good_i),
+      .lock_bad_i    (lock_bad_i),
+      .wr_en_o       (wr_en),
+      .wr_base_o     (wr_base),
+      .wr_word_o     (wr_word),
+      .wr_obj_o      (wr_obj),
+      .error_o       (lane_error_o),
+      .unlocked_o    (lane_unlocked_o),
+      .lock_lost_o   (lane_lock_lost_o),
+      .locked_o      (lane_locked_o)
   );
 
   ashl_rx_ebuf #(

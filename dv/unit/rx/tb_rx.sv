@@ -64,7 +64,7 @@ module tb_rx;
     bit [NUM_LANES-1:0] lane_xid;
     bit marker_error;
     bit lock_lost;
-    bit locked_evt;
+    bit locked_event;
     bit seq_locked;
     bit [NUM_LANES-1:0] lane_locked;
     bit bank_locked;
@@ -306,7 +306,7 @@ module tb_rx;
         want[t].seq_locked  = 1'b1;
         want[t].bank_locked = 1'b1;
       end
-      if (m0 + 1 <= last) want[m0+1].locked_evt = 1'b1;
+      if (m0 + 1 <= last) want[m0+1].locked_event = 1'b1;
 
       for (int k = 0; m0 + SLOT_CYCLES * k + 1 <= last; k++) begin
         int m;
@@ -533,7 +533,7 @@ module tb_rx;
         ok &= g.lane_crc == w.lane_crc && g.lane_length == w.lane_length;
         ok &= g.lane_timing == w.lane_timing && g.lane_xid == w.lane_xid;
         ok &= g.marker_error == w.marker_error && g.lock_lost == w.lock_lost;
-        ok &= g.locked_evt == w.locked_evt && g.seq_locked == w.seq_locked;
+        ok &= g.locked_event == w.locked_event && g.seq_locked == w.seq_locked;
         ok &= g.bank_locked == w.bank_locked && g.lane_locked == w.lane_locked;
         ok &= g.slot_start == w.slot_start && (!w.slot_start || g.slot_xid == w.slot_xid);
         ok &= g.t0 == w.t0 && (!w.t0 || g.t0_xid == w.t0_xid);
@@ -612,7 +612,7 @@ module tb_rx;
             "%s: %0d crossings out", name, count_eof()));
       check(lock_flagged == 3 && lock_first == 3, $sformatf(
             "%s: LOCK on %0d crossings, want the first 3", name, lock_flagged));
-      check(got[m0+1].locked_evt && got[m0+1].slot_start && !got[m0].seq_locked, $sformatf(
+      check(got[m0+1].locked_event && got[m0+1].slot_start && !got[m0].seq_locked, $sformatf(
             "%s: lock not seen at the marker cycle plus one", name));
     endfunction
 
@@ -845,11 +845,11 @@ module tb_rx;
 
       events = 0;
       beats_in_reset = 0;
-      for (int t = 0; t < cycles; t++) events += int'(got[t].locked_evt);
+      for (int t = 0; t < cycles; t++) events += int'(got[t].locked_event);
       for (int t = 501; t <= 540; t++) beats_in_reset += int'(got[t].valid || got[t].seq_locked);
       check(events == 3, $sformatf("reset: %0d locks, want 3", events));
       check(beats_in_reset == 0, $sformatf("reset: %0d busy cycles during reset", beats_in_reset));
-      check(got[m2+1].locked_evt && got[eof_of(m2, 0)].xid == 12'h0F0,
+      check(got[m2+1].locked_event && got[eof_of(m2, 0)].xid == 12'h0F0,
             "reset: marker in the first cycle after reset did not lock");
     endfunction
 
@@ -904,7 +904,7 @@ module tb_rx;
       bench.got[t].lane_xid = csr_if.lane_xid;
       bench.got[t].marker_error = csr_if.marker_error;
       bench.got[t].lock_lost = csr_if.lock_lost;
-      bench.got[t].locked_evt = csr_if.seq_locked_evt;
+      bench.got[t].locked_event = csr_if.seq_locked_evt;
       bench.got[t].seq_locked = csr_if.seq_locked;
       bench.got[t].lane_locked = csr_if.lane_locked;
       bench.got[t].bank_locked = bank_if.seq_locked;
