@@ -255,20 +255,20 @@ module ashl_mon_play
   // x (marker cycle + 1), so its decision falls D = R - K + 10 - LEAD cycles
   // after the slot start of x - 1. We split D into the phase and the number of
   // later slots with a compare chain.
-  logic [DELAY_W-1:0] offset_eff;
-  logic [DELAY_W-1:0] skew_eff;
+  logic [DELAY_W-1:0] offset_effective;
+  logic [DELAY_W-1:0] skew_effective;
   logic [DELAY_W-1:0] delay;
   logic [LAG_W-1:0] lag;
   logic [DELAY_W-1:0] lag_cycles;
-  logic [PHASE_W-1:0] sched_phase_q;
-  logic [LAG_W-1:0] sched_lag_q;
+  logic [PHASE_W-1:0] schedule_phase_q;
+  logic [LAG_W-1:0] schedule_lag_q;
   logic [ADDR_W-1:0] last_addr_q;
-  logic [FRAMES_W-1:0] frames_eff;
+  logic [FRAMES_W-1:0] frames_effective;
 
-  assign offset_eff = (rx_offset_i < RX_OFFSET_W'(RX_OFFSET_MIN))
+  assign offset_effective = (rx_offset_i < RX_OFFSET_W'(RX_OFFSET_MIN))
                     ? DELAY_W'(RX_OFFSET_MIN) : DELAY_W'(rx_offset_i);
-  assign skew_eff = (cfg_skew_q > SKEW_W'(SLIP_MAX)) ? DELAY_W'(SLIP_MAX) : DELAY_W'(cfg_skew_q);
-  assign delay = offset_eff - skew_eff + DELAY_W'(SLOT_CYCLES - 1 - LEAD);
+  assign skew_effective = (cfg_skew_q > SKEW_W'(SLIP_MAX)) ? DELAY_W'(SLIP_MAX) : DELAY_W'(cfg_skew_q);
+  assign delay = offset_effective - skew_effective + DELAY_W'(SLOT_CYCLES - 1 - LEAD);
 
   always_comb begin
     lag = '0;
@@ -288,13 +288,13 @@ module ashl_mon_play
     end
   end
 
-  assign frames_eff = (cfg_frames_q == '0) ? FRAMES_W'(1)
+  assign frames_effective = (cfg_frames_q == '0) ? FRAMES_W'(1)
                     : (cfg_frames_q > FRAMES_W'(PB_FRAMES)) ? FRAMES_W'(PB_FRAMES) : cfg_frames_q;
 
   always_ff @(posedge clk_i) begin
-    sched_phase_q <= PHASE_W'(delay - lag_cycles);
-    sched_lag_q   <= lag;
-    last_addr_q   <= ADDR_W'(frames_eff * FRAME_WORDS - 1);
+    schedule_phase_q <= PHASE_W'(delay - lag_cycles);
+    schedule_lag_q <= lag;
+    last_addr_q <= ADDR_W'(frames_effective * FRAME_WORDS - 1);
   end
 
   // Frame decision, once per slot
@@ -304,8 +304,8 @@ module ashl_mon_play
   logic last_frame;
   logic frame_go;
 
-  assign decide = seq.locked && phase == sched_phase_q;
-  assign decide_xid = seq.slot_xid + 1'b1 - XID_W'(sched_lag_q);
+  assign decide = seq.locked && phase == schedule_phase_q;
+  assign decide_xid = seq.slot_xid + 1'b1 - XID_W'(schedule_lag_q);
   assign first_frame = waiting_q && decide_xid == start_xid_q;
   assign frame_go = decide && (first_frame || running_q);
   assign last_frame = (cfg_count_q != '0 && remain_q == PB_COUNT_W'(1))

@@ -24,7 +24,7 @@ module ashl_mon_rate
   logic [NumCounts-1:0][RATE_W-1:0] live_q;
   logic [NumCounts-1:0][RATE_W-1:0] live_base;
   logic [NumCounts-1:0][RATE_W-1:0] live_next;
-  logic [NumCounts-1:0][RATE_W-1:0] snap_q;
+  logic [NumCounts-1:0][RATE_W-1:0] snapshot_q;
   logic [NumCounts-1:0]             increment;
   logic [   RATE_W-1:0]             interval_q;
   logic [   RATE_W-1:0]             last_q;
@@ -78,7 +78,7 @@ module ashl_mon_rate
     if (!rst_ni) begin
       live_q     <= '0;
       elapsed_q  <= '0;
-      snap_q     <= '0;
+      snapshot_q <= '0;
       status_q   <= '0;
       interval_q <= '0;
       last_q     <= '0;
@@ -87,7 +87,7 @@ module ashl_mon_rate
       running_q <= dp_rst_ni;
 
       if (interval_end) begin
-        snap_q    <= live_next;
+        snapshot_q    <= live_next;
         status_q  <= status_q + 1'b1;
         live_q    <= '0;
         elapsed_q <= '0;
@@ -119,12 +119,12 @@ module ashl_mon_rate
     known     = 1'b1;
     read_data = '0;
     if (req.addr < REG_RATE_PRE_ACCEPT) begin
-      read_data[RATE_W-1:0] = snap_q[req.addr[5:2]];
+      read_data[RATE_W-1:0] = snapshot_q[req.addr[5:2]];
     end else begin
       unique case (req.addr)
-        REG_RATE_PRE_ACCEPT: read_data[RATE_W-1:0] = snap_q[PreAccept];
-        REG_RATE_POST_ACCEPT: read_data[RATE_W-1:0] = snap_q[PostAccept];
-        REG_RATE_FLAGGED: read_data[RATE_W-1:0] = snap_q[Flagged];
+        REG_RATE_PRE_ACCEPT: read_data[RATE_W-1:0] = snapshot_q[PreAccept];
+        REG_RATE_POST_ACCEPT: read_data[RATE_W-1:0] = snapshot_q[PostAccept];
+        REG_RATE_FLAGGED: read_data[RATE_W-1:0] = snapshot_q[Flagged];
         REG_RATE_INTERVAL: read_data[RATE_W-1:0] = interval_q;
         REG_RATE_STATUS: read_data[StatusW-1:0] = status_q;
         default: known = 1'b0;
