@@ -290,12 +290,12 @@ module ashl_tree_engine
   end
 
   // Level stages
-  node_t                  node       [TREE_DEPTH];
-  logic  [TREE_DEPTH-1:0] dir;
+  node_t                  node             [TREE_DEPTH];
+  logic  [TREE_DEPTH-1:0] direction;
   logic  [TREE_DEPTH-2:0] read_on;
-  logic                   unused_dir;
+  logic                   unused_direction;
 
-  assign unused_dir = ^dir[TREE_DEPTH-1:TREE_DEPTH-2];
+  assign unused_direction = ^direction[TREE_DEPTH-1:TREE_DEPTH-2];
 
   for (genvar k = 0; k < TREE_DEPTH; k++) begin : g_level
     logic word_sbe;
@@ -316,33 +316,33 @@ module ashl_tree_engine
     end
 
     ashl_tree_level u_level (
-        .clk_i     (clk_i),
-        .dp_rst_ni (dp_rst_ni),
-        .file_i    (file_q),
-        .node_i    (node[k]),
-        .word_sbe_i(word_sbe),
-        .word_dbe_i(word_dbe),
-        .valid_i   (level_valid[k]),
-        .slot_i    (level_slot[k]),
-        .bank_i    (level_bank[k]),
-        .copy_i    (level_copy[k]),
-        .class_i   (level_class[k]),
-        .path_i    (level_path[k]),
-        .done_i    (level_done[k]),
-        .value_i   (level_value[k]),
-        .sbe_i     (level_sbe[k]),
-        .dbe_i     (level_dbe[k]),
-        .dir_o     (dir[k]),
-        .valid_o   (level_valid[k+1]),
-        .slot_o    (level_slot[k+1]),
-        .bank_o    (level_bank[k+1]),
-        .copy_o    (level_copy[k+1]),
-        .class_o   (level_class[k+1]),
-        .path_o    (level_path[k+1]),
-        .done_o    (level_done[k+1]),
-        .value_o   (level_value[k+1]),
-        .sbe_o     (level_sbe[k+1]),
-        .dbe_o     (level_dbe[k+1])
+        .clk_i      (clk_i),
+        .dp_rst_ni  (dp_rst_ni),
+        .file_i     (file_q),
+        .node_i     (node[k]),
+        .word_sbe_i (word_sbe),
+        .word_dbe_i (word_dbe),
+        .valid_i    (level_valid[k]),
+        .slot_i     (level_slot[k]),
+        .bank_i     (level_bank[k]),
+        .copy_i     (level_copy[k]),
+        .class_i    (level_class[k]),
+        .path_i     (level_path[k]),
+        .done_i     (level_done[k]),
+        .value_i    (level_value[k]),
+        .sbe_i      (level_sbe[k]),
+        .dbe_i      (level_dbe[k]),
+        .direction_o(direction[k]),
+        .valid_o    (level_valid[k+1]),
+        .slot_o     (level_slot[k+1]),
+        .bank_o     (level_bank[k+1]),
+        .copy_o     (level_copy[k+1]),
+        .class_o    (level_class[k+1]),
+        .path_o     (level_path[k+1]),
+        .done_o     (level_done[k+1]),
+        .value_o    (level_value[k+1]),
+        .sbe_o      (level_sbe[k+1]),
+        .dbe_o      (level_dbe[k+1])
     );
   end
 
@@ -356,7 +356,7 @@ module ashl_tree_engine
       .clk_i       (clk_i),
       .pipe_en_i   (read_on[0]),
       .pipe_bank_i (level_bank[0]),
-      .pipe_addr_i ({level_slot[0], dir[0]}),
+      .pipe_addr_i ({level_slot[0], direction[0]}),
       .load_wr_i   (load_wr_q && hit_l2),
       .load_rd_i   (load_rd_q && hit_l2),
       .load_bank_i (load_bank_q),
@@ -373,7 +373,7 @@ module ashl_tree_engine
       .clk_i       (clk_i),
       .pipe_en_i   (read_on[1]),
       .pipe_bank_i (level_bank[1]),
-      .pipe_addr_i ({level_slot[1], level_path[1][0], dir[1]}),
+      .pipe_addr_i ({level_slot[1], level_path[1][0], direction[1]}),
       .load_wr_i   (load_wr_q && hit_l3),
       .load_rd_i   (load_rd_q && hit_l3),
       .load_bank_i (load_bank_q),
@@ -390,7 +390,7 @@ module ashl_tree_engine
       .clk_i       (clk_i),
       .pipe_en_i   (read_on[2]),
       .pipe_bank_i (level_bank[2]),
-      .pipe_addr_i ({level_slot[2], level_path[2][1:0], dir[2]}),
+      .pipe_addr_i ({level_slot[2], level_path[2][1:0], direction[2]}),
       .load_wr_i   (load_wr_q && hit_l4),
       .load_rd_i   (load_rd_q && hit_l4),
       .load_bank_i (load_bank_q),
@@ -407,7 +407,7 @@ module ashl_tree_engine
       .clk_i       (clk_i),
       .pipe_en_i   (read_on[3]),
       .pipe_bank_i (level_bank[3]),
-      .pipe_addr_i ({level_slot[3], level_path[3][2:0], dir[3]}),
+      .pipe_addr_i ({level_slot[3], level_path[3][2:0], direction[3]}),
       .load_wr_i   (load_wr_q && hit_l5),
       .load_rd_i   (load_rd_q && hit_l5),
       .load_bank_i (load_bank_q),

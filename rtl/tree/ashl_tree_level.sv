@@ -4,7 +4,7 @@ module ashl_tree_level
 (
     input  logic                    clk_i,
     input  logic                    dp_rst_ni,
-    input  logic  [     FEAT_W-1:0] file_i    [2][NUM_FEATURES],
+    input  logic  [     FEAT_W-1:0] file_i     [2][NUM_FEATURES],
     input  node_t                   node_i,
     input  logic                    word_sbe_i,
     input  logic                    word_dbe_i,
@@ -18,7 +18,7 @@ module ashl_tree_level
     input  logic  [     LEAF_W-1:0] value_i,
     input  logic                    sbe_i,
     input  logic                    dbe_i,
-    output logic                    dir_o,
+    output logic                    direction_o,
     output logic                    valid_o,
     output logic  [TREE_SLOT_W-1:0] slot_o,
     output logic                    bank_o,
@@ -37,7 +37,7 @@ module ashl_tree_level
   assign unused_path = path_i[TREE_DEPTH-1];
 
   assign feature = file_i[copy_i][node_i.feature];
-  assign dir_o = $signed(feature) >= $signed(node_i.thresh);
+  assign direction_o = $signed(feature) >= $signed(node_i.thresh);
 
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
@@ -52,7 +52,7 @@ module ashl_tree_level
     bank_o  <= bank_i;
     copy_o  <= copy_i;
     class_o <= class_i;
-    path_o  <= {path_i[TREE_DEPTH-2:0], dir_o};
+    path_o  <= {path_i[TREE_DEPTH-2:0], direction_o};
     // A token that has reached a leaf keeps its value through the stages left.
     done_o  <= done_i || node_i.leaf;
     value_o <= done_i ? value_i : node_i.thresh;

@@ -194,7 +194,7 @@ module tb_tree;
       logic [PAIR_W-1:0] word;
       node_t node;
       int unsigned n;
-      bit dir;
+      bit direction;
       read_item(bank, engine, 'h010 + slot, word, sbe, dbe);
       class_index = int'(word[NODE_W+:CLASS_W]);
       node = node_t'(word[NODE_W-1:0]);
@@ -205,16 +205,16 @@ module tb_tree;
           leaf_level[k]++;
           return;
         end
-        dir = $signed(file[node.feature]) >= $signed(node.thresh);
+        direction = $signed(file[node.feature]) >= $signed(node.thresh);
         if (k + 1 < TREE_DEPTH) begin
           read_item(bank, engine, level_base(k + 1) + (slot << k) + n, word, sbe, dbe);
-          node = node_t'(dir ? word[PAIR_W-1:NODE_W] : word[NODE_W-1:0]);
+          node = node_t'(direction ? word[PAIR_W-1:NODE_W] : word[NODE_W-1:0]);
         end else begin
           read_item(bank, engine, 'h400 + slot * 32 + n, word, sbe, dbe);
-          value = dir ? word[2*LEAF_W-1:LEAF_W] : word[LEAF_W-1:0];
+          value = direction ? word[2*LEAF_W-1:LEAF_W] : word[LEAF_W-1:0];
           leaf_level[TREE_DEPTH]++;
         end
-        n = 2 * n + int'(dir);
+        n = 2 * n + int'(direction);
       end
     endfunction
 
