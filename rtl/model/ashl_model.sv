@@ -19,7 +19,7 @@ module ashl_model
   // The drain takes two slots more in the cascade build, because its pipeline is longer.
   localparam int unsigned DrainCycles = CASCADE ? DRAIN_CYCLES_CASC : DRAIN_CYCLES;
   localparam int unsigned DrainW = $clog2(DrainCycles);
-  localparam int unsigned HiW = PAIR_W - ITEM_W;
+  localparam int unsigned HighW = PAIR_W - ITEM_W;
   localparam logic [4:0] LastEnginePage = 5'(32'(ITEM_ENGINE_BASE[15:11]) + NUM_ENGINES - 1);
 
   typedef enum logic [1:0] {
@@ -66,11 +66,11 @@ module ashl_model
 
   // Window registers
   logic [ITEM_ADDR_W-1:0] item_addr_q;
-  logic [HiW-1:0] wdata_hi_q;
-  logic [HiW-1:0] rdata_hi_q;
+  logic [HighW-1:0] wdata_hi_q;
+  logic [HighW-1:0] rdata_hi_q;
   logic [CHECK_W-1:0] rcheck_q;
   logic [ITEM_W-1:0] inject_lo_q;
-  logic [HiW-1:0] inject_hi_q;
+  logic [HighW-1:0] inject_hi_q;
   logic [CHECK_W-1:0] inject_check_q;
 
   // Bank state
@@ -126,7 +126,7 @@ module ashl_model
   // Item encode
   assign item_pair  = is_pair_item(item_addr_q);
   assign item_valid = is_valid_item(item_addr_q);
-  assign item_data  = item_pair ? {wdata_hi_q, op_wdata_q} : {{HiW{1'b0}}, op_wdata_q};
+  assign item_data  = item_pair ? {wdata_hi_q, op_wdata_q} : {{HighW{1'b0}}, op_wdata_q};
 
   ashl_secded_enc #(
       .DATA_W(PAIR_W)
@@ -143,7 +143,7 @@ module ashl_model
   );
 
   // Apply the upper flip mask to pairs only, because narrow items keep their upper bits zero.
-  assign inject_data = {item_pair ? inject_hi_q : {HiW{1'b0}}, inject_lo_q};
+  assign inject_data = {item_pair ? inject_hi_q : {HighW{1'b0}}, inject_lo_q};
 
   // Request decode
   assign decode = state_q == StDecode;
@@ -167,15 +167,15 @@ module ashl_model
     reg_refused = 1'b0;
     unique case (op_addr_q)
       REG_MODEL_ADDR: reg_rdata[ITEM_ADDR_W-1:0] = item_addr_q;
-      REG_MODEL_WDATA_HI: reg_rdata[HiW-1:0] = wdata_hi_q;
+      REG_MODEL_WDATA_HI: reg_rdata[HighW-1:0] = wdata_hi_q;
       REG_MODEL_DATA: ;
       REG_MODEL_RDATA_HI: begin
-        reg_rdata[HiW-1:0] = rdata_hi_q;
+        reg_rdata[HighW-1:0]   = rdata_hi_q;
         reg_rdata[16+:CHECK_W] = rcheck_q;
       end
       REG_MODEL_INJECT_LO: reg_rdata = inject_lo_q;
       REG_MODEL_INJECT_HI: begin
-        reg_rdata[HiW-1:0] = inject_hi_q;
+        reg_rdata[HighW-1:0]   = inject_hi_q;
         reg_rdata[16+:CHECK_W] = inject_check_q;
       end
       REG_SWAP_CTRL: reg_rdata[XID_W-1:0] = arm_xid_q;
@@ -242,10 +242,10 @@ module ashl_model
             if (op_we_q) begin
               unique case (op_addr_q)
                 REG_MODEL_ADDR: item_addr_q <= op_wdata_q[ITEM_ADDR_W-1:0];
-                REG_MODEL_WDATA_HI: wdata_hi_q <= op_wdata_q[HiW-1:0];
+                REG_MODEL_WDATA_HI: wdata_hi_q <= op_wdata_q[HighW-1:0];
                 REG_MODEL_INJECT_LO: inject_lo_q <= op_wdata_q;
                 REG_MODEL_INJECT_HI: begin
-                  inject_hi_q    <= op_wdata_q[HiW-1:0];
+                  inject_hi_q    <= op_wdata_q[HighW-1:0];
                   inject_check_q <= op_wdata_q[16+:CHECK_W];
                 end
                 default: ;
