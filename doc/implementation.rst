@@ -391,16 +391,23 @@ register path, from ``part_high_q`` into ``p_o``, has +688.5 ps.
 Measured figures
 ----------------
 
-Every figure below is after synthesis at the slow corner with a 2273 ps
-clock and no wires. The unit figures are measured by ``make synth-units`` on
-the unit module alone, with every port given a fifth of the period on the far
+Every figure below is after synthesis at the slow corner with a 2273 ps clock
+and no wires. The unit figures are measured by ``make synth-units`` on the
+unit module alone, with every port given a fifth of the period on the far
 side. Every row comes from one pass of ``make synth`` for both tops, which
 synthesized each unit from an empty ``build/`` four runs at a time
 (``SYNTH_JOBS=4``, two threads each) beside testbench builds, and the
-synthesis time is the wall time of the two yosys steps in that pass. The
-pass ran on commit 0dca1a6. The RTL that ships differs from it in comments
-only, and the Verilator preprocessor output of every RTL file, which drops the
-comments, is the same for both.
+synthesis time is the wall time of the two yosys steps in that pass. The pass
+ran on commit 0dca1a6. The RTL that ships differs from it in four ways, each
+shown to leave the logic as it was. Comments changed, and the Verilator
+preprocessor output, which drops them, is the same. Abbreviated names became
+whole words, and for every file list the preprocessor output with the names
+mapped back is token for token the same. The flat AXI4-Lite ports of both tops
+and of the register block shell reach the register bus through one shared
+module, which Yosys equivalence proves equal to the old wiring for the
+register block shell in both builds and for both tops with their core as a
+black box. Two ports of the standalone score accumulator shell took the names
+of the cascade shell's ports.
 
 .. list-table::
    :header-rows: 1
@@ -828,7 +835,7 @@ synthesized count before buffering.
      - +17.3
      - 0
      - 4,977 of 4,977
-     - ``make pnr`` (``syn/pnr.sh``), second run
+     - ``make pnr`` (``syn/pnr.sh``), third run
    * - ``ashl_regs_syn``
      - 11,165
      - 0
@@ -973,9 +980,18 @@ worst setup path runs from the ``esum_ctx_i`` input into the first stage
 register. The cascade build took 35 minutes with an 8.7 GB peak, and detailed
 routing reached zero violations in its fifth pass (3,968, 484, 224, 4 and 0).
 Its worst setup path runs from the ``casc_ignore_i`` input into the cascade
-total register. The receiver slice was laid out before comment edits and a
-lint waiver in its shell. Every other run in the table is of RTL and shells
-that have changed since in comments and formatting only.
+total register. The receiver slice was laid out again in the same way, after
+comment edits and a lint waiver in its shell, in 13 minutes with a 4.3 GB
+peak, and came out with the same figures as its second run.
+
+Since these runs the RTL has changed in comments, names and one piece of wiring.
+Abbreviated internal names were replaced by whole words, and for every file
+list the Verilator preprocessor output of the new RTL, with the names mapped
+back, is token for token that of the RTL that was laid out. The flat AXI4-Lite
+ports of both tops and of the register block shell now reach the register bus
+through one shared module, and Yosys equivalence (equiv_make, equiv_simple,
+equiv_induct) proves the new register block shell equal to the old one in both
+builds.
 
 The transform slice, the feature former slice, the broadcast slice, the
 sorter type and the monitor ran one after another, each the only layout on the machine with

@@ -280,9 +280,11 @@ The targets below are outside CI. Their times and memory were seen on an
 
 Setup is read at the slow corner (WC) and hold at the fast corner (BC) at
 2273 ps, with ideal clocks and no wires, so these are not sign-off figures.
-All rows come from one pass on commit 0dca1a6, whose RTL differs from the
-RTL that ships in comments only. The runs are described in Implementation,
-Synthesis.
+All rows come from one pass on commit 0dca1a6. The RTL that ships differs
+from it in comments, whole-word names, the wiring of the register bus in the
+tops and the register block shell, and two port names of the standalone score
+accumulator shell, and each change is shown to leave the logic as it was
+(Implementation, Synthesis).
 
 | unit | cells | worst setup slack (ps) | measured by |
 |---|---|---|---|
