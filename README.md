@@ -280,26 +280,14 @@ The targets below are outside CI. Their times and memory were seen on an
 
 Setup is read at the slow corner (WC) and hold at the fast corner (BC) at
 2273 ps, with ideal clocks and no wires, so these are not sign-off figures.
-All rows come from one pass on commit 0dca1a6. The RTL that ships differs
-from it in comments, whole-word names, the wiring of the register bus in the
-tops and the register block shell, and two port names of the standalone score
-accumulator shell, and each change is shown to leave the logic as it was
-(Implementation, Synthesis).
-
-| unit | cells | worst setup slack (ps) | measured by |
-|---|---|---|---|
-| link receiver | 68,478 | +1072.8 | `make synth-units` |
-| sorter | 138,700 | +1158.8 | `make synth-units` |
-| feature former | 311,977 | +471.7 | `make synth-units` |
-| broadcast to 24 engines | 351,952 | +1124.4 | `make synth-units` |
-| one tree engine | 53,530 | +1274.9 | `make synth-units` |
-| score accumulator, standalone / cascade | 12,965 / 19,436 | +1130.0 / +957.4 | `make synth-units` |
-| transform | 171,645 | +673.1 | `make synth-units` |
-| decision unit | 6,452 | +1130.2 | `make synth-units` |
-| latency controller | 18,441 | +1253.3 | `make synth-units` |
-| model store, standalone / cascade | 2,080 / 2,011 | +1047.3 / +1064.6 | `make synth-units` |
-| register block, standalone / cascade | 11,161 / 9,871 | +1334.7 / +1370.7 | `make synth-units` |
-| monitor, standalone / cascade | 34,006 / 27,648 | +793.5 / +991.5 | `make synth-units` |
+Every unit alone has positive WC setup slack after `make synth-units`, the
+least being +471.7 ps (the feature former), and Implementation, Synthesis,
+gives the figures of each unit. The stitched tops below come from one pass
+on commit 0dca1a6. The RTL that ships differs from it in comments,
+whole-word names, the wiring of the register bus in the tops and the register
+block shell, and two port names of the standalone score accumulator shell,
+and each change is shown to leave the logic as it was (Implementation,
+Synthesis).
 
 | stitched top | cells | WC setup, worst / between units (ps) | BC hold, worst / between units (ps) | measured by |
 |---|---|---|---|---|
@@ -314,23 +302,25 @@ engine goes whole as the hard block it will be at the top, and each larger
 unit goes as one slice of its repeated part (Implementation, Layout,
 Pieces). A piece meets sign-off with every net routed, no router violation,
 and no negative setup slack at WC or hold slack at BC at 2273 ps. All
-thirteen pieces meet it.
+thirteen pieces meet it, each with every net routed and no router violation.
+Implementation, Layout, Results, gives the net counts and how the RTL that
+ships differs from the RTL of each run.
 
-| piece | cells | WC setup slack (ps) | BC hold slack (ps) | router violations | unrouted nets | measured by |
-|---|---|---|---|---|---|---|
-| model store, whole | 2,030 | +924.8 | +20.1 | 0 | 0 of 2,629 | `make pnr` |
-| decision unit, whole | 6,503 | +718.3 | +17.2 | 0 | 0 of 7,831 | `make pnr` |
-| receiver slice (sequencer and one lane) | 4,860 | +852.2 | +17.3 | 0 | 0 of 4,977 | `make pnr` |
-| register block, whole | 11,165 | +1081.2 | +17.6 | 0 | 0 of 11,772 | `make pnr` |
-| score accumulator, standalone, whole | 12,669 | +800.5 | +20.8 | 0 | 0 of 16,823 | `make pnr` |
-| latency controller, whole | 18,282 | +481.7 | +20.0 | 0 | 0 of 17,624 | `make pnr` |
-| score accumulator, cascade, with the cascade score path | 19,813 | +757.4 | +18.3 | 0 | 0 of 23,768 | `make pnr` |
-| tree engine, whole, with its 12 macros (the hard block placed 24 times) | 53,530 | +424.6 | +17.6 | 0 | 0 of 54,506 | `make pnr` |
-| broadcast slice (entry register and the filter of one engine) | 14,828 | +625.9 | +17.7 | 0 | 0 of 17,814 | `make pnr` |
-| feature former slice (two feature units with their items) | 20,447 | +611.3 | +21.1 | 0 | 0 of 22,854 | `make pnr` |
-| transform slice (one class lane with its divider) | 35,107 | +251.5 | +23.8 | 0 | 0 of 34,600 | `make pnr` |
-| sorter type (the sorter of one object type) | 32,373 | +303.8 | +25.2 | 0 | 0 of 30,931 | `make pnr` |
-| monitor, whole, with its 24 RAM macros | 33,859 | +159.4 | +15.8 | 0 | 0 of 42,621 | `make pnr` |
+| piece | cells | WC setup slack (ps) | BC hold slack (ps) | measured by |
+|---|---|---|---|---|
+| model store, whole | 2,030 | +924.8 | +20.1 | `make pnr` |
+| decision unit, whole | 6,503 | +718.3 | +17.2 | `make pnr` |
+| receiver slice (sequencer and one lane) | 4,860 | +852.2 | +17.3 | `make pnr` |
+| register block, whole | 11,165 | +1081.2 | +17.6 | `make pnr` |
+| score accumulator, standalone, whole | 12,669 | +800.5 | +20.8 | `make pnr` |
+| latency controller, whole | 18,282 | +481.7 | +20.0 | `make pnr` |
+| score accumulator, cascade, with the cascade score path | 19,813 | +757.4 | +18.3 | `make pnr` |
+| tree engine, whole, with its 12 macros (the hard block placed 24 times) | 53,530 | +424.6 | +17.6 | `make pnr` |
+| broadcast slice (entry register and the filter of one engine) | 14,828 | +625.9 | +17.7 | `make pnr` |
+| feature former slice (two feature units with their items) | 20,447 | +611.3 | +21.1 | `make pnr` |
+| transform slice (one class lane with its divider) | 35,107 | +251.5 | +23.8 | `make pnr` |
+| sorter type (the sorter of one object type) | 32,373 | +303.8 | +25.2 | `make pnr` |
+| monitor, whole, with its 24 RAM macros | 33,859 | +159.4 | +15.8 | `make pnr` |
 
 ## Known issues
 
