@@ -10,7 +10,8 @@ from ashl_ref import cascade, events, models, system
 
 PAIR_KINDS = ("pair_trained", "pair_saturate")
 SUM_MASK = (1 << 26) - 1
-CHIP_KEYS = ("live", "shadow", "actions", "lock_cfg", "lane_enable", "irq_enable", "ignore", "wait", "inject")
+CHIP_KEYS = ("live", "shadow", "actions", "lock_cfg", "lane_enable", "irq_enable", "ignore", "wait", "inject",
+             "retime")
 
 
 class ChipCase(gen_case.Case):
@@ -110,7 +111,12 @@ class ChipCase(gen_case.Case):
     def run(self, input_beats, outputs_only=False):
         ops = copy.deepcopy(self.ops)
         block = cascade.CascadeBlock(self.stream, self.rx, self.latency, input_beats, outputs_only)
-        block.run(ops)
+        block.retimed = gen_case.retimed(self.spec)
+        try:
+            block.run(ops)
+        except system.ModelError as error:
+            error.chip = self.key
+            raise
         return block, ops
 
 
@@ -239,6 +245,7 @@ class CascadeCase:
         chip_spec = {k: v for k, v in self.spec.items() if k not in CHIP_KEYS}
         chip_spec.update(self.spec["chips"][key])
         chip = ChipCase(chip_spec, self.name, self.shared)
+        chip.key = key
         chip.build()
         return chip
 

@@ -65,6 +65,11 @@ def register(name):
     return number(name)
 
 
+def retimed(spec):
+    """Untimed accesses that the case gives a slot and phase, by line of axi.txt."""
+    return {entry["line"]: entry.get("delay", 0) for entry in spec.get("retime", [])}
+
+
 class Case:
     def __init__(self, spec, name):
         self.spec = spec
@@ -704,6 +709,7 @@ class Case:
         self.action_ops()
         self.final_ops()
         self.block = system.Block(self.stream, self.rx, self.latency)
+        self.block.retimed = retimed(self.spec)
         self.block.run(self.ops)
         self.write(folder)
         return self.summary()

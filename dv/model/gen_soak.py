@@ -784,18 +784,49 @@ def draw(seed, attempt):
 
 
 def refusal(spec, name, output=None):
-    """The reason the generator refuses the case, or None when it takes it and
+    """The generator's error when it refuses the case, or None when it takes it and
     has written the exchange files to output."""
     case = gen_cascade.CascadeCase(spec, name) if "cascade" in spec else gen_case.Case(spec, name)
     with tempfile.TemporaryDirectory() as folder:
         try:
             print(case.generate(pathlib.Path(folder)))
         except system.ModelError as error:
-            return str(error)
+            return error
         if output is not None:
             shutil.rmtree(output, ignore_errors=True)
             shutil.copytree(folder, output)
     return None
+
+
+def settle(spec, name, seed, output=None):
+    """Generate the case, giving each untimed access that the model refuses a slot and phase.
+
+    A timed access must start after the latest end of the one before, so the earliest cycle
+    it can take is the last of the untimed window. We draw it from that cycle and the ten
+    after, so across seeds the access falls on both sides of the release or bound it met.
+    A later timed access can then start too early, and we try again with no delay at all.
+    Returns the reason for a refusal that timing does not settle, or None."""
+    rng = np.random.default_rng([seed, 7])
+    retimed = {}
+    undelayed = False
+    while True:
+        for key, lines in retimed.items():
+            entries = [{"line": line, "delay": delay} for line, delay in sorted(lines.items())]
+            (spec if key is None else spec["chips"][key])["retime"] = entries
+        error = refusal(json.loads(json.dumps(spec)), name, output)
+        if error is None:
+            return None
+        lines = retimed.setdefault(getattr(error, "chip", None), {})
+        if error.line is not None and error.line not in lines:
+            lines[error.line] = 0 if undelayed else int(rng.integers(0, 11))
+            print(f"{name}: line {error.line} of axi.txt timed: {error}")
+            continue
+        if not undelayed and any(any(lines.values()) for lines in retimed.values()):
+            undelayed = True
+            retimed = {key: dict.fromkeys(lines, 0) for key, lines in retimed.items()}
+            print(f"{name}: timed accesses undelayed: {error}")
+            continue
+        return str(error)
 
 
 def main():
@@ -808,7 +839,7 @@ def main():
     name = case_name(seed)
     for attempt in range(ATTEMPTS):
         spec = json.loads(json.dumps(draw(seed, attempt)))
-        reason = refusal(json.loads(json.dumps(spec)), name, output)
+        reason = settle(spec, name, seed * 100 + attempt, output)
         if reason is None:
             folder.mkdir(parents=True, exist_ok=True)
             (folder / f"{name}.json").write_text(json.dumps(spec, indent=2) + "\n")

@@ -64,6 +64,7 @@ def settle(spec, name, remove):
         reason = gen_soak.refusal(json.loads(json.dumps(spec)), name)
         if reason is None:
             return spec
+        reason = str(reason)
         print(f"{name}: {reason}")
         if not remove(spec, reason):
             break

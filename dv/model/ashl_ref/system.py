@@ -77,6 +77,9 @@ MODEL_STORE_REGISTERS = (MODEL_ADDR, MODEL_WDATA_HI, MODEL_DATA, MODEL_RDATA_HI,
 class ModelError(Exception):
     """The case asks for something whose outcome is not defined."""
 
+    # Line of axi.txt of an untimed access that a slot and phase would settle
+    line = None
+
 
 class SlotRecord:
     def __init__(self, true_xid, marker_kind, marker_xid, veto, lanes, kind):
@@ -272,6 +275,8 @@ class Block:
         self.irq_trace = []
         self.irq_seen = (0, 0)
         self.irq_windows = []
+        # Untimed accesses given a slot and phase, by line of axi.txt: cycles after the earliest
+        self.retimed = {}
         self.shapes = [None, None]
         for k in range(len(stream)):
             self.push(slot_marker(k, stream), "slot", k)
@@ -348,11 +353,13 @@ class Block:
     def on_irq(self, source):
         bit = 1 << source
         self.irq_windows = [w for w in self.irq_windows if self.now < w[1]]
-        for low, high, before in self.irq_windows:
+        for low, high, before, line in self.irq_windows:
             # The host access may fall on either side of this event
             if low <= self.now and (bit & ~before or bit & ~self.irq):
-                raise ModelError(f"interrupt source {source} at {self.now} inside the window "
-                                 f"{low} to {high} of a host access that changes the interrupt state")
+                error = ModelError(f"interrupt source {source} at {self.now} inside the window "
+                                   f"{low} to {high} of a host access that changes the interrupt state")
+                error.line = line
+                raise error
         self.irq |= bit
 
     def trace_irq(self, cycle, op=None, anchor="I"):
@@ -967,6 +974,10 @@ class Block:
                 if done_high is None:
                     raise ModelError("untimed operation right after SETUP_END")
                 low, high = done_low + 1, done_high + 1
+                if index + 1 in self.retimed and not op.prompt:
+                    low = high = self.retime(op, high + self.retimed[index + 1])
+            # A slot and phase would settle an untimed access, but not one that follows a response
+            line = index + 1 if low != high and not (op.prompt or op.together) else None
 
             if op.op == "HRST" and op.after is not None:
                 low = high = self.reset_after_write(ops, index)
@@ -986,7 +997,7 @@ class Block:
                 heapq.heapify(self.events)
                 self.trace_irq(1, index, "O")
                 if high > low:
-                    self.irq_windows.append((low, high, before))
+                    self.irq_windows.append((low, high, before, line))
                 done_low = done_high = low + op.cycles - 1
                 continue
 
@@ -994,7 +1005,11 @@ class Block:
             effect_low, effect_high = low + 1, high + 1
             self.advance(effect_low)
             if effect_low != effect_high and self.running():
-                self.check_stable(op, effect_low, effect_high)
+                try:
+                    self.check_stable(op, effect_low, effect_high)
+                except ModelError as error:
+                    error.line = line
+                    raise
             self.now = effect_low
             self.effect_high = effect_high
             before = self.irq_seen
@@ -1006,12 +1021,22 @@ class Block:
                 # REFUSED is an event in the cycle before the response, which may come late
                 self.trace_irq(0, index, "R")
                 if self.irq_seen != before:
-                    self.irq_windows.append((effect_low, high + span, before[0]))
+                    self.irq_windows.append((effect_low, high + span, before[0], None))
             self.trace_irq(2, index, "O")
             if effect_high > effect_low and (self.irq_seen != before or (
                     op.op == "W" and op.addr in (IRQ_STATUS, IRQ_ENABLE))):
-                self.irq_windows.append((effect_low, effect_high, before[0]))
+                self.irq_windows.append((effect_low, effect_high, before[0], line))
             done_low, done_high = low + 2, high + span
+
+    def retime(self, op, cycle):
+        """Give an untimed access the slot and phase of cycle, and return the cycle."""
+        slot = max(0, cycle // SLOT_CYCLES)
+        while slot > 0 and slot_marker(slot, self.stream) > cycle:
+            slot -= 1
+        while slot_marker(slot + 1, self.stream) <= cycle:
+            slot += 1
+        op.slot, op.phase = slot, cycle - slot_marker(slot, self.stream)
+        return cycle
 
     def read_after_write(self, write, read, accepted):
         """Cycle in which a read presented read.phase cycles after a timed write counts as
