@@ -111,7 +111,7 @@ class ChipCase(gen_case.Case):
     def run(self, input_beats, outputs_only=False):
         ops = copy.deepcopy(self.ops)
         block = cascade.CascadeBlock(self.stream, self.rx, self.latency, input_beats, outputs_only)
-        block.retimed = gen_case.retimed(self.spec)
+        block.retimed = gen_case.retimed(self.spec, ops)
         try:
             block.run(ops)
         except system.ModelError as error:

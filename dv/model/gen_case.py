@@ -65,9 +65,15 @@ def register(name):
     return number(name)
 
 
-def retimed(spec):
+def retimed(spec, ops):
     """Untimed accesses that the case gives a slot and phase, by line of axi.txt."""
-    return {entry["line"]: entry.get("delay", 0) for entry in spec.get("retime", [])}
+    lines = {}
+    for entry in spec.get("retime", []):
+        op = ops[entry["line"] - 1] if 0 < entry["line"] <= len(ops) else None
+        if op is None or op.setup or op.slot is not None or system.access(op) != entry["access"]:
+            raise ValueError(f"retime entry {entry} names no untimed {entry['access']}")
+        lines[entry["line"]] = entry.get("delay", 0)
+    return lines
 
 
 class Case:
@@ -709,7 +715,7 @@ class Case:
         self.action_ops()
         self.final_ops()
         self.block = system.Block(self.stream, self.rx, self.latency)
-        self.block.retimed = retimed(self.spec)
+        self.block.retimed = retimed(self.spec, self.ops)
         self.block.run(self.ops)
         self.write(folder)
         return self.summary()

@@ -413,7 +413,9 @@ class StandalonePlan(Plan):
         if ahead > 8 and self.chance(0.2):
             # A load write while armed is refused and disarms the swap
             self.act("write", slot + 4, reg="MODEL_DATA", data=0, expect="SLVERR")
-            self.act("read", slot + 5, phase=self.host_phase(), reg="ERR_STICKY")
+            # The write may take until phase 5 of the next slot
+            phase = self.host_phase()
+            self.act("read", slot + 5 + int(phase <= 5), phase=phase, reg="ERR_STICKY")
             return swap_slot + 2
         if self.chance(0.25):
             reset = self.pick((slot + 4, swap_slot + self.between(3, 10)))
@@ -808,17 +810,21 @@ def settle(spec, name, seed, output=None):
     Returns the reason for a refusal that timing does not settle, or None."""
     rng = np.random.default_rng([seed, 7])
     retimed = {}
+    accesses = {}
     undelayed = False
     while True:
         for key, lines in retimed.items():
-            entries = [{"line": line, "delay": delay} for line, delay in sorted(lines.items())]
+            entries = [{"line": line, "access": accesses[key, line], "delay": delay}
+                       for line, delay in sorted(lines.items())]
             (spec if key is None else spec["chips"][key])["retime"] = entries
         error = refusal(json.loads(json.dumps(spec)), name, output)
         if error is None:
             return None
-        lines = retimed.setdefault(getattr(error, "chip", None), {})
+        key = getattr(error, "chip", None)
+        lines = retimed.setdefault(key, {})
         if error.line is not None and error.line not in lines:
             lines[error.line] = 0 if undelayed else int(rng.integers(0, 11))
+            accesses[key, error.line] = error.access
             print(f"{name}: line {error.line} of axi.txt timed: {error}")
             continue
         if not undelayed and any(any(lines.values()) for lines in retimed.values()):

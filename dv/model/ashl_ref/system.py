@@ -136,6 +136,11 @@ class Op:
         self.read = None
 
 
+def access(op):
+    """An operation as a retime entry names it, such as "R 0x0414"."""
+    return f"{op.op} {op.addr:#06x}"
+
+
 def slot_marker(slot, stream=None):
     """Marker cycle of a slot. A phase move after a relock shifts every later slot."""
     if not stream:
@@ -356,10 +361,9 @@ class Block:
         for low, high, before, line in self.irq_windows:
             # The host access may fall on either side of this event
             if low <= self.now and (bit & ~before or bit & ~self.irq):
-                error = ModelError(f"interrupt source {source} at {self.now} inside the window "
-                                   f"{low} to {high} of a host access that changes the interrupt state")
-                error.line = line
-                raise error
+                raise self.name_access(ModelError(f"interrupt source {source} at {self.now} inside the window "
+                                                  f"{low} to {high} of a host access that changes the "
+                                                  f"interrupt state"), line)
         self.irq |= bit
 
     def trace_irq(self, cycle, op=None, anchor="I"):
@@ -932,6 +936,7 @@ class Block:
 
     def run(self, ops):
         """Apply the host operations in order and fill in their expected results."""
+        self.ops = ops
         started = False
         done_low = done_high = None
         for index, op in enumerate(ops):
@@ -1008,8 +1013,7 @@ class Block:
                 try:
                     self.check_stable(op, effect_low, effect_high)
                 except ModelError as error:
-                    error.line = line
-                    raise
+                    raise self.name_access(error, line)
             self.now = effect_low
             self.effect_high = effect_high
             before = self.irq_seen
@@ -1027,6 +1031,12 @@ class Block:
                     op.op == "W" and op.addr in (IRQ_STATUS, IRQ_ENABLE))):
                 self.irq_windows.append((effect_low, effect_high, before[0], line))
             done_low, done_high = low + 2, high + span
+
+    def name_access(self, error, line):
+        if line is not None:
+            error.line = line
+            error.access = access(self.ops[line - 1])
+        return error
 
     def retime(self, op, cycle):
         """Give an untimed access the slot and phase of cycle, and return the cycle."""
