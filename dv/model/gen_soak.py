@@ -821,9 +821,8 @@ def settle(spec, name, seed, output=None):
         if error is None:
             return None
         key = getattr(error, "chip", None)
-        lines = retimed.setdefault(key, {})
-        if error.line is not None and error.line not in lines:
-            lines[error.line] = 0 if undelayed else int(rng.integers(0, 11))
+        if error.line is not None and error.line not in retimed.get(key, {}):
+            retimed.setdefault(key, {})[error.line] = 0 if undelayed else int(rng.integers(0, 11))
             accesses[key, error.line] = error.access
             print(f"{name}: line {error.line} of axi.txt timed: {error}")
             continue
