@@ -227,7 +227,7 @@ times of a fresh clone, the result files and the job settings.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers, and on every synthesis shell and layout slice |
 | `make elab` | Yosys elaboration of both tops, failing on a latch, a loop, or an undriven or multiply driven net |
-| `make test` | model self-test, 11 unit testbenches, 146 top-level cases (104 on the standalone testbench, 42 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
+| `make test` | model self-test, 11 unit testbenches, 148 top-level cases (105 on the standalone testbench, 43 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
 | `make unit-NAME`, `make unit-tests` | one unit testbench (NAME is one of `secded rx sort feat tree xform lat regs casc mon play`), or all eleven |
 | `make model-selftest` | the reference model's own checks |
 | `make tb-build`, `make tb-casc-build` | the standalone and cascade testbenches |
@@ -350,12 +350,20 @@ No known issue corrupts data or stops the block, and each entry says why.
   `make mutants`. From these figures we expect about 75 minutes on 2 cores,
   and that figure is an estimate, not a measurement. This concerns the test
   flow only.
-- The generators refuse an untimed access whose possible cycles span a
-  change of outcome, such as a model write that could be accepted on either
-  side of the swap slot's start, because the model does not know its cycle.
-  The soak reports these redraws per seed. The `meet_` and `casc_meet_`
-  cases place each such meeting in every cycle in which its outcome changes,
-  so this limits the random test and not the design.
+- The model does not know the cycle of an untimed access, so the case
+  generator refuses one whose possible cycles span a change of outcome. The
+  `meet_` and `casc_meet_` cases place each meeting of host requests,
+  resets, link frames and partner words in every cycle of the window in
+  which its outcome changes. The soak gives a refused access a slot and phase
+  instead, drawn from the last cycle of its window and the ten after it, and
+  `meet_untimed_rate_read` and `casc_meet_untimed_counts` do the same in
+  fixed cases, so a bound early in a long window is met from after only. The
+  soak still draws a case again when the drawn model is too small for its
+  SECDED error or a locked sequencer would see a marker phase move (12
+  redraws over seeds 1 to 200, generation only), and would do so for a
+  refused access whose `REFUSED` event may meet another interrupt event,
+  because the specification leaves the response cycle to the design. This
+  limits the random test and not the design.
 - The soak places extra frame starts only in its lane-fault runs, about one
   seed in three. Extra starts that meet playback, a reset or a marker phase
   move are placed by fixed cases only (`meet_frame_recut`, `pb_reset_cut`).
