@@ -4,7 +4,7 @@ rtl/common/ashl_axil_if.sv
 rtl/common/ashl_bank_if.sv
 rtl/common/ashl_csr_if.sv
 rtl/common/ashl_dec_if.sv
-rtl/common/ashl_esum_if.sv
+rtl/common/ashl_engine_sum_if.sv
 rtl/common/ashl_feat_if.sv
 rtl/common/ashl_load_if.sv
 rtl/common/ashl_mreq_if.sv

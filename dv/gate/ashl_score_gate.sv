@@ -16,7 +16,7 @@ module ashl_score
     input logic [CASC_W-1:0] casc_in_data_i,
     output logic casc_out_valid_o,
     output logic [CASC_W-1:0] casc_out_data_o,
-    ashl_esum_if.snk esum,
+    ashl_engine_sum_if.snk engine_sums,
     ashl_load_if.score load,
     ashl_score_if.src score
 );
@@ -27,30 +27,30 @@ module ashl_score
   end
 
   ashl_score_netlist u_netlist (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .dp_rst_ni          (dp_rst_ni),
-      .seq_locked_i       (seq_locked_i),
-      .marker_i           (marker_i),
-      .marker_xid_i       (marker_xid_i),
-      .casc_ignore_i      (casc_ignore_i),
-      .casc_wait_i        (casc_wait_i),
-      .casc_in_valid_i    (casc_in_valid_i),
-      .casc_in_data_i     (casc_in_data_i),
-      .casc_out_valid_o   (casc_out_valid_o),
-      .casc_out_data_o    (casc_out_data_o),
-      .\esum.valid        (esum.valid),
-      .\esum.ctx          (esum.ctx),
-      .\esum.esum         (esum.esum),
-      .\load.request      (load.request),
-      .\load.rdata_score  (load.rdata_score),
-      .\load.rcheck_score (load.rcheck_score),
-      .\load.gen_active   (load.gen_active),
-      .\score.valid       (score.valid),
-      .\score.ctx         (score.ctx),
-      .\score.gen         (score.gen),
-      .\score.score       (score.score),
-      .\score.xsum        (score.xsum)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .dp_rst_ni              (dp_rst_ni),
+      .seq_locked_i           (seq_locked_i),
+      .marker_i               (marker_i),
+      .marker_xid_i           (marker_xid_i),
+      .casc_ignore_i          (casc_ignore_i),
+      .casc_wait_i            (casc_wait_i),
+      .casc_in_valid_i        (casc_in_valid_i),
+      .casc_in_data_i         (casc_in_data_i),
+      .casc_out_valid_o       (casc_out_valid_o),
+      .casc_out_data_o        (casc_out_data_o),
+      .\engine_sums.valid     (engine_sums.valid),
+      .\engine_sums.ctx       (engine_sums.ctx),
+      .\engine_sums.class_sum (engine_sums.class_sum),
+      .\load.request          (load.request),
+      .\load.rdata_score      (load.rdata_score),
+      .\load.rcheck_score     (load.rcheck_score),
+      .\load.gen_active       (load.gen_active),
+      .\score.valid           (score.valid),
+      .\score.ctx             (score.ctx),
+      .\score.gen             (score.gen),
+      .\score.score           (score.score),
+      .\score.xsum            (score.xsum)
   );
 
 endmodule

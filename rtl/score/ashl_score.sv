@@ -20,7 +20,7 @@ module ashl_score
     input logic [CASC_W-1:0] casc_in_data_i,
     output logic casc_out_valid_o,
     output logic [CASC_W-1:0] casc_out_data_o,
-    ashl_esum_if.snk esum,
+    ashl_engine_sum_if.snk engine_sums,
     ashl_load_if.score load,
     ashl_score_if.src score
 );
@@ -51,8 +51,8 @@ module ashl_score
     ashl_secded_dec #(
         .DATA_W(ITEM_W)
     ) u_dec (
-        .data_i (item_cw[esum.ctx.bank][i][ITEM_W-1:0]),
-        .check_i(item_cw[esum.ctx.bank][i][WORD_CW_W-1:ITEM_W]),
+        .data_i (item_cw[engine_sums.ctx.bank][i][ITEM_W-1:0]),
+        .check_i(item_cw[engine_sums.ctx.bank][i][WORD_CW_W-1:ITEM_W]),
         .data_o (item_data[i]),
         .sbe_o  (item_sbe[i]),
         .dbe_o  (item_dbe[i])
@@ -67,7 +67,7 @@ module ashl_score
     logic [NUM_ENGINES-1:0][XSUM_W-1:0] term;
 
     for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_term
-      assign term[e] = XSUM_W'($signed(esum.esum[e][c]));
+      assign term[e] = XSUM_W'($signed(engine_sums.class_sum[e][c]));
     end
 
     ashl_score_csa #(
@@ -92,14 +92,14 @@ module ashl_score
     if (!dp_rst_ni) begin
       s1_valid <= 1'b0;
     end else begin
-      s1_valid <= esum.valid;
+      s1_valid <= engine_sums.valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s1_ctx <= esum.ctx;
-    s1_ctx.flags[FLAG_MODEL] <= esum.ctx.flags[FLAG_MODEL] || (|item_dbe);
-    s1_ctx.sbe <= esum.ctx.sbe || (|item_sbe);
+    s1_ctx <= engine_sums.ctx;
+    s1_ctx.flags[FLAG_MODEL] <= engine_sums.ctx.flags[FLAG_MODEL] || (|item_dbe);
+    s1_ctx.sbe <= engine_sums.ctx.sbe || (|item_sbe);
     s1_gen <= item_data[GenItem][GEN_W-1:0];
     s1_sum <= tree_sum;
     s1_carry <= tree_carry;
@@ -152,8 +152,8 @@ module ashl_score
         .marker_xid_i    (marker_xid_i),
         .ignore_i        (casc_ignore_i),
         .wait_i          (casc_wait_i),
-        .esum_valid_i    (esum.valid),
-        .esum_ctx_i      (esum.ctx),
+        .esum_valid_i    (engine_sums.valid),
+        .esum_ctx_i      (engine_sums.ctx),
         .base_dbe_i      (|item_dbe[NUM_CLASSES-1:0]),
         .gen_i           (item_data[GenItem][GEN_W-1:0]),
         .own_valid_i     (s2_valid),

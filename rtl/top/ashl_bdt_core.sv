@@ -41,7 +41,7 @@ module ashl_bdt_core
   ashl_sorted_if sorted ();
   ashl_feat_if feat ();
   ashl_ffile_if ffile ();
-  ashl_esum_if engine_sums ();
+  ashl_engine_sum_if engine_sums ();
   ashl_score_if class_scores ();
   ashl_xout_if xout ();
   ashl_dec_if decision ();
@@ -123,12 +123,12 @@ module ashl_bdt_core
   );
 
   ashl_tree u_tree (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .dp_rst_ni(dp_rst_n),
-      .ffile    (ffile),
-      .load     (load),
-      .esum     (engine_sums)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .dp_rst_ni  (dp_rst_n),
+      .ffile      (ffile),
+      .load       (load),
+      .engine_sums(engine_sums)
   );
 
   // Back end
@@ -147,7 +147,7 @@ module ashl_bdt_core
       .casc_in_data_i  (casc_in_data_i),
       .casc_out_valid_o(casc_out_valid_o),
       .casc_out_data_o (casc_out_data_o),
-      .esum            (engine_sums),
+      .engine_sums     (engine_sums),
       .load            (load),
       .score           (class_scores)
   );

@@ -6,12 +6,12 @@ module ashl_tree
 #(
     parameter int unsigned ENGINES = NUM_ENGINES
 ) (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input logic              dp_rst_ni,
-          ashl_ffile_if.tree ffile,
-          ashl_load_if.tree  load,
-          ashl_esum_if.src   esum
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  dp_rst_ni,
+          ashl_ffile_if.tree     ffile,
+          ashl_load_if.tree      load,
+          ashl_engine_sum_if.src engine_sums
 );
 
   localparam int unsigned OFFSET_W = 11;
@@ -176,9 +176,9 @@ module ashl_tree
 
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
-      esum.valid <= 1'b0;
+      engine_sums.valid <= 1'b0;
     end else begin
-      esum.valid <= ctx_valid[CTX_DELAY-1];
+      engine_sums.valid <= ctx_valid[CTX_DELAY-1];
     end
   end
 
@@ -189,10 +189,10 @@ module ashl_tree
   end
 
   always_ff @(posedge clk_i) begin
-    esum.ctx  <= ctx_out;
-    esum.esum <= '0;
+    engine_sums.ctx <= ctx_out;
+    engine_sums.class_sum <= '0;
     for (int unsigned e = 0; e < ENGINES; e++) begin
-      esum.esum[e] <= sum_q[e];
+      engine_sums.class_sum[e] <= sum_q[e];
     end
   end
 

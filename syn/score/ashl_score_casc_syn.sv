@@ -33,13 +33,13 @@ module ashl_score_casc_syn
     output logic          [NUM_CLASSES-1:0][     XSUM_W-1:0]             score_xsum_o
 );
 
-  ashl_esum_if esum_bus ();
+  ashl_engine_sum_if esum_bus ();
   ashl_load_if load_bus ();
   ashl_score_if score_bus ();
 
   assign esum_bus.valid = esum_valid_i;
   assign esum_bus.ctx = esum_ctx_i;
-  assign esum_bus.esum = esum_i;
+  assign esum_bus.class_sum = esum_i;
 
   assign load_bus.wr_valid = load_wr_valid_i;
   assign load_bus.rd_valid = load_rd_valid_i;
@@ -72,7 +72,7 @@ module ashl_score_casc_syn
       .casc_in_data_i  (casc_in_data_i),
       .casc_out_valid_o(casc_out_valid_o),
       .casc_out_data_o (casc_out_data_o),
-      .esum            (esum_bus),
+      .engine_sums     (esum_bus),
       .load            (load_bus),
       .score           (score_bus)
   );

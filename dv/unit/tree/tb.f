@@ -1,6 +1,6 @@
 rtl/common/ashl_pkg.sv
 rtl/common/ashl_feat_if.sv
-rtl/common/ashl_esum_if.sv
+rtl/common/ashl_engine_sum_if.sv
 rtl/common/ashl_load_if.sv
 rtl/common/ashl_ram_sp.sv
 rtl/common/ashl_secded_enc.sv

@@ -53,7 +53,7 @@ module tb_tree;
   ashl_feat_if feat ();
   ashl_ffile_if #(.ENGINES(ENGINES)) ffile ();
   ashl_load_if load ();
-  ashl_esum_if sums ();
+  ashl_engine_sum_if sums ();
 
   ashl_bcast #(
       .ENGINES(ENGINES)
@@ -67,12 +67,12 @@ module tb_tree;
   ashl_tree #(
       .ENGINES(ENGINES)
   ) u_tree (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .dp_rst_ni(dp_rst_n),
-      .ffile    (ffile),
-      .load     (load),
-      .esum     (sums)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .dp_rst_ni  (dp_rst_n),
+      .ffile      (ffile),
+      .load       (load),
+      .engine_sums(sums)
   );
 
   // Shared encoder against ours
@@ -612,10 +612,10 @@ module tb_tree;
               && (sums.ctx.flags == flags);
           if (!x.model_dbe) begin
             ok = ok && (sums.ctx.sbe == (x.sbe || x.model_sbe));
-            ok = ok && (sums.esum[ENGINES-1:0] == x.sums);
+            ok = ok && (sums.class_sum[ENGINES-1:0] == x.sums);
           end
           if (ENGINES < NUM_ENGINES)
-            ok = ok && ((sums.esum >> (ENGINES * NUM_CLASSES * ESUM_W)) == '0);
+            ok = ok && ((sums.class_sum >> (ENGINES * NUM_CLASSES * ESUM_W)) == '0);
           if (x.model_dbe) flagged_crossings++;
           if (x.model_sbe && !x.model_dbe) corrected_crossings++;
           if (ok) begin
@@ -625,8 +625,8 @@ module tb_tree;
             $display("[%0d] crossing %0d: due %0d, flags %h/%h, sbe %b/%b", cycle, x.xid, x.due,
                      sums.ctx.flags, flags, sums.ctx.sbe, x.sbe || x.model_sbe);
             for (int unsigned e = 0; e < ENGINES; e++) begin
-              if (sums.esum[e] != x.sums[e])
-                $display("  engine %0d sums %h, expected %h", e, sums.esum[e], x.sums[e]);
+              if (sums.class_sum[e] != x.sums[e])
+                $display("  engine %0d sums %h, expected %h", e, sums.class_sum[e], x.sums[e]);
             end
           end
         end
