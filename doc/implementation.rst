@@ -1256,15 +1256,16 @@ known at once).
      - ``rst_ni``
      - ``axi.awready``, ``axi.wready``, ``axi.bvalid``, ``axi.arready``,
        ``axi.rvalid``, ``csr.cfg``, ``csr.menu_commit``, ``csr.soft_reset``,
-       ``mreq.req``, ``mreq.we``, ``rreq.req``, ``rreq.we``, ``dp_rst_no``,
-       ``irq_o``
+       ``model_request.req``, ``model_request.we``, ``reg_request.req``,
+       ``reg_request.we``, ``dp_rst_no``, ``irq_o``
      - 14 of 14
      - pass
    * - model store (``ashl_model``)
      - ``rst_ni``, ``csr.soft_reset``
-     - ``mreq.ack``, ``mreq.err``, ``mreq.swap_armed``, ``mreq.swap_draining``,
-       ``mreq.swap_done``, ``mreq.shadow_write_refused``,
-       ``mreq.swap_cancelled``, ``bank.tag``, ``bank.active``,
+     - ``model_request.ack``, ``model_request.err``,
+       ``model_request.swap_armed``, ``model_request.swap_draining``,
+       ``model_request.swap_done``, ``model_request.shadow_write_refused``,
+       ``model_request.swap_cancelled``, ``bank.tag``, ``bank.active``,
        ``load.wr_valid``, ``load.rd_valid``
      - 11 of 11
      - pass

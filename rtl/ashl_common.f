@@ -7,13 +7,13 @@ rtl/common/ashl_dec_if.sv
 rtl/common/ashl_engine_sum_if.sv
 rtl/common/ashl_feat_if.sv
 rtl/common/ashl_load_if.sv
-rtl/common/ashl_mreq_if.sv
+rtl/common/ashl_model_request_if.sv
 rtl/common/ashl_obj_if.sv
 rtl/common/ashl_score_if.sv
 rtl/common/ashl_seq_if.sv
 rtl/common/ashl_sorted_if.sv
 rtl/common/ashl_xout_if.sv
-rtl/common/ashl_rreq_if.sv
+rtl/common/ashl_reg_request_if.sv
 rtl/common/ashl_rel_if.sv
 rtl/common/ashl_ram_sp.sv
 rtl/common/ashl_secded_enc.sv

@@ -17,32 +17,32 @@ module ashl_model_formal
 );
 
   ashl_csr_if csr ();
-  ashl_mreq_if mreq ();
+  ashl_model_request_if model_request ();
   ashl_bank_if bank ();
   ashl_load_if load ();
 
-  assign csr.cfg           = '0;
-  assign csr.soft_reset    = soft_reset_i;
-  assign mreq.req          = req_i;
-  assign mreq.we           = we_i;
-  assign mreq.addr         = addr_i;
-  assign mreq.wdata        = wdata_i;
-  assign bank.seq_locked   = seq_locked_i;
-  assign bank.slot_start   = slot_start_i;
-  assign bank.slot_xid     = slot_xid_i;
+  assign csr.cfg             = '0;
+  assign csr.soft_reset      = soft_reset_i;
+  assign model_request.req   = req_i;
+  assign model_request.we    = we_i;
+  assign model_request.addr  = addr_i;
+  assign model_request.wdata = wdata_i;
+  assign bank.seq_locked     = seq_locked_i;
+  assign bank.slot_start     = slot_start_i;
+  assign bank.slot_xid       = slot_xid_i;
 
   // Read-back is not under proof
-  assign load.rdata_sort   = '0;
-  assign load.rcheck_sort  = '0;
-  assign load.rdata_feat   = '0;
-  assign load.rcheck_feat  = '0;
-  assign load.rdata_tree   = '0;
-  assign load.rcheck_tree  = '0;
-  assign load.rdata_score  = '0;
-  assign load.rcheck_score = '0;
-  assign load.rdata_xform  = '0;
-  assign load.rcheck_xform = '0;
-  assign load.gen_active   = '0;
+  assign load.rdata_sort     = '0;
+  assign load.rcheck_sort    = '0;
+  assign load.rdata_feat     = '0;
+  assign load.rcheck_feat    = '0;
+  assign load.rdata_tree     = '0;
+  assign load.rcheck_tree    = '0;
+  assign load.rdata_score    = '0;
+  assign load.rcheck_score   = '0;
+  assign load.rdata_xform    = '0;
+  assign load.rcheck_xform   = '0;
+  assign load.gen_active     = '0;
 
   ashl_model #(
       .CASCADE(CASCADE)
@@ -50,7 +50,7 @@ module ashl_model_formal
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .csr   (csr),
-      .mreq  (mreq),
+      .model_request  (model_request),
       .bank  (bank),
       .load  (load)
   );
@@ -99,10 +99,10 @@ module ashl_model_formal
       assert ((bank.tag == bank.active) != armed_slot);
 
       // Shadow write while armed or draining
-      assert (!refused_write_q || (mreq.ack && mreq.err && !load.wr_valid && !mreq.swap_armed));
+      assert (!refused_write_q || (model_request.ack && model_request.err && !load.wr_valid && !model_request.swap_armed));
 
       // No load into a bank being drained, nor into the active bank
-      assert (!load.wr_valid || (!mreq.swap_draining && !mreq.swap_armed && load.bank != bank.active));
+      assert (!load.wr_valid || (!model_request.swap_draining && !model_request.swap_armed && load.bank != bank.active));
     end
   end
 

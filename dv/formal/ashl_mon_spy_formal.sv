@@ -22,7 +22,7 @@ module ashl_mon_spy_formal
   localparam logic [1:0] Triggered = 2'd2;
   localparam logic [1:0] Frozen = 2'd3;
 
-  ashl_rreq_if req ();
+  ashl_reg_request_if req ();
   ashl_feat_if feat ();
   ashl_rel_if rel ();
 

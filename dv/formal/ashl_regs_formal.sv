@@ -33,8 +33,8 @@ module ashl_regs_formal
 
   ashl_axil_if axi ();
   ashl_csr_if csr ();
-  ashl_mreq_if mreq ();
-  ashl_rreq_if rreq ();
+  ashl_model_request_if model_request ();
+  ashl_reg_request_if reg_request ();
 
   logic dp_rst_n;
   logic irq;
@@ -48,24 +48,24 @@ module ashl_regs_formal
   assign axi.arvalid = arvalid_i;
   assign axi.araddr  = araddr_i;
   assign axi.rready  = rready_i;
-  assign mreq.ack    = model_ack_i;
-  assign mreq.err    = model_err_i;
-  assign mreq.rdata  = model_rdata_i;
-  assign rreq.ack    = page_ack_i;
-  assign rreq.err    = page_err_i;
-  assign rreq.rdata  = page_rdata_i;
+  assign model_request.ack    = model_ack_i;
+  assign model_request.err    = model_err_i;
+  assign model_request.rdata  = model_rdata_i;
+  assign reg_request.ack    = page_ack_i;
+  assign reg_request.err    = page_err_i;
+  assign reg_request.rdata  = page_rdata_i;
 
   ashl_regs #(
       .CASCADE(CASCADE)
   ) u_regs (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .axi      (axi),
-      .csr      (csr),
-      .mreq     (mreq),
-      .rreq     (rreq),
-      .dp_rst_no(dp_rst_n),
-      .irq_o    (irq)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .axi          (axi),
+      .csr          (csr),
+      .model_request(model_request),
+      .reg_request  (reg_request),
+      .dp_rst_no    (dp_rst_n),
+      .irq_o        (irq)
   );
 
   // Start in reset
@@ -103,9 +103,9 @@ module ashl_regs_formal
       model_open_q <= 1'b0;
       page_open_q  <= 1'b0;
     end else begin
-      if (mreq.req) model_open_q <= 1'b1;
+      if (model_request.req) model_open_q <= 1'b1;
       else if (model_ack_i) model_open_q <= 1'b0;
-      if (rreq.req) page_open_q <= 1'b1;
+      if (reg_request.req) page_open_q <= 1'b1;
       else if (page_ack_i || page_err_i) page_open_q <= 1'b0;
     end
   end
@@ -115,9 +115,9 @@ module ashl_regs_formal
     if (aw_wait_q) assume (awvalid_i && awaddr_i == awaddr_q);
     if (w_wait_q) assume (wvalid_i && wdata_i == wdata_q && wstrb_i == wstrb_q);
     if (ar_wait_q) assume (arvalid_i && araddr_i == araddr_q);
-    if (model_ack_i) assume (model_open_q && !mreq.req);
+    if (model_ack_i) assume (model_open_q && !model_request.req);
     if (model_err_i) assume (model_ack_i);
-    if (page_ack_i || page_err_i) assume (page_open_q && !rreq.req);
+    if (page_ack_i || page_err_i) assume (page_open_q && !reg_request.req);
   end
 
   // Accepted and not yet answered

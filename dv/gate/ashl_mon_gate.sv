@@ -7,7 +7,7 @@ module ashl_mon
     input logic clk_i,
     input logic rst_ni,
     input logic dp_rst_ni,
-    ashl_rreq_if.slave req,
+    ashl_reg_request_if.slave req,
     ashl_csr_if.monitor csr,
     ashl_seq_if.mon seq,
     ashl_feat_if.mon feat,

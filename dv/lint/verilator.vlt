@@ -8,7 +8,7 @@ lint_off -rule UNUSEDSIGNAL -file "*ashl_score_if.sv" -match "*xsum*"
 lint_off -rule UNUSEDSIGNAL -file "*ashl_csr_if.sv" -match "*'cfg'[4:0]*"
 // Bank and swap levels are read by the bound checkers alone
 lint_off -rule UNUSEDSIGNAL -file "*ashl_bank_if.sv" -match "*active*"
-lint_off -rule UNUSEDSIGNAL -file "*ashl_mreq_if.sv" -match "*swap_*"
+lint_off -rule UNUSEDSIGNAL -file "*ashl_model_request_if.sv" -match "*swap_*"
 // Slot timing on the sequencer interface is read by the playback injector alone
 lint_off -rule UNUSEDSIGNAL -file "*ashl_seq_if.sv" -match "*slot_*"
 lint_off -rule UNUSEDSIGNAL -file "*ashl_seq_if.sv" -match "*locked*"

@@ -10,7 +10,7 @@ module ashl_model
     input logic clk_i,
     input logic rst_ni,
     ashl_csr_if.unit csr,
-    ashl_mreq_if.store mreq,
+    ashl_model_request_if.store model_request,
     ashl_bank_if.store bank,
     ashl_load_if.store load
 );
@@ -214,10 +214,10 @@ module ashl_model
 
       unique case (state_q)
         StIdle: begin
-          if (mreq.req) begin
-            op_we_q    <= mreq.we;
-            op_addr_q  <= mreq.addr;
-            op_wdata_q <= mreq.wdata;
+          if (model_request.req) begin
+            op_we_q    <= model_request.we;
+            op_addr_q  <= model_request.addr;
+            op_wdata_q <= model_request.wdata;
             state_q    <= StDecode;
           end
         end
@@ -282,9 +282,9 @@ module ashl_model
     end
   end
 
-  assign mreq.ack   = ack_q;
-  assign mreq.err   = err_q;
-  assign mreq.rdata = rdata_q;
+  assign model_request.ack   = ack_q;
+  assign model_request.err   = err_q;
+  assign model_request.rdata = rdata_q;
 
   // Load bus
   always_ff @(posedge clk_i) begin
@@ -386,10 +386,10 @@ module ashl_model
   assign bank.tag = active_q ^ slot_match;
   assign bank.active = active_q;
 
-  assign mreq.swap_armed = armed_q;
-  assign mreq.swap_draining = draining_q;
-  assign mreq.swap_done = done_q;
-  assign mreq.shadow_write_refused = shadow_refused_q;
-  assign mreq.swap_cancelled = cancelled_q;
+  assign model_request.swap_armed = armed_q;
+  assign model_request.swap_draining = draining_q;
+  assign model_request.swap_done = done_q;
+  assign model_request.shadow_write_refused = shadow_refused_q;
+  assign model_request.swap_cancelled = cancelled_q;
 
 endmodule

@@ -10,7 +10,7 @@ module ashl_mon
     input logic clk_i,
     input logic rst_ni,
     input logic dp_rst_ni,
-    ashl_rreq_if.slave req,
+    ashl_reg_request_if.slave req,
     ashl_csr_if.monitor csr,
     ashl_seq_if.mon seq,
     ashl_feat_if.mon feat,
@@ -27,9 +27,9 @@ module ashl_mon
   localparam logic [7:0] PageSpy = REG_SPY_CTRL[15:8];
   localparam logic [7:0] PagePlay = REG_PB_CTRL[15:8];
 
-  ashl_rreq_if rate_req ();
-  ashl_rreq_if spy_req ();
-  ashl_rreq_if play_req ();
+  ashl_reg_request_if rate_req ();
+  ashl_reg_request_if spy_req ();
+  ashl_reg_request_if play_req ();
 
   // Page split
   logic [7:0] page;

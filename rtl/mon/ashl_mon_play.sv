@@ -6,19 +6,19 @@
 module ashl_mon_play
   import ashl_pkg::*;
 (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     dp_rst_ni,
-           ashl_rreq_if.slave                        req,
-           ashl_seq_if.mon                           seq,
-    input  logic              [     RX_OFFSET_W-1:0] rx_offset_i,
-    input  logic              [NUM_LANES*LANE_W-1:0] link_data_i,
-    input  logic              [       NUM_LANES-1:0] link_valid_i,
-    input  logic              [       NUM_LANES-1:0] link_sof_i,
-    output logic              [NUM_LANES*LANE_W-1:0] link_data_o,
-    output logic              [       NUM_LANES-1:0] link_valid_o,
-    output logic              [       NUM_LANES-1:0] link_sof_o,
-    output logic                                     done_o
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            dp_rst_ni,
+           ashl_reg_request_if.slave                        req,
+           ashl_seq_if.mon                                  seq,
+    input  logic                     [     RX_OFFSET_W-1:0] rx_offset_i,
+    input  logic                     [NUM_LANES*LANE_W-1:0] link_data_i,
+    input  logic                     [       NUM_LANES-1:0] link_valid_i,
+    input  logic                     [       NUM_LANES-1:0] link_sof_i,
+    output logic                     [NUM_LANES*LANE_W-1:0] link_data_o,
+    output logic                     [       NUM_LANES-1:0] link_valid_o,
+    output logic                     [       NUM_LANES-1:0] link_sof_o,
+    output logic                                            done_o
 );
 
   // Decision to word 0 delay

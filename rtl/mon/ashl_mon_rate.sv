@@ -8,7 +8,7 @@ module ashl_mon_rate
     input logic clk_i,
     input logic rst_ni,
     input logic dp_rst_ni,
-    ashl_rreq_if.slave req,
+    ashl_reg_request_if.slave req,
     ashl_rel_if.mon rel,
     output logic done_o
 );

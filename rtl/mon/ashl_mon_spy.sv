@@ -10,7 +10,7 @@ module ashl_mon_spy
     input logic clk_i,
     input logic rst_ni,
     input logic dp_rst_ni,
-    ashl_rreq_if.slave req,
+    ashl_reg_request_if.slave req,
     ashl_feat_if.mon feat,
     ashl_rel_if.mon rel,
     output logic frozen_o

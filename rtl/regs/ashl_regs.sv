@@ -11,8 +11,8 @@ module ashl_regs
     input logic rst_ni,
     ashl_axil_if.slave axi,
     ashl_csr_if.regs csr,
-    ashl_mreq_if.regs mreq,
-    ashl_rreq_if.master rreq,
+    ashl_model_request_if.regs model_request,
+    ashl_reg_request_if.master reg_request,
     output logic dp_rst_no,
     output logic irq_o
 );
@@ -218,7 +218,7 @@ module ashl_regs
         if (mon_resp) state_d = rreq_we_q ? StWriteResp : StReadResp;
       end
       StModel: begin
-        if (mreq.ack) state_d = model_we_q ? StWriteResp : StReadResp;
+        if (model_request.ack) state_d = model_we_q ? StWriteResp : StReadResp;
       end
       StWriteResp: begin
         // A read accepted together with the write waits here until B is taken.
@@ -394,25 +394,25 @@ module ashl_regs
     end
   end
 
-  assign mreq.req   = model_req_q;
-  assign mreq.we    = model_we_q;
-  assign mreq.addr  = model_addr_q;
-  assign mreq.wdata = model_wdata_q;
+  assign model_request.req   = model_req_q;
+  assign model_request.we    = model_we_q;
+  assign model_request.addr  = model_addr_q;
+  assign model_request.wdata = model_wdata_q;
 
   // Monitor page requests
   // We send the request in the execute cycle, so that a monitor register takes a
   // write at the end of that cycle like a local one. The answer comes later.
-  assign rreq.req   = (state_q == StWrite && wr_mon) || (state_q == StRead && rd_mon);
-  assign rreq.we    = state_q == StWrite;
-  assign rreq.addr  = (state_q == StWrite) ? aw_addr_q : ar_addr_q;
-  assign rreq.wdata = w_data_q;
-  assign mon_resp   = state_q == StMon && (rreq.ack || rreq.err);
+  assign reg_request.req   = (state_q == StWrite && wr_mon) || (state_q == StRead && rd_mon);
+  assign reg_request.we    = state_q == StWrite;
+  assign reg_request.addr  = (state_q == StWrite) ? aw_addr_q : ar_addr_q;
+  assign reg_request.wdata = w_data_q;
+  assign mon_resp   = state_q == StMon && (reg_request.ack || reg_request.err);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       rreq_we_q <= 1'b0;
-    end else if (rreq.req) begin
-      rreq_we_q <= rreq.we;
+    end else if (reg_request.req) begin
+      rreq_we_q <= reg_request.we;
     end
   end
 
@@ -428,12 +428,12 @@ module ashl_regs
       if (state_q == StWrite && !wr_model && !wr_mon) begin
         bvalid_q <= 1'b1;
         bresp_q  <= wr_refuse ? RespSlvErr : RespOkay;
-      end else if (state_q == StModel && mreq.ack && model_we_q) begin
+      end else if (state_q == StModel && model_request.ack && model_we_q) begin
         bvalid_q <= 1'b1;
-        bresp_q  <= mreq.err ? RespSlvErr : RespOkay;
+        bresp_q  <= model_request.err ? RespSlvErr : RespOkay;
       end else if (mon_resp && rreq_we_q) begin
         bvalid_q <= 1'b1;
-        bresp_q  <= rreq.err ? RespSlvErr : RespOkay;
+        bresp_q  <= reg_request.err ? RespSlvErr : RespOkay;
       end else if (axi.bready) begin
         bvalid_q <= 1'b0;
       end
@@ -442,17 +442,17 @@ module ashl_regs
         rvalid_q <= 1'b1;
         rresp_q  <= rd_refuse ? RespSlvErr : RespOkay;
         rdata_q  <= rd_refuse ? '0 : rd_data;
-      end else if (state_q == StModel && mreq.ack && !model_we_q) begin
+      end else if (state_q == StModel && model_request.ack && !model_we_q) begin
         rvalid_q <= 1'b1;
-        rresp_q  <= mreq.err ? RespSlvErr : RespOkay;
-        if (mreq.err) rdata_q <= '0;
+        rresp_q  <= model_request.err ? RespSlvErr : RespOkay;
+        if (model_request.err) rdata_q <= '0;
         else if (status_read_q)
-          rdata_q <= {27'd0, mreq.rdata[2:0], in_soft_reset_q, csr.seq_locked};
-        else rdata_q <= mreq.rdata;
+          rdata_q <= {27'd0, model_request.rdata[2:0], in_soft_reset_q, csr.seq_locked};
+        else rdata_q <= model_request.rdata;
       end else if (mon_resp && !rreq_we_q) begin
         rvalid_q <= 1'b1;
-        rresp_q  <= rreq.err ? RespSlvErr : RespOkay;
-        rdata_q  <= rreq.err ? '0 : rreq.rdata;
+        rresp_q  <= reg_request.err ? RespSlvErr : RespOkay;
+        rdata_q  <= reg_request.err ? '0 : reg_request.rdata;
       end else if (axi.rready) begin
         rvalid_q <= 1'b0;
       end
@@ -461,8 +461,8 @@ module ashl_regs
 
   assign refused_event = (state_q == StWrite && wr_refuse)
                        || (state_q == StRead && rd_refuse)
-                       || (state_q == StModel && mreq.ack && mreq.err)
-                       || (mon_resp && rreq.err);
+                       || (state_q == StModel && model_request.ack && model_request.err)
+                       || (mon_resp && reg_request.err);
 
   // Control and soft reset
   always_comb begin
@@ -555,7 +555,7 @@ module ashl_regs
     irq_event[IRQ_MARKER_ERROR] = csr.marker_error;
     irq_event[IRQ_MODEL_SBE] = csr.model_sbe;
     irq_event[IRQ_MODEL_DBE] = csr.model_dbe;
-    irq_event[IRQ_SWAP_DONE] = mreq.swap_done;
+    irq_event[IRQ_SWAP_DONE] = model_request.swap_done;
     irq_event[IRQ_MISSING] = csr.missing;
     irq_event[IRQ_CASCADE_ERROR] = csr.cascade_error;
     irq_event[IRQ_REFUSED] = refused_event;
@@ -572,7 +572,7 @@ module ashl_regs
     irq_enable_d = irq_enable_q;
     if (write_hit(REG_IRQ_ENABLE)) irq_enable_d = w_data_q[NUM_IRQ-1:0];
 
-    err_event = {mreq.swap_cancelled, mreq.shadow_write_refused, refused_event};
+    err_event = {model_request.swap_cancelled, model_request.shadow_write_refused, refused_event};
     err_sticky_d = err_sticky_q;
     if (write_hit(REG_ERR_STICKY)) err_sticky_d = err_sticky_q & ~w_data_q[2:0];
     err_sticky_d = err_sticky_d | err_event;

@@ -4,7 +4,7 @@ module ashl_model_chk
 (
     input logic clk_i,
     input logic rst_ni,
-    ashl_mreq_if.store mreq,
+    ashl_model_request_if.store model_request,
     ashl_bank_if.store bank,
     ashl_load_if.store load,
     input logic soft_reset_i,
@@ -17,19 +17,19 @@ module ashl_model_chk
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) model_open <= 1'b0;
-    else if (mreq.req) model_open <= 1'b1;
-    else if (mreq.ack) model_open <= 1'b0;
+    else if (model_request.req) model_open <= 1'b1;
+    else if (model_request.ack) model_open <= 1'b0;
   end
 
   // Window requests
   a_ack_after_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mreq.ack |-> model_open);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) model_request.ack |-> model_open);
   a_write_lands :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load.wr_valid |=> !mreq.ack [* LOAD_WR_LAT]);
+      load.wr_valid |=> !model_request.ack [* LOAD_WR_LAT]);
   a_read_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load.rd_valid |=> !mreq.ack [* LOAD_RD_LAT]);
+      load.rd_valid |=> !model_request.ack [* LOAD_RD_LAT]);
 
   // Load bus
   a_one_strobe :
@@ -39,24 +39,24 @@ module ashl_model_chk
       load.wr_valid || load.rd_valid |-> load.bank != bank.active);
   a_no_load_while_swapping :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load.wr_valid |-> !mreq.swap_armed && !mreq.swap_draining);
+      load.wr_valid |-> !model_request.swap_armed && !model_request.swap_draining);
 
   // Bank state
   a_armed_or_draining :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(mreq.swap_armed && mreq.swap_draining));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(model_request.swap_armed && model_request.swap_draining));
   a_tag_at_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bank.tag != bank.active |-> bank.slot_start && mreq.swap_armed);
+      bank.tag != bank.active |-> bank.slot_start && model_request.swap_armed);
   a_swap_flips :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bank.slot_start && bank.tag != bank.active |=> bank.active == $past(
       bank.tag
-  ) && mreq.swap_draining);
+  ) && model_request.swap_draining);
 
   // Swap timing
   logic armed_slot;
 
-  assign armed_slot = mreq.swap_armed && !soft_reset_i && bank.slot_start
+  assign armed_slot = model_request.swap_armed && !soft_reset_i && bank.slot_start
       && bank.slot_xid == arm_xid_i;
 
   a_swap_only_armed :
@@ -76,20 +76,20 @@ module ashl_model_chk
   // Refused shadow writes
   a_write_refused_disarms :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      data_write_i && (mreq.swap_armed || mreq.swap_draining) |=>
-      mreq.ack && mreq.err && !load.wr_valid && !mreq.swap_armed);
+      data_write_i && (model_request.swap_armed || model_request.swap_draining) |=>
+      model_request.ack && model_request.err && !load.wr_valid && !model_request.swap_armed);
 
   a_done_after_drain :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mreq.swap_done |-> $past(
-      mreq.swap_draining
-  ) && !mreq.swap_draining);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) model_request.swap_done |-> $past(
+      model_request.swap_draining
+  ) && !model_request.swap_draining);
 
 endmodule
 
 bind ashl_model ashl_model_chk u_model_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .mreq(mreq),
+    .model_request(model_request),
     .bank(bank),
     .load(load),
     .soft_reset_i(csr.soft_reset),

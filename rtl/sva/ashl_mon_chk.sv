@@ -4,10 +4,10 @@ module ashl_mon_chk
 (
     input logic clk_i,
     input logic rst_ni,
-    ashl_rreq_if.slave req,
-    ashl_rreq_if.mon rate_req,
-    ashl_rreq_if.mon spy_req,
-    ashl_rreq_if.mon play_req
+    ashl_reg_request_if.slave req,
+    ashl_reg_request_if.mon rate_req,
+    ashl_reg_request_if.mon spy_req,
+    ashl_reg_request_if.mon play_req
 );
 
   // Register block answer timeout

@@ -5,7 +5,7 @@ module ashl_regs_chk
     input logic clk_i,
     input logic rst_ni,
     ashl_axil_if.slave axi,
-    ashl_mreq_if.regs mreq,
+    ashl_model_request_if.regs model_request,
     input logic write_refused_i,
     input logic read_refused_i
 );
@@ -29,8 +29,8 @@ module ashl_regs_chk
       else if (axi.bvalid && axi.bready) w_open <= 1'b0;
       if (axi.arvalid && axi.arready) ar_open <= 1'b1;
       else if (axi.rvalid && axi.rready) ar_open <= 1'b0;
-      if (mreq.req) model_open <= 1'b1;
-      else if (mreq.ack) model_open <= 1'b0;
+      if (model_request.req) model_open <= 1'b1;
+      else if (model_request.ack) model_open <= 1'b0;
     end
   end
 
@@ -102,9 +102,9 @@ module ashl_regs_chk
 
   // Model requests
   a_model_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mreq.req |-> !model_open);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) model_request.req |-> !model_open);
   a_model_ack :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mreq.ack |-> model_open);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) model_request.ack |-> model_open);
 
 endmodule
 
@@ -112,11 +112,11 @@ bind ashl_regs ashl_regs_chk u_regs_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .axi(axi),
-    .mreq(mreq),
+    .model_request(model_request),
     .write_refused_i((state_q == StWrite && wr_refuse)
-        || (state_q == StModel && mreq.ack && mreq.err && model_we_q)
-        || (state_q == StMon && rreq.err && rreq_we_q)),
+        || (state_q == StModel && model_request.ack && model_request.err && model_we_q)
+        || (state_q == StMon && reg_request.err && rreq_we_q)),
     .read_refused_i((state_q == StRead && rd_refuse)
-        || (state_q == StModel && mreq.ack && mreq.err && !model_we_q)
-        || (state_q == StMon && rreq.err && !rreq_we_q))
+        || (state_q == StModel && model_request.ack && model_request.err && !model_we_q)
+        || (state_q == StMon && reg_request.err && !rreq_we_q))
 );

@@ -33,7 +33,7 @@ module ashl_bdt_core
   logic dp_rst_n;
 
   ashl_csr_if csr ();
-  ashl_mreq_if mreq ();
+  ashl_model_request_if model_request ();
   ashl_bank_if bank ();
   ashl_load_if load ();
   ashl_seq_if seq ();
@@ -46,7 +46,7 @@ module ashl_bdt_core
   ashl_xout_if xout ();
   ashl_dec_if decision ();
   ashl_rel_if released ();
-  ashl_rreq_if mon_page ();
+  ashl_reg_request_if mon_page ();
 
   logic [NUM_LANES*LANE_W-1:0] rx_link_data;
   logic [NUM_LANES-1:0] rx_link_valid;
@@ -59,14 +59,14 @@ module ashl_bdt_core
   ashl_regs #(
       .CASCADE(CASCADE)
   ) u_regs (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .axi      (axi),
-      .csr      (csr),
-      .mreq     (mreq),
-      .rreq     (mon_page),
-      .dp_rst_no(dp_rst_request_n),
-      .irq_o    (irq_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .axi          (axi),
+      .csr          (csr),
+      .model_request(model_request),
+      .reg_request  (mon_page),
+      .dp_rst_no    (dp_rst_request_n),
+      .irq_o        (irq_o)
   );
 
   ashl_model #(
@@ -75,7 +75,7 @@ module ashl_bdt_core
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .csr   (csr),
-      .mreq  (mreq),
+      .model_request  (model_request),
       .bank  (bank),
       .load  (load)
   );

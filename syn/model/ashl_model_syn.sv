@@ -44,7 +44,7 @@ module ashl_model_syn
 );
 
   ashl_csr_if csr_bus ();
-  ashl_mreq_if mreq_bus ();
+  ashl_model_request_if mreq_bus ();
   ashl_bank_if bank_bus ();
   ashl_load_if load_bus ();
 
@@ -93,7 +93,7 @@ module ashl_model_syn
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .csr   (csr_bus),
-      .mreq  (mreq_bus),
+      .model_request  (mreq_bus),
       .bank  (bank_bus),
       .load  (load_bus)
   );

@@ -39,7 +39,7 @@ module ashl_mon_syn
     output logic          [       NUM_LANES-1:0]              link_sof_o
 );
 
-  ashl_rreq_if req_bus ();
+  ashl_reg_request_if req_bus ();
   ashl_csr_if csr_bus ();
   ashl_seq_if seq_bus ();
   ashl_feat_if feat_bus ();

@@ -72,8 +72,8 @@ module ashl_regs_syn
 
   ashl_axil_if axi_bus ();
   ashl_csr_if csr_bus ();
-  ashl_mreq_if mreq_bus ();
-  ashl_rreq_if rreq_bus ();
+  ashl_model_request_if mreq_bus ();
+  ashl_reg_request_if rreq_bus ();
 
   ashl_axil_flat u_axil (
       .awvalid_i(axi_awvalid_i),
@@ -145,14 +145,14 @@ module ashl_regs_syn
   ashl_regs #(
       .CASCADE(CASCADE)
   ) u_regs (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .axi      (axi_bus),
-      .csr      (csr_bus),
-      .mreq     (mreq_bus),
-      .rreq     (rreq_bus),
-      .dp_rst_no(dp_rst_no),
-      .irq_o    (irq_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .axi          (axi_bus),
+      .csr          (csr_bus),
+      .model_request(mreq_bus),
+      .reg_request  (rreq_bus),
+      .dp_rst_no    (dp_rst_no),
+      .irq_o        (irq_o)
   );
 
 endmodule

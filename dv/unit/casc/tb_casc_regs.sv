@@ -16,22 +16,22 @@ module tb_casc_regs
 
   ashl_axil_if axi ();
   ashl_csr_if csr ();
-  ashl_mreq_if mreq ();
-  ashl_rreq_if rreq ();
+  ashl_model_request_if model_request ();
+  ashl_reg_request_if reg_request ();
 
   assign clk = clk_i;
 
   ashl_regs #(
       .CASCADE(1'b1)
   ) u_regs (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_n),
-      .axi      (axi),
-      .csr      (csr),
-      .mreq     (mreq),
-      .rreq     (rreq),
-      .dp_rst_no(dp_rst_n),
-      .irq_o    (irq)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .axi          (axi),
+      .csr          (csr),
+      .model_request(model_request),
+      .reg_request  (reg_request),
+      .dp_rst_no    (dp_rst_n),
+      .irq_o        (irq)
   );
 
   // Stand-ins for the rest of the core
@@ -55,21 +55,21 @@ module tb_casc_regs
   assign csr.rate_done = 1'b0;
   assign csr.spy_frozen = 1'b0;
   assign csr.pb_done = 1'b0;
-  assign mreq.ack = 1'b0;
-  assign mreq.err = 1'b0;
-  assign mreq.rdata = '0;
-  assign mreq.swap_armed = 1'b0;
-  assign mreq.swap_draining = 1'b0;
-  assign mreq.swap_done = 1'b0;
-  assign mreq.shadow_write_refused = 1'b0;
-  assign mreq.swap_cancelled = 1'b0;
+  assign model_request.ack = 1'b0;
+  assign model_request.err = 1'b0;
+  assign model_request.rdata = '0;
+  assign model_request.swap_armed = 1'b0;
+  assign model_request.swap_draining = 1'b0;
+  assign model_request.swap_done = 1'b0;
+  assign model_request.shadow_write_refused = 1'b0;
+  assign model_request.swap_cancelled = 1'b0;
 
   // The monitor pages answer every request with a refusal one cycle later
   always_ff @(posedge clk_i) begin
-    rreq.ack <= rst_n && rreq.req && !rreq.ack;
-    rreq.err <= rst_n && rreq.req && !rreq.ack;
+    reg_request.ack <= rst_n && reg_request.req && !reg_request.ack;
+    reg_request.err <= rst_n && reg_request.req && !reg_request.ack;
   end
-  assign rreq.rdata = '0;
+  assign reg_request.rdata = '0;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -172,7 +172,7 @@ module tb_casc_regs
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_outputs;
-  assign unused_outputs = ^{dp_rst_n, irq, mreq.req, mreq.we, mreq.addr, mreq.wdata};
+  assign unused_outputs = ^{dp_rst_n, irq, model_request.req, model_request.we, model_request.addr, model_request.wdata};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

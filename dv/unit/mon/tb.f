@@ -1,5 +1,5 @@
 rtl/common/ashl_pkg.sv
-rtl/common/ashl_rreq_if.sv
+rtl/common/ashl_reg_request_if.sv
 rtl/common/ashl_feat_if.sv
 rtl/common/ashl_rel_if.sv
 rtl/common/ashl_ram_sp.sv

@@ -40,8 +40,8 @@ module tb_mon;
   logic rate_done;
   int   cyc;
 
-  ashl_rreq_if spy_req ();
-  ashl_rreq_if rate_req ();
+  ashl_reg_request_if spy_req ();
+  ashl_reg_request_if rate_req ();
   ashl_feat_if feat ();
   ashl_rel_if rel ();
 

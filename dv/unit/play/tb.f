@@ -1,6 +1,6 @@
 rtl/common/ashl_pkg.sv
 +incdir+dv/unit/common
-rtl/common/ashl_rreq_if.sv
+rtl/common/ashl_reg_request_if.sv
 rtl/common/ashl_seq_if.sv
 rtl/common/ashl_csr_if.sv
 rtl/common/ashl_bank_if.sv

@@ -22,7 +22,7 @@ module tb_play;
   logic [NUM_LANES-1:0] rx_sof;
   logic done;
 
-  ashl_rreq_if rreq ();
+  ashl_reg_request_if rreq ();
   ashl_seq_if seq_if ();
   ashl_csr_if csr_if ();
   ashl_bank_if bank_if ();

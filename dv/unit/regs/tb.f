@@ -2,8 +2,8 @@ rtl/common/ashl_pkg.sv
 +incdir+dv/unit/common
 rtl/common/ashl_axil_if.sv
 rtl/common/ashl_csr_if.sv
-rtl/common/ashl_mreq_if.sv
-rtl/common/ashl_rreq_if.sv
+rtl/common/ashl_model_request_if.sv
+rtl/common/ashl_reg_request_if.sv
 rtl/common/ashl_load_if.sv
 rtl/common/ashl_bank_if.sv
 rtl/common/ashl_secded_enc.sv

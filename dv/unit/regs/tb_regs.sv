@@ -28,8 +28,8 @@ module tb_regs;
 
   ashl_axil_if axi ();
   ashl_csr_if csr ();
-  ashl_mreq_if mreq ();
-  ashl_rreq_if rreq ();
+  ashl_model_request_if model_request ();
+  ashl_reg_request_if reg_request ();
   ashl_bank_if bank ();
   ashl_load_if load ();
 
@@ -37,21 +37,21 @@ module tb_regs;
   always @(posedge clk) cycle <= cycle + 1;
 
   ashl_regs u_regs (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .axi      (axi),
-      .csr      (csr),
-      .mreq     (mreq),
-      .rreq     (rreq),
-      .dp_rst_no(dp_rst_n),
-      .irq_o    (irq)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .axi          (axi),
+      .csr          (csr),
+      .model_request(model_request),
+      .reg_request  (reg_request),
+      .dp_rst_no    (dp_rst_n),
+      .irq_o        (irq)
   );
 
   ashl_model u_model (
       .clk_i (clk),
       .rst_ni(rst_n),
       .csr   (csr),
-      .mreq  (mreq),
+      .model_request  (model_request),
       .bank  (bank),
       .load  (load)
   );
@@ -90,27 +90,27 @@ module tb_regs;
   bit mon_in_exec = 1'b1;
 
   initial begin
-    rreq.ack   = 1'b0;
-    rreq.err   = 1'b0;
-    rreq.rdata = '0;
+    reg_request.ack   = 1'b0;
+    reg_request.err   = 1'b0;
+    reg_request.rdata = '0;
     forever begin
       @(posedge clk);
-      if (rst_n && rreq.req) begin
-        automatic logic we = rreq.we;
-        automatic logic [AXI_ADDR_W-1:0] addr = rreq.addr;
-        automatic logic [AXI_DATA_W-1:0] wdata = rreq.wdata;
+      if (rst_n && reg_request.req) begin
+        automatic logic we = reg_request.we;
+        automatic logic [AXI_ADDR_W-1:0] addr = reg_request.addr;
+        automatic logic [AXI_DATA_W-1:0] wdata = reg_request.wdata;
         automatic logic known = addr == REG_SPY_TRIG;
         automatic logic [AXI_DATA_W-1:0] rdata = mon_reg;
         mon_requests++;
         mon_in_exec &= u_regs.state_q inside {3'd2, 3'd3};
         if (known && we) mon_reg <= wdata;
         repeat (mon_delay - 1) @(posedge clk);
-        rreq.ack   <= known;
-        rreq.err   <= !known;
-        rreq.rdata <= known && !we ? rdata : 32'hDEAD_BEEF;
+        reg_request.ack   <= known;
+        reg_request.err   <= !known;
+        reg_request.rdata <= known && !we ? rdata : 32'hDEAD_BEEF;
         @(posedge clk);
-        rreq.ack <= 1'b0;
-        rreq.err <= 1'b0;
+        reg_request.ack <= 1'b0;
+        reg_request.err <= 1'b0;
       end
     end
   end
@@ -896,7 +896,7 @@ module tb_regs;
 
     // Drain end, 143 cycles after the swap slot
     done_cycle = 0;
-    while (!mreq.swap_done) @(negedge clk);
+    while (!model_request.swap_done) @(negedge clk);
     done_cycle = cycle;
     expect_equal(done_cycle - slot_cycle[xid], 64'(DRAIN_CYCLES), "drain length");
     expect_equal(tag_log[xid+1'b1], 1'b1, "slot after swap on new bank");

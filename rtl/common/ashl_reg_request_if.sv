@@ -1,5 +1,5 @@
 // Register page request to a unit that owns registers
-interface ashl_rreq_if;
+interface ashl_reg_request_if;
   import ashl_pkg::*;
 
   logic                  req;

@@ -1,5 +1,5 @@
 // Model window and swap requests from the register block
-interface ashl_mreq_if;
+interface ashl_model_request_if;
   import ashl_pkg::*;
 
   logic                  req;
