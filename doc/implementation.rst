@@ -1311,7 +1311,8 @@ known at once).
      - pass
    * - feature broadcast (``ashl_bcast``)
      - ``dp_rst_ni``
-     - ``ffile.valid``, ``ffile.beat``, ``ffile.copy``, ``ffile.wr``
+     - ``feature_file.valid``, ``feature_file.beat``, ``feature_file.copy``,
+       ``feature_file.wr``
      - 4 of 4
      - pass
    * - score accumulator, cascade (``score_casc``)
@@ -1364,8 +1365,9 @@ control outputs here.
 
 The broadcast part took 21 minutes, from the preparation of its 351,952
 cells through the reset check and the testbench build to ``smoke``. Its control outputs are the entry controls that the engines
-write their files with. The lanes, ``ffile.sel_b``, ``ffile.zero`` and
-``ffile.ctx`` are data without reset in the RTL, so they are not checked.
+write their files with. The lanes, ``feature_file.sel_b``,
+``feature_file.zero`` and ``feature_file.ctx`` are data without reset in the
+RTL, so they are not checked.
 
 The cascade builds took under two minutes each. In the cascade score accumulator both control outputs
 start at X, while the standalone build ties ``casc_out_valid_o`` to 0, which

@@ -1,6 +1,6 @@
 -f rtl/ashl_common.f
 rtl/xform/ashl_xform_pkg.sv
-rtl/bcast/ashl_ffile_if.sv
+rtl/bcast/ashl_feature_file_if.sv
 rtl/regs/ashl_regs.sv
 rtl/model/ashl_model.sv
 rtl/rx/ashl_crc16_64.sv

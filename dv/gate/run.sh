@@ -64,7 +64,7 @@ declare -A control=(
   [xform]="xout.valid"
   [sort]="sorted.valid"
   [feat]="feat.valid"
-  [bcast]="ffile.valid ffile.beat ffile.copy ffile.wr"
+  [bcast]="feature_file.valid feature_file.beat feature_file.copy feature_file.wr"
 )
 status=0
 

@@ -7,10 +7,10 @@ module ashl_bcast
 #(
     parameter int unsigned ENGINES = NUM_ENGINES
 ) (
-    input logic               clk_i,
-    input logic               dp_rst_ni,
-          ashl_feat_if.snk    feat,
-          ashl_ffile_if.bcast ffile
+    input logic                      clk_i,
+    input logic                      dp_rst_ni,
+          ashl_feat_if.snk           feat,
+          ashl_feature_file_if.bcast feature_file
 );
 
   localparam int unsigned LANE_IDX_W = $clog2(FEAT_UNITS);
@@ -59,18 +59,18 @@ module ashl_bcast
 
   always_ff @(posedge clk_i) begin
     if (!dp_rst_ni) begin
-      ffile.valid <= 1'b0;
-      ffile.beat  <= 1'b0;
-      ffile.copy  <= 1'b0;
+      feature_file.valid <= 1'b0;
+      feature_file.beat  <= 1'b0;
+      feature_file.copy  <= 1'b0;
     end else begin
-      ffile.valid <= in_valid;
-      ffile.beat  <= in_beat;
-      ffile.copy  <= copy_q;
+      feature_file.valid <= in_valid;
+      feature_file.beat  <= in_beat;
+      feature_file.copy  <= copy_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    ffile.ctx <= in_ctx;
+    feature_file.ctx <= in_ctx;
   end
 
   // Window filters
@@ -82,7 +82,7 @@ module ashl_bcast
     logic     [NUM_FEATURES-1:0] in_b;
     logic     [NUM_FEATURES-1:0] write;
 
-    assign window  = ffile.windows[e][in_ctx.bank];
+    assign window  = feature_file.windows[e][in_ctx.bank];
     assign start_b = window.base_b - window.len_a[FEAT_IDX_W-1:0];
     assign end_b   = {1'b0, window.len_a} + {1'b0, window.len_b};
 
@@ -107,17 +107,17 @@ module ashl_bcast
 
     always_ff @(posedge clk_i) begin
       if (!dp_rst_ni) begin
-        ffile.wr[e] <= '0;
+        feature_file.wr[e] <= '0;
       end else begin
-        ffile.wr[e] <= in_valid ? write : '0;
+        feature_file.wr[e] <= in_valid ? write : '0;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      ffile.lane_a[e] <= rotate(in_feature, window.base_a[LANE_IDX_W-1:0]);
-      ffile.lane_b[e] <= rotate(in_feature, start_b[LANE_IDX_W-1:0]);
-      ffile.sel_b[e]  <= in_b;
-      ffile.zero[e]   <= ~(in_a | in_b);
+      feature_file.lane_a[e] <= rotate(in_feature, window.base_a[LANE_IDX_W-1:0]);
+      feature_file.lane_b[e] <= rotate(in_feature, start_b[LANE_IDX_W-1:0]);
+      feature_file.sel_b[e]  <= in_b;
+      feature_file.zero[e]   <= ~(in_a | in_b);
     end
   end
 

@@ -59,8 +59,8 @@ bind ashl_bcast ashl_bcast_chk #(
     .dp_rst_ni (dp_rst_ni),
     .feat_valid(feat.valid),
     .feat_beat (feat.beat),
-    .file_valid(ffile.valid),
-    .file_beat (ffile.beat),
-    .file_copy (ffile.copy),
-    .file_wr   (ffile.wr)
+    .file_valid(feature_file.valid),
+    .file_beat (feature_file.beat),
+    .file_copy (feature_file.copy),
+    .file_wr   (feature_file.wr)
 );

@@ -40,7 +40,7 @@ module ashl_bdt_core
   ashl_obj_if unpacked ();
   ashl_sorted_if sorted ();
   ashl_feat_if feat ();
-  ashl_ffile_if ffile ();
+  ashl_feature_file_if feature_file ();
   ashl_engine_sum_if engine_sums ();
   ashl_score_if class_scores ();
   ashl_xout_if xout ();
@@ -116,19 +116,19 @@ module ashl_bdt_core
 
   // Broadcast and tree engines
   ashl_bcast u_bcast (
-      .clk_i    (clk_i),
-      .dp_rst_ni(dp_rst_n),
-      .feat     (feat),
-      .ffile    (ffile)
+      .clk_i       (clk_i),
+      .dp_rst_ni   (dp_rst_n),
+      .feat        (feat),
+      .feature_file(feature_file)
   );
 
   ashl_tree u_tree (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .dp_rst_ni  (dp_rst_n),
-      .ffile      (ffile),
-      .load       (load),
-      .engine_sums(engine_sums)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .dp_rst_ni   (dp_rst_n),
+      .feature_file(feature_file),
+      .load        (load),
+      .engine_sums (engine_sums)
   );
 
   // Back end

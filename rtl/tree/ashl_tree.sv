@@ -6,12 +6,12 @@ module ashl_tree
 #(
     parameter int unsigned ENGINES = NUM_ENGINES
 ) (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic                  dp_rst_ni,
-          ashl_ffile_if.tree     ffile,
-          ashl_load_if.tree      load,
-          ashl_engine_sum_if.src engine_sums
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     dp_rst_ni,
+          ashl_feature_file_if.tree feature_file,
+          ashl_load_if.tree         load,
+          ashl_engine_sum_if.src    engine_sums
 );
 
   localparam int unsigned OFFSET_W = 11;
@@ -65,16 +65,16 @@ module ashl_tree
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .dp_rst_ni    (dp_rst_ni),
-        .file_valid_i (ffile.valid),
-        .file_beat_i  (ffile.beat),
-        .file_copy_i  (ffile.copy),
-        .file_bank_i  (ffile.ctx.bank),
-        .file_lane_a_i(ffile.lane_a[e]),
-        .file_lane_b_i(ffile.lane_b[e]),
-        .file_wr_i    (ffile.wr[e]),
-        .file_sel_b_i (ffile.sel_b[e]),
-        .file_zero_i  (ffile.zero[e]),
-        .windows_o    (ffile.windows[e]),
+        .file_valid_i (feature_file.valid),
+        .file_beat_i  (feature_file.beat),
+        .file_copy_i  (feature_file.copy),
+        .file_bank_i  (feature_file.ctx.bank),
+        .file_lane_a_i(feature_file.lane_a[e]),
+        .file_lane_b_i(feature_file.lane_b[e]),
+        .file_wr_i    (feature_file.wr[e]),
+        .file_sel_b_i (feature_file.sel_b[e]),
+        .file_zero_i  (feature_file.zero[e]),
+        .windows_o    (feature_file.windows[e]),
         .load_wr_i    (load_wr_q && hit),
         .load_rd_i    (load_rd_q && hit),
         .load_bank_i  (load_bank_q),
@@ -148,7 +148,7 @@ module ashl_tree
         ctx_valid[i] <= 1'b0;
       end
     end else begin
-      ctx_valid[0] <= ffile.valid && ffile.beat;
+      ctx_valid[0] <= feature_file.valid && feature_file.beat;
       for (int unsigned i = 1; i < CTX_DELAY; i++) begin
         ctx_valid[i] <= ctx_valid[i-1];
       end
@@ -156,7 +156,7 @@ module ashl_tree
   end
 
   always_ff @(posedge clk_i) begin
-    ctx_line[0] <= ffile.ctx;
+    ctx_line[0] <= feature_file.ctx;
     for (int unsigned i = 1; i < CTX_DELAY; i++) begin
       ctx_line[i] <= ctx_line[i-1];
     end

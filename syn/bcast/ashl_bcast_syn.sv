@@ -21,7 +21,7 @@ module ashl_bcast_syn
 );
 
   ashl_feat_if feat_bus ();
-  ashl_ffile_if ffile_bus ();
+  ashl_feature_file_if ffile_bus ();
 
   assign feat_bus.valid = feat_valid_i;
   assign feat_bus.beat = feat_beat_i;
@@ -40,10 +40,10 @@ module ashl_bcast_syn
   assign ffile_bus.windows = windows_i;
 
   ashl_bcast u_bcast (
-      .clk_i    (clk_i),
-      .dp_rst_ni(dp_rst_ni),
-      .feat     (feat_bus),
-      .ffile    (ffile_bus)
+      .clk_i       (clk_i),
+      .dp_rst_ni   (dp_rst_ni),
+      .feat        (feat_bus),
+      .feature_file(ffile_bus)
   );
 
 endmodule

@@ -23,7 +23,7 @@ module ashl_bcast_slice
 );
 
   ashl_feat_if feat_bus ();
-  ashl_ffile_if #(.ENGINES(ENGINES)) ffile_bus ();
+  ashl_feature_file_if #(.ENGINES(ENGINES)) ffile_bus ();
 
   assign feat_bus.valid = feat_valid_i;
   assign feat_bus.beat = feat_beat_i;
@@ -44,10 +44,10 @@ module ashl_bcast_slice
   ashl_bcast #(
       .ENGINES(ENGINES)
   ) u_bcast (
-      .clk_i    (clk_i),
-      .dp_rst_ni(dp_rst_ni),
-      .feat     (feat_bus),
-      .ffile    (ffile_bus)
+      .clk_i       (clk_i),
+      .dp_rst_ni   (dp_rst_ni),
+      .feat        (feat_bus),
+      .feature_file(ffile_bus)
   );
 
 endmodule

@@ -7,7 +7,7 @@ rtl/common/ashl_secded_enc.sv
 rtl/common/ashl_secded_dec.sv
 dv/macros/fakeram7_128x64.sv
 dv/macros/fakeram_256x64.sv
-rtl/bcast/ashl_ffile_if.sv
+rtl/bcast/ashl_feature_file_if.sv
 rtl/bcast/ashl_bcast.sv
 rtl/tree/ashl_tree_ram.sv
 rtl/tree/ashl_tree_ffile.sv

@@ -51,28 +51,28 @@ module tb_tree;
 
   // Design under test
   ashl_feat_if feat ();
-  ashl_ffile_if #(.ENGINES(ENGINES)) ffile ();
+  ashl_feature_file_if #(.ENGINES(ENGINES)) feature_file ();
   ashl_load_if load ();
   ashl_engine_sum_if sums ();
 
   ashl_bcast #(
       .ENGINES(ENGINES)
   ) u_bcast (
-      .clk_i    (clk),
-      .dp_rst_ni(dp_rst_n),
-      .feat     (feat),
-      .ffile    (ffile)
+      .clk_i       (clk),
+      .dp_rst_ni   (dp_rst_n),
+      .feat        (feat),
+      .feature_file(feature_file)
   );
 
   ashl_tree #(
       .ENGINES(ENGINES)
   ) u_tree (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .dp_rst_ni  (dp_rst_n),
-      .ffile      (ffile),
-      .load       (load),
-      .engine_sums(sums)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .dp_rst_ni   (dp_rst_n),
+      .feature_file(feature_file),
+      .load        (load),
+      .engine_sums (sums)
   );
 
   // Shared encoder against ours

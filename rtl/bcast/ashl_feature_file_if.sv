@@ -1,5 +1,5 @@
 // Feature file loads from the broadcast to the engines
-interface ashl_ffile_if #(
+interface ashl_feature_file_if #(
     parameter int unsigned ENGINES = ashl_pkg::NUM_ENGINES
 );
   import ashl_pkg::*;
