@@ -541,7 +541,7 @@ end-of-interval compare of the rate counters to ``csr.rate_done``
 (+793.5 ps), and its worst register to register path, inside the playback
 injector, has +1244.5 ps, so neither the select fan-out nor the per-lane CRC
 of the injector needs a stage. The cascade build has +991.5 ps from
-``rel.word[27]`` to ``csr.spy_frozen``.
+``releases.word[27]`` to ``csr.spy_frozen``.
 
 Whole top
 ~~~~~~~~~
@@ -1247,7 +1247,7 @@ known at once).
      - pass
    * - latency controller (``ashl_lat``)
      - ``dp_rst_ni``
-     - ``dec_valid_o``, ``mon_valid_o``, ``mon_sop_o``, ``rel.valid``,
+     - ``dec_valid_o``, ``mon_valid_o``, ``mon_sop_o``, ``releases.valid``,
        ``csr.link_flagged``, ``csr.model_sbe``, ``csr.model_dbe``,
        ``csr.missing``, ``csr.xform_flagged``, ``csr.cascade_error``
      - 10 of 10
@@ -1296,7 +1296,7 @@ known at once).
      - pass
    * - transform (``ashl_xform``)
      - ``rst_ni``, ``dp_rst_ni``
-     - ``xout.valid``
+     - ``xform_out.valid``
      - 1 of 1
      - pass
    * - sorter (``ashl_sort``)
@@ -1337,9 +1337,9 @@ known at once).
      - pass
 
 Data outputs are not checked. Two of them stay X after reset in the netlists,
-and the RTL has no reset on them either. ``rel.candidate`` of the latency
+and the RTL has no reset on them either. ``releases.candidate`` of the latency
 controller is a data register without reset that is only read while
-``rel.valid`` is asserted. ``load.gen_active`` of the score accumulator is
+``releases.valid`` is asserted. ``load.gen_active`` of the score accumulator is
 read from the model items, which the specification leaves unreset. The trigger
 bits of the decision unit (``dec.trig``, ``dec.accept``, ``dec.candidate``)
 were known in every cycle of a first run that counted them as control outputs.

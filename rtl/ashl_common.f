@@ -12,9 +12,9 @@ rtl/common/ashl_obj_if.sv
 rtl/common/ashl_score_if.sv
 rtl/common/ashl_seq_if.sv
 rtl/common/ashl_sorted_if.sv
-rtl/common/ashl_xout_if.sv
+rtl/common/ashl_xform_out_if.sv
 rtl/common/ashl_reg_request_if.sv
-rtl/common/ashl_rel_if.sv
+rtl/common/ashl_release_if.sv
 rtl/common/ashl_ram_sp.sv
 rtl/common/ashl_secded_enc.sv
 rtl/common/ashl_secded_dec.sv

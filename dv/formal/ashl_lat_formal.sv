@@ -38,7 +38,7 @@ module ashl_lat_formal
   ashl_csr_if csr ();
   ashl_seq_if seq ();
   ashl_dec_if dec ();
-  ashl_rel_if rel ();
+  ashl_release_if releases ();
 
   logic                  dec_valid;
   logic [DEC_WORD_W-1:0] dec_word;
@@ -65,7 +65,7 @@ module ashl_lat_formal
       .mon_valid_o(mon_valid),
       .mon_sop_o  (mon_sop),
       .mon_data_o (mon_data),
-      .rel        (rel)
+      .releases   (releases)
   );
 
   // Start in reset
@@ -332,8 +332,8 @@ module ashl_lat_formal
       if (dec_valid) begin
         assert (dec_word == want_word_q);
         assert (mon_sop && mon_valid && mon_data == want_beat_q);
-        assert (rel.candidate == want_candidate_q);
-        assert (rel.score == want_score_q && rel.out == want_out_q);
+        assert (releases.candidate == want_candidate_q);
+        assert (releases.score == want_score_q && releases.out == want_out_q);
         assert (events == want_events_q);
       end else begin
         assert (!mon_sop && events == '0);

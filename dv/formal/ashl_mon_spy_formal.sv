@@ -24,24 +24,24 @@ module ashl_mon_spy_formal
 
   ashl_reg_request_if req ();
   ashl_feat_if feat ();
-  ashl_rel_if rel ();
+  ashl_release_if releases ();
 
   logic frozen;
 
-  assign req.req       = req_i;
-  assign req.we        = we_i;
-  assign req.addr      = addr_i;
-  assign req.wdata     = wdata_i;
-  assign feat.valid    = feat_valid_i;
-  assign feat.beat     = feat_beat_i;
-  assign feat.ctx      = '{xid: feat_xid_i, default: '0};
-  assign feat.feature  = '0;
-  assign rel.valid     = rel_valid_i;
-  assign rel.word      = rel_word_i;
-  assign rel.gen       = '0;
-  assign rel.candidate = '0;
-  assign rel.score     = '0;
-  assign rel.out       = '0;
+  assign req.req            = req_i;
+  assign req.we             = we_i;
+  assign req.addr           = addr_i;
+  assign req.wdata          = wdata_i;
+  assign feat.valid         = feat_valid_i;
+  assign feat.beat          = feat_beat_i;
+  assign feat.ctx           = '{xid: feat_xid_i, default: '0};
+  assign feat.feature       = '0;
+  assign releases.valid     = rel_valid_i;
+  assign releases.word      = rel_word_i;
+  assign releases.gen       = '0;
+  assign releases.candidate = '0;
+  assign releases.score     = '0;
+  assign releases.out       = '0;
 
   ashl_mon_spy u_spy (
       .clk_i    (clk_i),
@@ -49,7 +49,7 @@ module ashl_mon_spy_formal
       .dp_rst_ni(dp_rst_ni),
       .req      (req),
       .feat     (feat),
-      .rel      (rel),
+      .releases (releases),
       .frozen_o (frozen)
   );
 

@@ -7,7 +7,7 @@ module ashl_dec
     input logic dp_rst_ni,
     input logic [NUM_VETO-1:0] veto_i,
     ashl_csr_if.dec csr,
-    ashl_xout_if.snk xout,
+    ashl_xform_out_if.snk xform_out,
     ashl_dec_if.src dec
 );
 
@@ -21,11 +21,11 @@ module ashl_dec
       .\csr.menu_commit    (csr.menu_commit),
       .\csr.menu_pending   (csr.menu_pending),
       .\csr.menu_first_xid (csr.menu_first_xid),
-      .\xout.valid         (xout.valid),
-      .\xout.ctx           (xout.ctx),
-      .\xout.gen           (xout.gen),
-      .\xout.score         (xout.score),
-      .\xout.out           (xout.out),
+      .\xform_out.valid    (xform_out.valid),
+      .\xform_out.ctx      (xform_out.ctx),
+      .\xform_out.gen      (xform_out.gen),
+      .\xform_out.score    (xform_out.score),
+      .\xform_out.out      (xform_out.out),
       .\dec.valid          (dec.valid),
       .\dec.ctx            (dec.ctx),
       .\dec.gen            (dec.gen),

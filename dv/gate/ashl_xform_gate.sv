@@ -3,12 +3,12 @@ module ashl_xform
   import ashl_pkg::*;
   import ashl_xform_pkg::*;
 (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input logic              dp_rst_ni,
-          ashl_score_if.snk  score,
-          ashl_load_if.xform load,
-          ashl_xout_if.src   xout
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 dp_rst_ni,
+          ashl_score_if.snk     score,
+          ashl_load_if.xform    load,
+          ashl_xform_out_if.src xform_out
 );
 
   ashl_xform_netlist u_netlist (
@@ -23,11 +23,11 @@ module ashl_xform
       .\load.request      (load.request),
       .\load.rdata_xform  (load.rdata_xform),
       .\load.rcheck_xform (load.rcheck_xform),
-      .\xout.valid        (xout.valid),
-      .\xout.ctx          (xout.ctx),
-      .\xout.gen          (xout.gen),
-      .\xout.score        (xout.score),
-      .\xout.out          (xout.out)
+      .\xform_out.valid   (xform_out.valid),
+      .\xform_out.ctx     (xform_out.ctx),
+      .\xform_out.gen     (xform_out.gen),
+      .\xform_out.score   (xform_out.score),
+      .\xform_out.out     (xform_out.out)
   );
 
 endmodule

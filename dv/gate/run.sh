@@ -54,14 +54,14 @@ declare -A soft=(
 )
 declare -A control=(
   [dec]="csr.menu_pending dec.valid"
-  [lat]="dec_valid_o mon_valid_o mon_sop_o rel.valid csr.link_flagged csr.model_sbe csr.model_dbe csr.missing csr.xform_flagged csr.cascade_error"
+  [lat]="dec_valid_o mon_valid_o mon_sop_o releases.valid csr.link_flagged csr.model_sbe csr.model_dbe csr.missing csr.xform_flagged csr.cascade_error"
   [regs]="axi.awready axi.wready axi.bvalid axi.arready axi.rvalid csr.cfg csr.menu_commit csr.soft_reset model_request.req model_request.we reg_request.req reg_request.we dp_rst_no irq_o"
   [model]="model_request.ack model_request.err model_request.swap_armed model_request.swap_draining model_request.swap_done model_request.shadow_write_refused model_request.swap_cancelled bank.tag bank.active load.wr_valid load.rd_valid"
   [score]="score.valid casc_out_valid_o"
   [tree_engine]="sum_valid_o sum_sbe_o sum_dbe_o"
   [mon]="req.ack req.err csr.rate_done csr.spy_frozen csr.pb_done link_valid_o link_sof_o"
   [rx]="csr.lane_crc csr.lane_length csr.lane_timing csr.lane_xid csr.marker_error csr.lock_lost csr.seq_locked_evt csr.seq_locked csr.lane_locked bank.seq_locked bank.slot_start seq.t0 seq.locked seq.slot_start obj.valid obj.sof obj.eof"
-  [xform]="xout.valid"
+  [xform]="xform_out.valid"
   [sort]="sorted.valid"
   [feat]="feat.valid"
   [bcast]="feature_file.valid feature_file.beat feature_file.copy feature_file.wr"

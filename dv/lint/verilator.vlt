@@ -13,4 +13,4 @@ lint_off -rule UNUSEDSIGNAL -file "*ashl_model_request_if.sv" -match "*swap_*"
 lint_off -rule UNUSEDSIGNAL -file "*ashl_seq_if.sv" -match "*slot_*"
 lint_off -rule UNUSEDSIGNAL -file "*ashl_seq_if.sv" -match "*locked*"
 // Candidate bits feed the rate counters, which the cascade build does not have
-lint_off -rule UNUSEDSIGNAL -file "*ashl_rel_if.sv" -match "*candidate*"
+lint_off -rule UNUSEDSIGNAL -file "*ashl_release_if.sv" -match "*candidate*"

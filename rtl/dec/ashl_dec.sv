@@ -10,7 +10,7 @@ module ashl_dec
     input logic dp_rst_ni,
     input logic [NUM_VETO-1:0] veto_i,
     ashl_csr_if.dec csr,
-    ashl_xout_if.snk xout,
+    ashl_xform_out_if.snk xform_out,
     ashl_dec_if.src dec
 );
 
@@ -27,7 +27,7 @@ module ashl_dec
 
   // A strobe in the cycle of a crossing waits for the next crossing, and a
   // strobe while one is pending is ignored.
-  assign commit = menu_pending_q && xout.valid && dp_rst_ni;
+  assign commit = menu_pending_q && xform_out.valid && dp_rst_ni;
   assign menu   = commit ? csr.menu : active_menu;
 
   always_ff @(posedge clk_i) begin
@@ -38,7 +38,7 @@ module ashl_dec
     end else begin
       if (commit) begin
         active_menu <= csr.menu;
-        first_xid_q <= xout.ctx.xid;
+        first_xid_q <= xform_out.ctx.xid;
       end
       if (menu_pending_q) begin
         menu_pending_q <= !commit;
@@ -60,8 +60,8 @@ module ashl_dec
     logic [OUT_W-1:0] out;
     logic [PRESCALE_W-1:0] factor;
 
-    assign raw = xout.score[menu[b].class_sel];
-    assign out = xout.out[menu[b].class_sel];
+    assign raw = xform_out.score[menu[b].class_sel];
+    assign out = xform_out.out[menu[b].class_sel];
     assign factor = (menu[b].prescale < PrescaleOne) ? PrescaleOne : menu[b].prescale;
 
     always_comb begin
@@ -89,15 +89,15 @@ module ashl_dec
     if (!dp_rst_ni) begin
       s1_valid <= 1'b0;
     end else begin
-      s1_valid <= xout.valid;
+      s1_valid <= xform_out.valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s1_ctx       <= xout.ctx;
-    s1_gen       <= xout.gen;
-    s1_score     <= xout.score;
-    s1_out       <= xout.out;
+    s1_ctx       <= xform_out.ctx;
+    s1_gen       <= xform_out.gen;
+    s1_score     <= xform_out.score;
+    s1_out       <= xform_out.out;
     s1_candidate <= candidate;
     s1_step_down <= step_down;
     for (int unsigned b = 0; b < NUM_TRIG; b++) begin

@@ -19,7 +19,7 @@ module ashl_lat
     output logic mon_valid_o,
     output logic mon_sop_o,
     output logic [MON_W-1:0] mon_data_o,
-    ashl_rel_if.src rel
+    ashl_release_if.src releases
 );
 
   // A slot waits from T0 to T0 + L - 1, which at L = 176 and one T0 every 11 cycles
@@ -225,11 +225,11 @@ module ashl_lat
   end
 
   // Released crossing for the monitor
-  assign rel.valid     = dec_valid_o;
-  assign rel.word      = dec_word_o;
-  assign rel.gen       = mon_data_o[32+:GEN_W];
-  assign rel.candidate = rel_candidate_q;
-  assign rel.score     = beat_rest_q[0];
-  assign rel.out       = beat_rest_q[1];
+  assign releases.valid     = dec_valid_o;
+  assign releases.word      = dec_word_o;
+  assign releases.gen       = mon_data_o[32+:GEN_W];
+  assign releases.candidate = rel_candidate_q;
+  assign releases.score     = beat_rest_q[0];
+  assign releases.out       = beat_rest_q[1];
 
 endmodule

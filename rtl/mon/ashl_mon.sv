@@ -14,7 +14,7 @@ module ashl_mon
     ashl_csr_if.monitor csr,
     ashl_seq_if.mon seq,
     ashl_feat_if.mon feat,
-    ashl_rel_if.mon rel,
+    ashl_release_if.mon releases,
     input logic [NUM_LANES*LANE_W-1:0] link_data_i,
     input logic [NUM_LANES-1:0] link_valid_i,
     input logic [NUM_LANES-1:0] link_sof_i,
@@ -91,7 +91,7 @@ module ashl_mon
         .rst_ni   (rst_ni),
         .dp_rst_ni(dp_rst_ni),
         .req      (rate_req),
-        .rel      (rel),
+        .releases (releases),
         .done_o   (csr.rate_done)
     );
   end else begin : g_no_rate
@@ -108,7 +108,7 @@ module ashl_mon
       .dp_rst_ni(dp_rst_ni),
       .req      (spy_req),
       .feat     (feat),
-      .rel      (rel),
+      .releases (releases),
       .frozen_o (csr.spy_frozen)
   );
 

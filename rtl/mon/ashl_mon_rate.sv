@@ -9,7 +9,7 @@ module ashl_mon_rate
     input logic rst_ni,
     input logic dp_rst_ni,
     ashl_reg_request_if.slave req,
-    ashl_rel_if.mon rel,
+    ashl_release_if.mon releases,
     output logic done_o
 );
 
@@ -46,8 +46,8 @@ module ashl_mon_rate
   assign elapsed_base = soft_reset_start ? '0 : elapsed_q;
 
   // Increments of one released crossing
-  assign counting = rel.valid && (dp_rst_ni || running_q) && interval_q != '0;
-  assign flagged = rel.word[12+:FLAG_W] != '0;
+  assign counting = releases.valid && (dp_rst_ni || running_q) && interval_q != '0;
+  assign flagged = releases.word[12+:FLAG_W] != '0;
 
   always_comb begin
     increment = '0;
@@ -55,11 +55,11 @@ module ashl_mon_rate
       increment[Flagged] = 1'b1;
     end else begin
       for (int unsigned b = 0; b < NUM_TRIG; b++) begin
-        increment[2*b]   = rel.candidate[b];
-        increment[2*b+1] = rel.word[b];
+        increment[2*b]   = releases.candidate[b];
+        increment[2*b+1] = releases.word[b];
       end
-      increment[PreAccept]  = |rel.candidate;
-      increment[PostAccept] = rel.word[NUM_TRIG];
+      increment[PreAccept]  = |releases.candidate;
+      increment[PostAccept] = releases.word[NUM_TRIG];
     end
   end
 

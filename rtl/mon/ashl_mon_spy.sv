@@ -12,7 +12,7 @@ module ashl_mon_spy
     input logic dp_rst_ni,
     ashl_reg_request_if.slave req,
     ashl_feat_if.mon feat,
-    ashl_rel_if.mon rel,
+    ashl_release_if.mon releases,
     output logic frozen_o
 );
 
@@ -91,17 +91,17 @@ module ashl_mon_spy
   spy_state_e              capture_state;
   logic                    recording;
 
-  assign rel_xid = rel.word[DEC_WORD_W-1-:XID_W];
-  assign rel_flags = rel.word[12+:FLAG_W];
-  assign trig_match = (rel.word[NUM_TRIG-1:0] & mask_q) != '0 || (on_error_q && rel_flags != '0)
+  assign rel_xid = releases.word[DEC_WORD_W-1-:XID_W];
+  assign rel_flags = releases.word[12+:FLAG_W];
+  assign trig_match = (releases.word[NUM_TRIG-1:0] & mask_q) != '0 || (on_error_q && rel_flags != '0)
                       || (on_match_q && rel_xid == match_xid_q);
   assign forced = force_q || (force_cmd_q && state_q == SpyArmed);
   assign capture_state = arm_cmd_q ? SpyArmed : state_q;
-  assign recording = rel.valid && (capture_state == SpyArmed || capture_state == SpyTriggered);
+  assign recording = releases.valid && (capture_state == SpyArmed || capture_state == SpyTriggered);
   assign hit = trig_match || (forced && !arm_cmd_q);
 
   // Freeze discarded by ARM
-  assign discard_freeze = arm_cmd_q && rel.valid
+  assign discard_freeze = arm_cmd_q && releases.valid
                           && ((state_q == SpyArmed && (trig_match || force_q) && post_q == '0)
                               || (state_q == SpyTriggered && remaining_q == PostW'(1)));
 
@@ -304,7 +304,7 @@ module ashl_mon_spy
       .feat_wdata_i(feat.feature),
       .tail_we_i   (recording),
       .tail_waddr_i(rel_xid[NibbleW-1:0]),
-      .tail_wdata_i({rel.gen, rel.word, rel.out, rel.score}),
+      .tail_wdata_i({releases.gen, releases.word, releases.out, releases.score}),
       .read_i      (read_issue),
       .read_ring_i ({record_half_q[read_nibble], read_nibble, word_q[4]}),
       .read_tail_i (read_nibble),

@@ -68,7 +68,7 @@ bind ashl_dec ashl_dec_chk u_dec_chk (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .dp_rst_ni     (dp_rst_ni),
-    .xout_valid_i  (xout.valid),
+    .xout_valid_i  (xform_out.valid),
     .menu_commit_i (csr.menu_commit),
     .menu_pending_i(menu_pending_q),
     .commit_i      (commit),

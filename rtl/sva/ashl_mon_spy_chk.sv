@@ -168,7 +168,7 @@ bind ashl_mon_spy ashl_mon_spy_chk u_spy_chk (
     .feat_valid_i      (feat.valid),
     .feat_beat_i       (feat.beat),
     .feat_xid_i        (feat.ctx.xid),
-    .rel_valid_i       (rel.valid),
+    .rel_valid_i       (releases.valid),
     .rel_nibble_i      (rel_xid[3:0]),
     .state_i           (state_q),
     .count_i           (count_q),

@@ -43,9 +43,9 @@ module ashl_bdt_core
   ashl_feature_file_if feature_file ();
   ashl_engine_sum_if engine_sums ();
   ashl_score_if class_scores ();
-  ashl_xout_if xout ();
+  ashl_xform_out_if xform_out ();
   ashl_dec_if decision ();
-  ashl_rel_if released ();
+  ashl_release_if released ();
   ashl_reg_request_if mon_page ();
 
   logic [NUM_LANES*LANE_W-1:0] rx_link_data;
@@ -158,14 +158,14 @@ module ashl_bdt_core
       .dp_rst_ni(dp_rst_n),
       .score    (class_scores),
       .load     (load),
-      .xout     (xout)
+      .xform_out(xform_out)
   );
 
   if (CASCADE) begin : g_result
     ashl_casc_result u_result (
-        .csr (csr),
-        .xout(xout),
-        .dec (decision)
+        .csr(csr),
+        .xform_out(xform_out),
+        .dec(decision)
     );
 
     /* verilator lint_off UNUSEDSIGNAL */
@@ -180,7 +180,7 @@ module ashl_bdt_core
         .dp_rst_ni(dp_rst_n),
         .veto_i   (veto_i),
         .csr      (csr),
-        .xout     (xout),
+        .xform_out(xform_out),
         .dec      (decision)
     );
   end
@@ -196,7 +196,7 @@ module ashl_bdt_core
       .mon_valid_o(mon_valid_o),
       .mon_sop_o  (mon_sop_o),
       .mon_data_o (mon_data_o),
-      .rel        (released)
+      .releases   (released)
   );
 
   // Monitor and playback injector
@@ -210,7 +210,7 @@ module ashl_bdt_core
       .csr         (csr),
       .seq         (seq),
       .feat        (feat),
-      .rel         (released),
+      .releases    (released),
       .link_data_i (link_data_i),
       .link_valid_i(link_valid_i),
       .link_sof_i  (link_sof_i),

@@ -2,16 +2,16 @@
 module ashl_casc_result
   import ashl_pkg::*;
 (
-    ashl_csr_if.dec  csr,
-    ashl_xout_if.snk xout,
-    ashl_dec_if.src  dec
+    ashl_csr_if.dec csr,
+    ashl_xform_out_if.snk xform_out,
+    ashl_dec_if.src dec
 );
 
-  assign dec.valid = xout.valid;
-  assign dec.ctx = xout.ctx;
-  assign dec.gen = xout.gen;
-  assign dec.score = xout.score;
-  assign dec.out = xout.out;
+  assign dec.valid = xform_out.valid;
+  assign dec.ctx = xform_out.ctx;
+  assign dec.gen = xform_out.gen;
+  assign dec.score = xform_out.score;
+  assign dec.out = xform_out.out;
   assign dec.trig = '0;
   assign dec.candidate = '0;
   assign dec.accept = 1'b0;

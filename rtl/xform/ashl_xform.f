@@ -1,6 +1,6 @@
 rtl/common/ashl_pkg.sv
 rtl/common/ashl_score_if.sv
-rtl/common/ashl_xout_if.sv
+rtl/common/ashl_xform_out_if.sv
 rtl/common/ashl_load_if.sv
 rtl/common/ashl_secded_enc.sv
 rtl/common/ashl_secded_dec.sv

@@ -7,12 +7,12 @@ module ashl_xform
   import ashl_pkg::*;
   import ashl_xform_pkg::*;
 (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input logic              dp_rst_ni,
-          ashl_score_if.snk  score,
-          ashl_load_if.xform load,
-          ashl_xout_if.src   xout
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 dp_rst_ni,
+          ashl_score_if.snk     score,
+          ashl_load_if.xform    load,
+          ashl_xform_out_if.src xform_out
 );
 
   localparam logic signed [HORNER_S_W-1:0] SMax = {1'b0, {(HORNER_S_W - 1) {1'b1}}};
@@ -293,10 +293,10 @@ module ashl_xform
     end
   end
 
-  assign xout.valid = out_valid_q;
-  assign xout.ctx   = out_ctx_q;
-  assign xout.gen   = out_gen_q;
-  assign xout.score = out_score_q;
-  assign xout.out   = out_q;
+  assign xform_out.valid = out_valid_q;
+  assign xform_out.ctx   = out_ctx_q;
+  assign xform_out.gen   = out_gen_q;
+  assign xform_out.score = out_score_q;
+  assign xform_out.out   = out_q;
 
 endmodule

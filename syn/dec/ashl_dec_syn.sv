@@ -26,7 +26,7 @@ module ashl_dec_syn
 );
 
   ashl_csr_if csr_bus ();
-  ashl_xout_if xout_bus ();
+  ashl_xform_out_if xout_bus ();
   ashl_dec_if dec_bus ();
 
   assign csr_bus.menu = menu_i;
@@ -55,7 +55,7 @@ module ashl_dec_syn
       .dp_rst_ni(dp_rst_ni),
       .veto_i   (veto_i),
       .csr      (csr_bus),
-      .xout     (xout_bus),
+      .xform_out(xout_bus),
       .dec      (dec_bus)
   );
 

@@ -37,7 +37,7 @@ module ashl_lat_syn
   ashl_csr_if csr_bus ();
   ashl_seq_if seq_bus ();
   ashl_dec_if dec_bus ();
-  ashl_rel_if rel_bus ();
+  ashl_release_if rel_bus ();
 
   assign csr_bus.cfg = cfg_i;
   assign link_flagged_o = csr_bus.link_flagged;
@@ -77,7 +77,7 @@ module ashl_lat_syn
       .mon_valid_o(mon_valid_o),
       .mon_sop_o  (mon_sop_o),
       .mon_data_o (mon_data_o),
-      .rel        (rel_bus)
+      .releases   (rel_bus)
   );
 
 endmodule

@@ -43,7 +43,7 @@ module ashl_mon_syn
   ashl_csr_if csr_bus ();
   ashl_seq_if seq_bus ();
   ashl_feat_if feat_bus ();
-  ashl_rel_if rel_bus ();
+  ashl_release_if rel_bus ();
 
   assign req_bus.req = req_req_i;
   assign req_bus.we = req_we_i;
@@ -84,7 +84,7 @@ module ashl_mon_syn
       .csr         (csr_bus),
       .seq         (seq_bus),
       .feat        (feat_bus),
-      .rel         (rel_bus),
+      .releases    (rel_bus),
       .link_data_i (link_data_i),
       .link_valid_i(link_valid_i),
       .link_sof_i  (link_sof_i),

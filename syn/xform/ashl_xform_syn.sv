@@ -27,7 +27,7 @@ module ashl_xform_syn
 
   ashl_score_if score_bus ();
   ashl_load_if load_bus ();
-  ashl_xout_if xout_bus ();
+  ashl_xform_out_if xout_bus ();
 
   assign score_bus.valid = score_valid_i;
   assign score_bus.ctx = score_ctx_i;
@@ -56,7 +56,7 @@ module ashl_xform_syn
       .dp_rst_ni(dp_rst_ni),
       .score    (score_bus),
       .load     (load_bus),
-      .xout     (xout_bus)
+      .xform_out(xout_bus)
   );
 
 endmodule

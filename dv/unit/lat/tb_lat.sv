@@ -47,9 +47,9 @@ module tb_lat;
 
   ashl_csr_if csr ();
   ashl_seq_if seq ();
-  ashl_xout_if xout ();
+  ashl_xform_out_if xform_out ();
   ashl_dec_if dec_bus ();
-  ashl_rel_if released_bus ();
+  ashl_release_if released_bus ();
 
   ashl_dec u_dec (
       .clk_i    (clk),
@@ -57,7 +57,7 @@ module tb_lat;
       .dp_rst_ni(dp_rst_n),
       .veto_i   (veto),
       .csr      (csr),
-      .xout     (xout),
+      .xform_out(xform_out),
       .dec      (dec_bus)
   );
 
@@ -72,7 +72,7 @@ module tb_lat;
       .mon_valid_o(mon_valid),
       .mon_sop_o  (mon_sop),
       .mon_data_o (mon_data),
-      .rel        (released_bus)
+      .releases   (released_bus)
   );
 
   // Testbench state
@@ -356,7 +356,7 @@ module tb_lat;
     rst_n = rst_cmd;
     soft_hold = soft_cmd;
     seq.t0 = 1'b0;
-    xout.valid = 1'b0;
+    xform_out.valid = 1'b0;
     csr.menu_commit = 1'b0;
     for (int v = 0; v < NUM_VETO; v++) veto[v] = ($urandom_range(99) < p_veto);
 
@@ -400,11 +400,11 @@ module tb_lat;
     if (xout_at.exists(cyc)) begin
       int s;
       s = xout_at[cyc];
-      xout.valid = 1'b1;
-      xout.ctx = xs[s].ctx;
-      xout.gen = xs[s].gen;
-      xout.score = xs[s].score;
-      xout.out = xs[s].out;
+      xform_out.valid = 1'b1;
+      xform_out.ctx = xs[s].ctx;
+      xform_out.gen = xs[s].gen;
+      xform_out.score = xs[s].score;
+      xform_out.out = xs[s].out;
       entered = running;
       if (ref_pending && entered) begin
         active = staged;
@@ -514,11 +514,11 @@ module tb_lat;
     veto = '0;
     seq.t0 = 1'b0;
     seq.xid = '0;
-    xout.valid = 1'b0;
-    xout.ctx = '0;
-    xout.gen = '0;
-    xout.score = '0;
-    xout.out = '0;
+    xform_out.valid = 1'b0;
+    xform_out.ctx = '0;
+    xform_out.gen = '0;
+    xform_out.score = '0;
+    xform_out.out = '0;
     csr.cfg = '0;
     csr.cfg.latency = LAT_W'(latency);
     csr.cfg.default_trig = 8'h81;

@@ -1,7 +1,7 @@
 rtl/common/ashl_pkg.sv
 rtl/common/ashl_reg_request_if.sv
 rtl/common/ashl_feat_if.sv
-rtl/common/ashl_rel_if.sv
+rtl/common/ashl_release_if.sv
 rtl/common/ashl_ram_sp.sv
 dv/macros/fakeram7_128x64.sv
 dv/macros/fakeram_256x64.sv

@@ -43,7 +43,7 @@ module tb_mon;
   ashl_reg_request_if spy_req ();
   ashl_reg_request_if rate_req ();
   ashl_feat_if feat ();
-  ashl_rel_if rel ();
+  ashl_release_if releases ();
 
   ashl_mon_spy u_spy (
       .clk_i    (clk),
@@ -51,7 +51,7 @@ module tb_mon;
       .dp_rst_ni(dp_rst_n),
       .req      (spy_req),
       .feat     (feat),
-      .rel      (rel),
+      .releases (releases),
       .frozen_o (frozen)
   );
 
@@ -60,7 +60,7 @@ module tb_mon;
       .rst_ni   (rst_n),
       .dp_rst_ni(dp_rst_n),
       .req      (rate_req),
-      .rel      (rel),
+      .releases (releases),
       .done_o   (rate_done)
   );
 
@@ -139,19 +139,19 @@ module tb_mon;
       feat_at.delete(c);
     end
 
-    rel.valid = 1'b0;
-    rel.word = 'x;
-    rel.gen = 'x;
-    rel.candidate = 'x;
-    rel.score = 'x;
-    rel.out = 'x;
+    releases.valid = 1'b0;
+    releases.word = 'x;
+    releases.gen = 'x;
+    releases.candidate = 'x;
+    releases.score = 'x;
+    releases.out = 'x;
     if (rel_at.exists(c)) begin
-      rel.valid = 1'b1;
-      rel.word = rel_at[c].word;
-      rel.gen = rel_at[c].gen;
-      rel.candidate = rel_at[c].candidate;
-      rel.score = rel_at[c].score;
-      rel.out = rel_at[c].out;
+      releases.valid = 1'b1;
+      releases.word = rel_at[c].word;
+      releases.gen = rel_at[c].gen;
+      releases.candidate = rel_at[c].candidate;
+      releases.score = rel_at[c].score;
+      releases.out = rel_at[c].out;
     end
   endfunction
 
@@ -360,16 +360,16 @@ module tb_mon;
     // A SPY_CTRL command takes effect in the cycle after its request. The
     // release of that cycle goes to the running capture first, and then to the
     // capture that an ARM starts.
-    if (rel.valid) begin
-      released.xid = rel.word[31:20];
-      released.word = rel.word;
-      released.gen = rel.gen;
-      released.score = rel.score;
-      released.out = rel.out;
+    if (releases.valid) begin
+      released.xid = releases.word[31:20];
+      released.word = releases.word;
+      released.gen = releases.gen;
+      released.score = releases.score;
+      released.out = releases.out;
       released.feature = m_feature[released.xid];
     end
     if (m_command == 3'b010 && m_state == Armed) m_force = 1;
-    if (rel.valid && spy_record(released)) begin
+    if (releases.valid && spy_record(released)) begin
       expect_frozen = 1;
       discarded_freeze = m_command == 3'b001;
       if (m_command == 3'b100) freeze_edges[1]++;
@@ -382,7 +382,7 @@ module tb_mon;
       m_count  = 0;
       m_newest = '0;
       m_force  = 0;
-      if (rel.valid && spy_record(released)) expect_frozen = 1;
+      if (releases.valid && spy_record(released)) expect_frozen = 1;
       if (discarded_freeze) freeze_edges[m_state==Armed?0 : 3]++;
     end
     if (m_command == 3'b100) m_state = Idle;
@@ -395,18 +395,18 @@ module tb_mon;
       foreach (r_live[k]) r_live[k] = 0;
     end
 
-    if (rel.valid && (dp_rst_n || m_running) && r_interval != 0) begin
+    if (releases.valid && (dp_rst_n || m_running) && r_interval != 0) begin
       bit flagged;
-      flagged = rel.word[19:12] != 0;
+      flagged = releases.word[19:12] != 0;
       if (flagged) begin
         r_live[18]++;
       end else begin
         for (int b = 0; b < NUM_TRIG; b++) begin
-          r_live[2*b] += rel.candidate[b];
-          r_live[2*b+1] += rel.word[b];
+          r_live[2*b] += releases.candidate[b];
+          r_live[2*b+1] += releases.word[b];
         end
-        r_live[16] += rel.candidate != 0;
-        r_live[17] += rel.word[8];
+        r_live[16] += releases.candidate != 0;
+        r_live[17] += releases.word[8];
       end
       if (r_elapsed == r_interval - 1) begin
         r_snap = r_live;
@@ -975,7 +975,7 @@ module tb_mon;
     spy_req.wdata = '0;
     rate_req.wdata = '0;
     feat.valid = 1'b0;
-    rel.valid = 1'b0;
+    releases.valid = 1'b0;
     run_cycles(4);
     rst_n = 1'b1;
     run_cycles(2);

@@ -38,7 +38,7 @@ module tb_xform;
 
   ashl_score_if score ();
   ashl_load_if load ();
-  ashl_xout_if xout ();
+  ashl_xform_out_if xform_out ();
 
   logic [ITEM_W-1:0] enc_data;
   logic [CHECK_W-1:0] enc_check;
@@ -54,7 +54,7 @@ module tb_xform;
       .dp_rst_ni(dp_rst_n),
       .score    (score),
       .load     (load),
-      .xout     (xout)
+      .xform_out(xform_out)
   );
 
   // Check bits the model store would add
@@ -93,9 +93,9 @@ module tb_xform;
 
   // Output scoreboard, sampled between edges
   always @(negedge clk) begin
-    if (dp_rst_n && xout.valid) begin
+    if (dp_rst_n && xform_out.valid) begin
       if (pending.size() == 0) begin
-        fail($sformatf("output xid %03x with no crossing expected", xout.ctx.xid));
+        fail($sformatf("output xid %03x with no crossing expected", xform_out.ctx.xid));
       end else begin
         expect_t e;
         logic ok;
@@ -105,35 +105,35 @@ module tb_xform;
           fail($sformatf("xid %03x after %0d cycles", e.xid, cycle - e.issued));
           ok = 1'b0;
         end
-        if (xout.ctx.xid != e.xid || xout.ctx.bank != e.bank || xout.gen != e.gen) begin
+        if (xform_out.ctx.xid != e.xid || xform_out.ctx.bank != e.bank || xform_out.gen != e.gen) begin
           fail($sformatf(
                "xid %03x bank %0d gen %04x, expected %03x %0d %04x",
-               xout.ctx.xid,
-               xout.ctx.bank,
-               xout.gen,
+               xform_out.ctx.xid,
+               xform_out.ctx.bank,
+               xform_out.gen,
                e.xid,
                e.bank,
                e.gen
                ));
           ok = 1'b0;
         end
-        if ((xout.ctx.flags & e.mask) != (e.flags & e.mask) || xout.ctx.sbe != e.sbe) begin
+        if ((xform_out.ctx.flags & e.mask) != (e.flags & e.mask) || xform_out.ctx.sbe != e.sbe) begin
           fail($sformatf(
                "xid %03x flags %02x sbe %0d, expected %02x %0d",
                e.xid,
-               xout.ctx.flags,
-               xout.ctx.sbe,
+               xform_out.ctx.flags,
+               xform_out.ctx.sbe,
                e.flags,
                e.sbe
                ));
           ok = 1'b0;
         end
-        if (e.check_out && (xout.out != e.out || xout.score != e.score)) begin
+        if (e.check_out && (xform_out.out != e.out || xform_out.score != e.score)) begin
           fail($sformatf(
                "xid %03x out %h score %h, expected %h %h",
                e.xid,
-               xout.out,
-               xout.score,
+               xform_out.out,
+               xform_out.score,
                e.out,
                e.score
                ));
@@ -141,7 +141,7 @@ module tb_xform;
         end
         if (e.sweep) begin
           for (int c = 0; c < NUM_CLASSES; c++) begin
-            sweep_out[int'($signed(e.score[c]))] = xout.out[c];
+            sweep_out[int'($signed(e.score[c]))] = xform_out.out[c];
           end
         end
         if (ok) passed++;

@@ -1,5 +1,5 @@
 // Released crossings from the latency controller
-interface ashl_rel_if;
+interface ashl_release_if;
   import ashl_pkg::*;
 
   logic                                valid;

@@ -1,5 +1,5 @@
 // Transformed outputs with the raw scores
-interface ashl_xout_if;
+interface ashl_xform_out_if;
   import ashl_pkg::*;
 
   logic                                         valid;
