@@ -1289,7 +1289,7 @@ known at once).
      - ``dp_rst_ni``
      - ``csr.lane_crc``, ``csr.lane_length``, ``csr.lane_timing``,
        ``csr.lane_xid``, ``csr.marker_error``, ``csr.lock_lost``,
-       ``csr.seq_locked_evt``, ``csr.seq_locked``, ``csr.lane_locked``,
+       ``csr.seq_locked_event``, ``csr.seq_locked``, ``csr.lane_locked``,
        ``bank.seq_locked``, ``bank.slot_start``, ``seq.t0``, ``seq.locked``,
        ``seq.slot_start``, ``obj.valid``, ``obj.sof``, ``obj.eof``
      - 17 of 17

@@ -51,7 +51,7 @@ module ashl_regs
       .\csr.lane_xid                       (csr.lane_xid),
       .\csr.marker_error                   (csr.marker_error),
       .\csr.lock_lost                      (csr.lock_lost),
-      .\csr.seq_locked_evt                 (csr.seq_locked_evt),
+      .\csr.seq_locked_event               (csr.seq_locked_event),
       .\csr.seq_locked                     (csr.seq_locked),
       .\csr.lane_locked                    (csr.lane_locked),
       .\csr.menu_pending                   (csr.menu_pending),

@@ -50,7 +50,7 @@ module ashl_score
       .\score.ctx             (score.ctx),
       .\score.gen             (score.gen),
       .\score.score           (score.score),
-      .\score.xsum            (score.xsum)
+      .\score.exact_sum       (score.exact_sum)
   );
 
 endmodule

@@ -19,7 +19,7 @@ module ashl_xform
       .\score.ctx         (score.ctx),
       .\score.gen         (score.gen),
       .\score.score       (score.score),
-      .\score.xsum        (score.xsum),
+      .\score.exact_sum   (score.exact_sum),
       .\load.request      (load.request),
       .\load.rdata_xform  (load.rdata_xform),
       .\load.rcheck_xform (load.rcheck_xform),

@@ -15,7 +15,7 @@ interface ashl_csr_if;
   logic      [NUM_LANES-1:0] lane_xid;
   logic                      marker_error;
   logic                      lock_lost;
-  logic                      seq_locked_evt;
+  logic                      seq_locked_event;
   logic                      seq_locked;
   logic      [NUM_LANES-1:0] lane_locked;
 
@@ -39,14 +39,14 @@ interface ashl_csr_if;
   modport regs(
       output cfg, menu, menu_commit, soft_reset,
       input lane_crc, lane_length, lane_timing, lane_xid, marker_error, lock_lost,
-      input seq_locked_evt, seq_locked, lane_locked, menu_pending, menu_first_xid,
+      input seq_locked_event, seq_locked, lane_locked, menu_pending, menu_first_xid,
       input rate_done, spy_frozen, pb_done,
       input link_flagged, model_sbe, model_dbe, missing, xform_flagged, cascade_error
   );
   modport rx(
       input cfg,
       output lane_crc, lane_length, lane_timing, lane_xid, marker_error, lock_lost,
-      output seq_locked_evt, seq_locked, lane_locked
+      output seq_locked_event, seq_locked, lane_locked
   );
   modport dec(input cfg, menu, menu_commit, output menu_pending, menu_first_xid);
   modport lat(
@@ -58,7 +58,7 @@ interface ashl_csr_if;
   modport mon(
       input cfg, menu, menu_commit, soft_reset,
       input lane_crc, lane_length, lane_timing, lane_xid, marker_error, lock_lost,
-      input seq_locked_evt, seq_locked, lane_locked, menu_pending, menu_first_xid,
+      input seq_locked_event, seq_locked, lane_locked, menu_pending, menu_first_xid,
       input rate_done, spy_frozen, pb_done,
       input link_flagged, model_sbe, model_dbe, missing, xform_flagged, cascade_error
   );

@@ -272,7 +272,7 @@ package ashl_pkg;
     logic [XID_W-1:0]                   xid;
     logic [FLAG_W-1:0]                  flags;
     logic [GEN_W-1:0]                   gen;
-    logic [NUM_CLASSES-1:0][XSUM_W-1:0] xsum;
+    logic [NUM_CLASSES-1:0][XSUM_W-1:0] exact_sum;
   } casc_word_t;
 
   // Stored tree node

@@ -560,7 +560,7 @@ module ashl_regs
     irq_event[IRQ_CASCADE_ERROR] = csr.cascade_error;
     irq_event[IRQ_REFUSED] = refused_event;
     irq_event[IRQ_XFORM] = csr.xform_flagged;
-    irq_event[IRQ_SEQ_LOCKED] = csr.seq_locked_evt;
+    irq_event[IRQ_SEQ_LOCKED] = csr.seq_locked_event;
     irq_event[IRQ_RATE_DONE] = csr.rate_done;
     irq_event[IRQ_SPY_FROZEN] = csr.spy_frozen;
     irq_event[IRQ_PB_DONE] = csr.pb_done;

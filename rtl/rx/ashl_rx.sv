@@ -211,7 +211,7 @@ module ashl_rx
   assign csr.lane_xid = lane_kind_q[LANE_ERR_XID];
   assign csr.marker_error = marker_error;
   assign csr.lock_lost = lock_lost_q;
-  assign csr.seq_locked_evt = locked_event;
+  assign csr.seq_locked_event = locked_event;
   assign csr.seq_locked = locked;
   assign csr.lane_locked = lane_locked;
 

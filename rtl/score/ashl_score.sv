@@ -177,9 +177,9 @@ module ashl_score
     end
 
     always_ff @(posedge clk_i) begin
-      score.ctx  <= s2_ctx;
-      score.gen  <= s2_gen;
-      score.xsum <= s2_xsum;
+      score.ctx <= s2_ctx;
+      score.gen <= s2_gen;
+      score.exact_sum <= s2_xsum;
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
         if ($signed(s2_xsum[c]) > ScoreMax) begin
           score.score[c] <= SCORE_W'(ScoreMax);

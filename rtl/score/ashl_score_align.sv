@@ -107,10 +107,10 @@ module ashl_score_align
   assign word.xid = head_xid_q;
   assign word.flags = head_flags_q;
   assign word.gen = head_gen_q;
-  assign word.xsum[0] = first_sum_q[0];
-  assign word.xsum[1] = first_sum_q[1];
-  assign word.xsum[2] = casc_in_data_i[XSUM_W-1:0];
-  assign word.xsum[3] = casc_in_data_i[2*XSUM_W-1:XSUM_W];
+  assign word.exact_sum[0] = first_sum_q[0];
+  assign word.exact_sum[1] = first_sum_q[1];
+  assign word.exact_sum[2] = casc_in_data_i[XSUM_W-1:0];
+  assign word.exact_sum[3] = casc_in_data_i[2*XSUM_W-1:XSUM_W];
 
   // Keep decision
   logic [XID_W-1:0] ahead;

@@ -36,7 +36,7 @@ module ashl_score_casc
   typedef struct packed {
     crossing_ctx_t                      ctx;
     logic [GEN_W-1:0]                   gen;
-    logic [NUM_CLASSES-1:0][XSUM_W-1:0] xsum;
+    logic [NUM_CLASSES-1:0][XSUM_W-1:0] exact_sum;
   } own_t;
 
   // Partial scores to the partner
@@ -58,7 +58,7 @@ module ashl_score_casc
 
   always_ff @(posedge clk_i) begin
     if (own_valid_i) begin
-      own_q[own_ctx_i.xid[0]] <= '{ctx: own_ctx_i, gen: own_gen_i, xsum: own_xsum_i};
+      own_q[own_ctx_i.xid[0]] <= '{ctx: own_ctx_i, gen: own_gen_i, exact_sum: own_xsum_i};
     end
   end
 
@@ -113,8 +113,8 @@ module ashl_score_casc
     c1_ctx.flags <= own.ctx.flags | partner_flags | FLAG_W'(casc_error) << FLAG_CASCADE;
     c1_gen <= own.gen;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      c1_total[c] <= TotalW'($signed(own.xsum[c])) +
-          (use_partner ? TotalW'($signed(take_word.xsum[c])) : '0);
+      c1_total[c] <= TotalW'($signed(own.exact_sum[c])) +
+          (use_partner ? TotalW'($signed(take_word.exact_sum[c])) : '0);
     end
   end
 
@@ -142,11 +142,11 @@ module ashl_score_casc
         score.score[c] <= c1_total[c][SCORE_W-1:0];
       end
       if ($signed(c1_total[c]) > XsumMax) begin
-        score.xsum[c] <= XSUM_W'(XsumMax);
+        score.exact_sum[c] <= XSUM_W'(XsumMax);
       end else if ($signed(c1_total[c]) < XsumMin) begin
-        score.xsum[c] <= XSUM_W'(XsumMin);
+        score.exact_sum[c] <= XSUM_W'(XsumMin);
       end else begin
-        score.xsum[c] <= c1_total[c][XSUM_W-1:0];
+        score.exact_sum[c] <= c1_total[c][XSUM_W-1:0];
       end
     end
   end

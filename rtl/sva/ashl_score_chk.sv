@@ -131,7 +131,7 @@ bind ashl_score ashl_score_chk #(
     .score_valid_i(score.valid),
     .score_ctx_i  (score.ctx),
     .score_i      (score.score),
-    .xsum_i       (score.xsum),
+    .xsum_i       (score.exact_sum),
     .rd_valid_i   (load.request.rd_valid),
     .rdata_i      (load.rdata_score),
     .rcheck_i     (load.rcheck_score)

@@ -106,7 +106,7 @@ module ashl_regs_syn
   assign csr_bus.lane_xid = lane_xid_i;
   assign csr_bus.marker_error = marker_error_i;
   assign csr_bus.lock_lost = lock_lost_i;
-  assign csr_bus.seq_locked_evt = seq_locked_evt_i;
+  assign csr_bus.seq_locked_event = seq_locked_evt_i;
   assign csr_bus.seq_locked = seq_locked_i;
   assign csr_bus.lane_locked = lane_locked_i;
   assign csr_bus.menu_pending = menu_pending_i;

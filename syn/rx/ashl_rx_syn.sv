@@ -46,7 +46,7 @@ module ashl_rx_syn
   assign lane_xid_o = csr_bus.lane_xid;
   assign marker_error_o = csr_bus.marker_error;
   assign lock_lost_o = csr_bus.lock_lost;
-  assign seq_locked_evt_o = csr_bus.seq_locked_evt;
+  assign seq_locked_evt_o = csr_bus.seq_locked_event;
   assign seq_locked_o = csr_bus.seq_locked;
   assign lane_locked_o = csr_bus.lane_locked;
 

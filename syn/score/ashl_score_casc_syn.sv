@@ -55,7 +55,7 @@ module ashl_score_casc_syn
   assign score_ctx_o = score_bus.ctx;
   assign score_gen_o = score_bus.gen;
   assign score_score_o = score_bus.score;
-  assign score_xsum_o = score_bus.xsum;
+  assign score_xsum_o = score_bus.exact_sum;
 
   ashl_score #(
       .CASCADE(1'b1)

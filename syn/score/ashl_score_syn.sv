@@ -46,7 +46,7 @@ module ashl_score_syn
   assign score_ctx_o = score_bus.ctx;
   assign score_gen_o = score_bus.gen;
   assign score_score_o = score_bus.score;
-  assign score_xsum_o = score_bus.xsum;
+  assign score_xsum_o = score_bus.exact_sum;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The standalone build has no partial-score ports.

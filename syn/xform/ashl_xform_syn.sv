@@ -33,7 +33,7 @@ module ashl_xform_syn
   assign score_bus.ctx = score_ctx_i;
   assign score_bus.gen = score_gen_i;
   assign score_bus.score = score_score_i;
-  assign score_bus.xsum = score_xsum_i;
+  assign score_bus.exact_sum = score_xsum_i;
 
   assign load_bus.wr_valid = load_wr_valid_i;
   assign load_bus.rd_valid = load_rd_valid_i;

@@ -15,14 +15,14 @@ module tb_casc;
     bit                                 sbe;
     bit                                 base_dbe;
     logic [GEN_W-1:0]                   gen;
-    logic [NUM_CLASSES-1:0][XSUM_W-1:0] xsum;
+    logic [NUM_CLASSES-1:0][XSUM_W-1:0] exact_sum;
   } own_t;
 
   typedef struct {
     logic [XID_W-1:0]                   xid;
     logic [FLAG_W-1:0]                  flags;
     logic [GEN_W-1:0]                   gen;
-    logic [NUM_CLASSES-1:0][XSUM_W-1:0] xsum;
+    logic [NUM_CLASSES-1:0][XSUM_W-1:0] exact_sum;
   } word_t;
 
   typedef struct {
@@ -32,7 +32,7 @@ module tb_casc;
     bit                                  sbe;
     logic [GEN_W-1:0]                    gen;
     logic [NUM_CLASSES-1:0][SCORE_W-1:0] score;
-    logic [NUM_CLASSES-1:0][XSUM_W-1:0]  xsum;
+    logic [NUM_CLASSES-1:0][XSUM_W-1:0]  exact_sum;
   } result_t;
 
   // Clock and DUT
@@ -192,7 +192,7 @@ module tb_casc;
     own.sbe = ($urandom_range(99) < 5);
     own.base_dbe = ($urandom_range(99) < 4);
     own.gen = own.bank ? 16'hB0B1 : 16'hA0A0;
-    for (int c = 0; c < NUM_CLASSES; c++) own.xsum[c] = random_sum();
+    for (int c = 0; c < NUM_CLASSES; c++) own.exact_sum[c] = random_sum();
     owns[k] = own;
     return own;
   endfunction
@@ -204,7 +204,7 @@ module tb_casc;
     word.xid   = own.xid;
     word.gen   = ($urandom_range(99) < p_bad_gen) ? GEN_W'($urandom) : own.gen;
     word.flags = ($urandom_range(99) < p_flag) ? FLAG_W'(1 << $urandom_range(7)) : '0;
-    for (int c = 0; c < NUM_CLASSES; c++) word.xsum[c] = random_sum();
+    for (int c = 0; c < NUM_CLASSES; c++) word.exact_sum[c] = random_sum();
     return word;
   endfunction
 
@@ -218,8 +218,8 @@ module tb_casc;
     for (int b = 1; b < CASC_BEATS; b++) begin
       beat = '0;
       beat[CASC_BEAT_LSB+:2] = 2'(b);
-      beat[XSUM_W-1:0] = word.xsum[2*b-2];
-      beat[2*XSUM_W-1:XSUM_W] = word.xsum[2*b-1];
+      beat[XSUM_W-1:0] = word.exact_sum[2*b-2];
+      beat[2*XSUM_W-1:XSUM_W] = word.exact_sum[2*b-1];
       send_queue.push_back({1'b1, beat});
     end
   endfunction
@@ -268,13 +268,13 @@ module tb_casc;
       asm_word.gen = in_data[CASC_GEN_LSB+:GEN_W];
     end else if (take && beat == 2'd1 && asm_state == 1) begin
       asm_state = 2;
-      asm_word.xsum[0] = in_data[XSUM_W-1:0];
-      asm_word.xsum[1] = in_data[2*XSUM_W-1:XSUM_W];
+      asm_word.exact_sum[0] = in_data[XSUM_W-1:0];
+      asm_word.exact_sum[1] = in_data[2*XSUM_W-1:XSUM_W];
     end else if (take && beat == 2'd2 && asm_state == 2) begin
       int first;
       asm_state = 0;
-      asm_word.xsum[2] = in_data[XSUM_W-1:0];
-      asm_word.xsum[3] = in_data[2*XSUM_W-1:XSUM_W];
+      asm_word.exact_sum[2] = in_data[XSUM_W-1:0];
+      asm_word.exact_sum[3] = in_data[2*XSUM_W-1:XSUM_W];
       first = first_due(c);
       for (int k = first; k < first + CASC_KEEP; k++) begin
         if (asm_word.xid == lock_xid + XID_W'(k)) kept[k] = asm_word;
@@ -303,10 +303,10 @@ module tb_casc;
       result.flags = own.flags | (own.base_dbe ? FLAG_W'(1 << FLAG_MODEL) : '0)
           | (use_partner ? word.flags & CASC_SENT_FLAGS : '0) | (casc_error ? FLAG_W'(1 << FLAG_CASCADE) : '0);
       for (int cl = 0; cl < NUM_CLASSES; cl++) begin
-        longint total = longint'($signed(own.xsum[cl]));
-        if (use_partner) total += longint'($signed(word.xsum[cl]));
+        longint total = longint'($signed(own.exact_sum[cl]));
+        if (use_partner) total += longint'($signed(word.exact_sum[cl]));
         result.score[cl] = saturate(total);
-        result.xsum[cl]  = clamp(total);
+        result.exact_sum[cl] = clamp(total);
       end
       result_at[c+ScoreAfterDeadline] = result;
       taken_count += present;
@@ -330,8 +330,8 @@ module tb_casc;
     for (int b = 1; b < CASC_BEATS; b++) begin
       beat = '0;
       beat[CASC_BEAT_LSB+:2] = 2'(b);
-      beat[XSUM_W-1:0] = own.xsum[2*b-2];
-      beat[2*XSUM_W-1:XSUM_W] = own.xsum[2*b-1];
+      beat[XSUM_W-1:0] = own.exact_sum[2*b-2];
+      beat[2*XSUM_W-1:XSUM_W] = own.exact_sum[2*b-1];
       beat_at[t0+OwnAt+b] = beat;
     end
   endfunction
@@ -354,7 +354,7 @@ module tb_casc;
           $sformatf("context of crossing %0h", r.xid));
       check(score.ctx.flags === r.flags, $sformatf(
             "flags %h of crossing %0h, expected %h", score.ctx.flags, r.xid, r.flags));
-      check(score.score === r.score && score.xsum === r.xsum, $sformatf(
+      check(score.score === r.score && score.exact_sum === r.exact_sum, $sformatf(
             "scores of crossing %0h: %h, expected %h", r.xid, score.score, r.score));
       result_at.delete(c);
       result_count++;
@@ -398,7 +398,7 @@ module tb_casc;
       own_ctx.flags = own_at[c].flags | (own_at[c].base_dbe ? FLAG_W'(1 << FLAG_MODEL) : '0);
       own_ctx.sbe = own_at[c].sbe;
       own_gen = own_at[c].gen;
-      own_xsum = own_at[c].xsum;
+      own_xsum = own_at[c].exact_sum;
       own_at.delete(c);
     end
 
@@ -472,10 +472,10 @@ module tb_casc;
     if (mode != 0) begin
       word_t early;
       repeat ($urandom_range(5)) send_queue.push_back({1'b0, CASC_W'(0)});
-      early.xid   = marker_id;
+      early.xid = marker_id;
       early.flags = '0;
-      early.gen   = 16'hA0A0;
-      early.xsum  = '0;
+      early.gen = 16'hA0A0;
+      early.exact_sum = '0;
       queue_word(early);
     end
     for (int i = 0; i < crossings * SLOT_CYCLES; i++) begin

@@ -41,7 +41,7 @@ module tb_casc_regs
   assign csr.lane_xid = '0;
   assign csr.marker_error = 1'b0;
   assign csr.lock_lost = 1'b0;
-  assign csr.seq_locked_evt = 1'b0;
+  assign csr.seq_locked_event = 1'b0;
   assign csr.seq_locked = 1'b0;
   assign csr.lane_locked = '0;
   assign csr.menu_pending = 1'b0;

@@ -70,7 +70,7 @@ module tb_regs;
   assign csr.missing = pulse[EvMissing];
   assign csr.cascade_error = pulse[EvCascade];
   assign csr.xform_flagged = pulse[EvXform];
-  assign csr.seq_locked_evt = pulse[EvSeqLocked];
+  assign csr.seq_locked_event = pulse[EvSeqLocked];
   assign csr.lane_crc = pulse[EvLaneCrc] ? lane_sel : '0;
   assign csr.lane_xid = pulse[EvLaneXid] ? lane_sel : '0;
   assign csr.lane_length = '0;

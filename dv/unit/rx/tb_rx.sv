@@ -904,7 +904,7 @@ module tb_rx;
       bench.got[t].lane_xid = csr_if.lane_xid;
       bench.got[t].marker_error = csr_if.marker_error;
       bench.got[t].lock_lost = csr_if.lock_lost;
-      bench.got[t].locked_event = csr_if.seq_locked_evt;
+      bench.got[t].locked_event = csr_if.seq_locked_event;
       bench.got[t].seq_locked = csr_if.seq_locked;
       bench.got[t].lane_locked = csr_if.lane_locked;
       bench.got[t].bank_locked = bank_if.seq_locked;

@@ -254,8 +254,8 @@ module tb_xform;
     end
 
     quiet();
-    score.xsum = '0;
-    enc_data   = '0;
+    score.exact_sum = '0;
+    enc_data = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     dp_rst_n = 1'b1;
@@ -365,7 +365,7 @@ module tb_xform;
           score.gen = GEN_W'(gen);
           for (int c = 0; c < NUM_CLASSES; c++) begin
             score.score[c] = SCORE_W'(s[c]);
-            score.xsum[c]  = XSUM_W'($signed(SCORE_W'(s[c])));
+            score.exact_sum[c] = XSUM_W'($signed(SCORE_W'(s[c])));
           end
           if (kind != "Z") begin
             e.issued = cycle;
