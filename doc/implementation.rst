@@ -548,7 +548,7 @@ end-of-interval compare of the rate counters to ``csr.rate_done``
 (+793.5 ps), and its worst register to register path, inside the playback
 injector, has +1244.5 ps, so neither the select fan-out nor the per-lane CRC
 of the injector needs a stage. The cascade build has +991.5 ps from
-``rel.word[27]`` to ``csr.spy_frozen``.
+``releases.word[27]`` to ``csr.spy_frozen``.
 
 Whole top
 ~~~~~~~~~
@@ -1263,7 +1263,7 @@ known at once).
      - pass
    * - latency controller (``ashl_lat``)
      - ``dp_rst_ni``
-     - ``dec_valid_o``, ``mon_valid_o``, ``mon_sop_o``, ``rel.valid``,
+     - ``dec_valid_o``, ``mon_valid_o``, ``mon_sop_o``, ``releases.valid``,
        ``csr.link_flagged``, ``csr.model_sbe``, ``csr.model_dbe``,
        ``csr.missing``, ``csr.xform_flagged``, ``csr.cascade_error``
      - 10 of 10
@@ -1272,15 +1272,16 @@ known at once).
      - ``rst_ni``
      - ``axi.awready``, ``axi.wready``, ``axi.bvalid``, ``axi.arready``,
        ``axi.rvalid``, ``csr.cfg``, ``csr.menu_commit``, ``csr.soft_reset``,
-       ``mreq.req``, ``mreq.we``, ``rreq.req``, ``rreq.we``, ``dp_rst_no``,
-       ``irq_o``
+       ``model_request.req``, ``model_request.we``, ``reg_request.req``,
+       ``reg_request.we``, ``dp_rst_no``, ``irq_o``
      - 14 of 14
      - pass
    * - model store (``ashl_model``)
      - ``rst_ni``, ``csr.soft_reset``
-     - ``mreq.ack``, ``mreq.err``, ``mreq.swap_armed``, ``mreq.swap_draining``,
-       ``mreq.swap_done``, ``mreq.shadow_write_refused``,
-       ``mreq.swap_cancelled``, ``bank.tag``, ``bank.active``,
+     - ``model_request.ack``, ``model_request.err``,
+       ``model_request.swap_armed``, ``model_request.swap_draining``,
+       ``model_request.swap_done``, ``model_request.shadow_write_refused``,
+       ``model_request.swap_cancelled``, ``bank.tag``, ``bank.active``,
        ``load.wr_valid``, ``load.rd_valid``
      - 11 of 11
      - pass
@@ -1304,14 +1305,14 @@ known at once).
      - ``dp_rst_ni``
      - ``csr.lane_crc``, ``csr.lane_length``, ``csr.lane_timing``,
        ``csr.lane_xid``, ``csr.marker_error``, ``csr.lock_lost``,
-       ``csr.seq_locked_evt``, ``csr.seq_locked``, ``csr.lane_locked``,
+       ``csr.seq_locked_event``, ``csr.seq_locked``, ``csr.lane_locked``,
        ``bank.seq_locked``, ``bank.slot_start``, ``seq.t0``, ``seq.locked``,
        ``seq.slot_start``, ``obj.valid``, ``obj.sof``, ``obj.eof``
      - 17 of 17
      - pass
    * - transform (``ashl_xform``)
      - ``rst_ni``, ``dp_rst_ni``
-     - ``xout.valid``
+     - ``xform_out.valid``
      - 1 of 1
      - pass
    * - sorter (``ashl_sort``)
@@ -1326,7 +1327,8 @@ known at once).
      - pass
    * - feature broadcast (``ashl_bcast``)
      - ``dp_rst_ni``
-     - ``ffile.valid``, ``ffile.beat``, ``ffile.copy``, ``ffile.wr``
+     - ``feature_file.valid``, ``feature_file.beat``, ``feature_file.copy``,
+       ``feature_file.wr``
      - 4 of 4
      - pass
    * - score accumulator, cascade (``score_casc``)
@@ -1351,9 +1353,9 @@ known at once).
      - pass
 
 Data outputs are not checked. Two of them stay X after reset in the netlists,
-and the RTL has no reset on them either. ``rel.candidate`` of the latency
+and the RTL has no reset on them either. ``releases.candidate`` of the latency
 controller is a data register without reset that is only read while
-``rel.valid`` is asserted. ``load.gen_active`` of the score accumulator is
+``releases.valid`` is asserted. ``load.gen_active`` of the score accumulator is
 read from the model items, which the specification leaves unreset. The trigger
 bits of the decision unit (``dec.trig``, ``dec.accept``, ``dec.candidate``)
 were known in every cycle of a first run that counted them as control outputs.
@@ -1379,8 +1381,9 @@ control outputs here.
 
 The broadcast part took 21 minutes, from the preparation of its 351,952
 cells through the reset check and the testbench build to ``smoke``. Its control outputs are the entry controls that the engines
-write their files with. The lanes, ``ffile.sel_b``, ``ffile.zero`` and
-``ffile.ctx`` are data without reset in the RTL, so they are not checked.
+write their files with. The lanes, ``feature_file.sel_b``,
+``feature_file.zero`` and ``feature_file.ctx`` are data without reset in the
+RTL, so they are not checked.
 
 The cascade builds took under two minutes each. In the cascade score accumulator both control outputs
 start at X, while the standalone build ties ``casc_out_valid_o`` to 0, which

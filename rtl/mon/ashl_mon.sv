@@ -10,11 +10,11 @@ module ashl_mon
     input logic clk_i,
     input logic rst_ni,
     input logic dp_rst_ni,
-    ashl_rreq_if.slave req,
+    ashl_reg_request_if.slave req,
     ashl_csr_if.monitor csr,
     ashl_seq_if.mon seq,
     ashl_feat_if.mon feat,
-    ashl_rel_if.mon rel,
+    ashl_release_if.mon releases,
     input logic [NUM_LANES*LANE_W-1:0] link_data_i,
     input logic [NUM_LANES-1:0] link_valid_i,
     input logic [NUM_LANES-1:0] link_sof_i,
@@ -27,9 +27,9 @@ module ashl_mon
   localparam logic [7:0] PageSpy = REG_SPY_CTRL[15:8];
   localparam logic [7:0] PagePlay = REG_PB_CTRL[15:8];
 
-  ashl_rreq_if rate_req ();
-  ashl_rreq_if spy_req ();
-  ashl_rreq_if play_req ();
+  ashl_reg_request_if rate_req ();
+  ashl_reg_request_if spy_req ();
+  ashl_reg_request_if play_req ();
 
   // Page split
   logic [7:0] page;
@@ -91,7 +91,7 @@ module ashl_mon
         .rst_ni   (rst_ni),
         .dp_rst_ni(dp_rst_ni),
         .req      (rate_req),
-        .rel      (rel),
+        .releases (releases),
         .done_o   (csr.rate_done)
     );
   end else begin : g_no_rate
@@ -108,7 +108,7 @@ module ashl_mon
       .dp_rst_ni(dp_rst_ni),
       .req      (spy_req),
       .feat     (feat),
-      .rel      (rel),
+      .releases (releases),
       .frozen_o (csr.spy_frozen)
   );
 

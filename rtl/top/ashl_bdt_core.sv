@@ -33,20 +33,20 @@ module ashl_bdt_core
   logic dp_rst_n;
 
   ashl_csr_if csr ();
-  ashl_mreq_if mreq ();
+  ashl_model_request_if model_request ();
   ashl_bank_if bank ();
   ashl_load_if load ();
   ashl_seq_if seq ();
   ashl_obj_if unpacked ();
   ashl_sorted_if sorted ();
   ashl_feat_if feat ();
-  ashl_ffile_if ffile ();
-  ashl_esum_if engine_sums ();
+  ashl_feature_file_if feature_file ();
+  ashl_engine_sum_if engine_sums ();
   ashl_score_if class_scores ();
-  ashl_xout_if xout ();
+  ashl_xform_out_if xform_out ();
   ashl_dec_if decision ();
-  ashl_rel_if released ();
-  ashl_rreq_if mon_page ();
+  ashl_release_if released ();
+  ashl_reg_request_if mon_page ();
 
   logic [NUM_LANES*LANE_W-1:0] rx_link_data;
   logic [NUM_LANES-1:0] rx_link_valid;
@@ -59,14 +59,14 @@ module ashl_bdt_core
   ashl_regs #(
       .CASCADE(CASCADE)
   ) u_regs (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .axi      (axi),
-      .csr      (csr),
-      .mreq     (mreq),
-      .rreq     (mon_page),
-      .dp_rst_no(dp_rst_request_n),
-      .irq_o    (irq_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .axi          (axi),
+      .csr          (csr),
+      .model_request(model_request),
+      .reg_request  (mon_page),
+      .dp_rst_no    (dp_rst_request_n),
+      .irq_o        (irq_o)
   );
 
   ashl_model #(
@@ -75,7 +75,7 @@ module ashl_bdt_core
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .csr   (csr),
-      .mreq  (mreq),
+      .model_request  (model_request),
       .bank  (bank),
       .load  (load)
   );
@@ -116,19 +116,19 @@ module ashl_bdt_core
 
   // Broadcast and tree engines
   ashl_bcast u_bcast (
-      .clk_i    (clk_i),
-      .dp_rst_ni(dp_rst_n),
-      .feat     (feat),
-      .ffile    (ffile)
+      .clk_i       (clk_i),
+      .dp_rst_ni   (dp_rst_n),
+      .feat        (feat),
+      .feature_file(feature_file)
   );
 
   ashl_tree u_tree (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .dp_rst_ni(dp_rst_n),
-      .ffile    (ffile),
-      .load     (load),
-      .esum     (engine_sums)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .dp_rst_ni   (dp_rst_n),
+      .feature_file(feature_file),
+      .load        (load),
+      .engine_sums (engine_sums)
   );
 
   // Back end
@@ -147,7 +147,7 @@ module ashl_bdt_core
       .casc_in_data_i  (casc_in_data_i),
       .casc_out_valid_o(casc_out_valid_o),
       .casc_out_data_o (casc_out_data_o),
-      .esum            (engine_sums),
+      .engine_sums     (engine_sums),
       .load            (load),
       .score           (class_scores)
   );
@@ -158,14 +158,14 @@ module ashl_bdt_core
       .dp_rst_ni(dp_rst_n),
       .score    (class_scores),
       .load     (load),
-      .xout     (xout)
+      .xform_out(xform_out)
   );
 
   if (CASCADE) begin : g_result
     ashl_casc_result u_result (
-        .csr (csr),
-        .xout(xout),
-        .dec (decision)
+        .csr(csr),
+        .xform_out(xform_out),
+        .dec(decision)
     );
 
     /* verilator lint_off UNUSEDSIGNAL */
@@ -180,7 +180,7 @@ module ashl_bdt_core
         .dp_rst_ni(dp_rst_n),
         .veto_i   (veto_i),
         .csr      (csr),
-        .xout     (xout),
+        .xform_out(xform_out),
         .dec      (decision)
     );
   end
@@ -196,7 +196,7 @@ module ashl_bdt_core
       .mon_valid_o(mon_valid_o),
       .mon_sop_o  (mon_sop_o),
       .mon_data_o (mon_data_o),
-      .rel        (released)
+      .releases   (released)
   );
 
   // Monitor and playback injector
@@ -210,7 +210,7 @@ module ashl_bdt_core
       .csr         (csr),
       .seq         (seq),
       .feat        (feat),
-      .rel         (released),
+      .releases    (released),
       .link_data_i (link_data_i),
       .link_valid_i(link_valid_i),
       .link_sof_i  (link_sof_i),

@@ -27,13 +27,13 @@ module ashl_xform_syn
 
   ashl_score_if score_bus ();
   ashl_load_if load_bus ();
-  ashl_xout_if xout_bus ();
+  ashl_xform_out_if xout_bus ();
 
   assign score_bus.valid = score_valid_i;
   assign score_bus.ctx = score_ctx_i;
   assign score_bus.gen = score_gen_i;
   assign score_bus.score = score_score_i;
-  assign score_bus.xsum = score_xsum_i;
+  assign score_bus.exact_sum = score_xsum_i;
 
   assign load_bus.wr_valid = load_wr_valid_i;
   assign load_bus.rd_valid = load_rd_valid_i;
@@ -56,7 +56,7 @@ module ashl_xform_syn
       .dp_rst_ni(dp_rst_ni),
       .score    (score_bus),
       .load     (load_bus),
-      .xout     (xout_bus)
+      .xform_out(xout_bus)
   );
 
 endmodule
