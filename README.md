@@ -273,7 +273,7 @@ The targets below are outside CI. Their times and memory were seen on an
 | tree unit testbench with the engine netlist | every check passes | pass with six engine netlists in the array, 858 checks passed and 0 failed. Builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` | met with 6 of 24 engines |
 | cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats | `make gate` | met |
 | mutants | every one killed, at most two waived | 52 rows (27 control, 25 data), two of them planted for the latency controller proof. 47 are killed, 3 proved equivalent (`make mutant-equiv`) and 2 waived | `make mutants` | met |
-| mutants, top-level column | measured outside CI | all 50 drawn rows measured (M36 again after the spy buffer fix). 44 are killed by a top-level case and 3 are equivalent. No case catches the waived M13 and M48, or M29. The proof rows M56 and M57 are not run at the top level | `dv/mutants/top.sh` | met for the 50 drawn rows |
+| mutants, top-level column | measured outside CI | the 47 drawn rows that are not proved equivalent, measured again after the two refused-read cases joined the case order. 44 are killed by a top-level case and 3 are equivalent. No case catches the waived M13 and M48, or M29. Eleven rows now fail first in a case that joined the order after they were last measured. The proof rows M56 and M57 are not run at the top level, and the two retimed-access cases joined the order after this run | `dv/mutants/top.sh` | met for the 50 drawn rows |
 | CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 20.5 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit 314bd29 (`make lint` and `make elab` 2.7, `make test` 12.4, `make coverage` 0.05, `make formal` 0.7, `make mutants` 4.7), 134 CPU-min in all. Not measured on 2 cores on this commit (see known issues) | `.ci/run` (`make ci`) | met on 8 cores, not measured on 2 |
 
 ### Synthesis
@@ -417,7 +417,7 @@ No known issue corrupts data or stops the block, and each entry says why.
   M29, which its unit testbench kills. M29 sets bits 45:32 of the load word
   of every 32-bit model item. With the fault, `model_narrow_readback` still
   reads zeros in `MODEL_RDATA_HI` 13:0 for 41 such items and all standalone
-  cases pass, so no port shows those bits. M33, M42 and M44 are caught by
+  cases pass, so no port shows those bits. M33, M37, M42 and M44 are caught by
   bound checkers rather than by a port comparison, and the proof rows M56 and
   M57 have no top-level figure. This column measures the tests, and the
   faults it lists are planted in copies, not in the RTL that ships.
