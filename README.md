@@ -416,8 +416,8 @@ No known issue corrupts data or stops the block, and each entry says why.
   `dv/mutants/top.sh`. No top-level case catches the waived M13 and M48, nor
   M29, which its unit testbench kills. M29 sets bits 45:32 of the load word
   of every 32-bit model item. With the fault, `model_narrow_readback` still
-  reads zeros in `MODEL_RDATA_HI` 13:0 for 41 such items and all standalone
-  cases pass, so no port shows those bits. M33, M37, M42 and M44 are caught by
+  reads zeros in `MODEL_RDATA_HI` 13:0 for 41 such items and all 104
+  standalone cases of that run pass, so no port shows those bits. M33, M37, M42 and M44 are caught by
   bound checkers rather than by a port comparison, and the proof rows M56 and
   M57 have no top-level figure. This column measures the tests, and the
   faults it lists are planted in copies, not in the RTL that ships.
