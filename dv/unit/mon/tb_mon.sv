@@ -591,6 +591,17 @@ module tb_mon;
     end
   endtask
 
+  task automatic wait_done(int count, int limit);
+    int waited;
+    waited = 0;
+    while (done_cycles.size() < count && waited < limit) begin
+      run_cycles(1);
+      waited++;
+    end
+    check(done_cycles.size() >= count, $sformatf(
+          "RATE_DONE %0d times within %0d cycles, expected %0d", done_cycles.size(), limit, count));
+  endtask
+
   task automatic start_datapath(int new_latency);
     dp_rst_n = 1'b0;
     run_cycles(2);
@@ -924,15 +935,15 @@ module tb_mon;
     // Read just before and just after the wrap, each between two releases
     seq_on = 1;
     seq_next = driven + 3;
-    while (done_cycles.size() < to_wrap - 1) run_cycles(1);
+    wait_done(to_wrap - 1, (to_wrap + 4) * SLOT_CYCLES + latency);
     access (0, 0, REG_RATE_STATUS, '0, data, err);
     check(!err && data == 32'hFFFF, $sformatf("RATE_STATUS %0d before the wrap", data));
-    while (done_cycles.size() < to_wrap) run_cycles(1);
+    wait_done(to_wrap, 4 * SLOT_CYCLES);
     access (0, 0, REG_RATE_STATUS, '0, data, err);
     check(!err && data == 0, $sformatf("RATE_STATUS %0d after the wrap", data));
 
     // A few more intervals, then every release must have raised RATE_DONE once
-    while (done_cycles.size() < to_wrap + 3) run_cycles(1);
+    wait_done(to_wrap + 3, 6 * SLOT_CYCLES);
     seq_on = 0;
     run_cycles(latency + 20);
     released = 0;
