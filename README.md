@@ -263,18 +263,18 @@ The targets below are outside CI. Their times and memory were seen on an
 | order-4 logistic error over \|x\| < 8 | within 2^-10 | 1.53e-4 (0.156 of 2^-10), constant outside the range | `make test` (`unit-xform`, model self-test) | met |
 | scores and trigger bits | bit-exact with the model | bit-exact in every passing case, the 528-tree pair sums included | `make test` (`casc_pair_random`, `casc_pair_trained`) | met |
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case and of both chips of every cascade case | `make test` | met |
-| RTL line and branch coverage | at least 90% each | 99.4% of lines (2302 of 2316), 97.9% of branches (703 of 718), merged over the 11 unit benches and 146 top-level cases | `make coverage` | met |
+| RTL line and branch coverage | at least 90% each | 99.4% of lines (2302 of 2316), 97.9% of branches (703 of 718), merged over the 11 unit benches and 148 top-level cases | `make coverage` | met |
 | functional cover points | every bin hit or listed | 378 of 383 bins hit, the 5 `MISSING` bins listed as misses with their reason | `make coverage` | met |
-| formal proofs | every proof decided | 12 proofs pass in 40 s in the 8-core CI pass, ten of them full and two the latency controller's 24-step bounded check and cover task. The latency controller is proved at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs | `make formal` | met, the latency controller at reduced size only |
-| random soak | every seed passes | all 200 seeds (150 standalone, 50 cascade), 35,001 crossings, 39 redraws, all passed, in 7 min 1 s at `JOBS=8` with nothing else running, on commit 75a39b7 (the RTL and testbench that ship). The longest seed took 69 s (seed 91, cascade) | `make soak` | met |
-| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed, in 15 s from the first generation to the last result, all six at once (`JOBS=8`) in the 8-core CI pass on commit 314bd29. Seeds 3, 36 and 39 draw extra frame starts | `make soak-ci` (in `make test`) | met |
+| formal proofs | every proof decided | 12 proofs pass in 47 s in the 8-core CI pass of commit 8052e45, ten of them full and two the latency controller's 24-step bounded check and cover task. The latency controller is proved at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs | `make formal` | met, the latency controller at reduced size only |
+| random soak | every seed passes | all 200 seeds (150 standalone, 50 cascade), 35,063 crossings, 12 redraws, all passed, in 8 min 35 s at `JOBS=6` on six cores beside a two-core run, on commit 8052e45 (the RTL and testbench that ship). The longest seed took 55 s (seed 91, cascade) | `make soak` | met |
+| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed, in 16 s from the first generation to the last result, all six at once (`JOBS=8`) in the 8-core CI pass on commit 8052e45. Seeds 3, 36 and 39 draw extra frame starts | `make soak-ci` (in `make test`) | met |
 | control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for all 16 unit netlists, the cascade builds among them | `make gate` | met |
 | `smoke` with unit netlists in the top | pass | pass, 50 of 50 decisions at exactly `T0 + 80`, with the decision unit netlist, with the decision unit, latency controller, model store and register block netlists together, and with the broadcast netlist. The other unit netlists were not built into the top | `make gate` | met for the default groups |
 | tree unit testbench with the engine netlist | every check passes | pass with six engine netlists in the array, 858 checks passed and 0 failed. Builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` | met with 6 of 24 engines |
 | cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats | `make gate` | met |
 | mutants | every one killed, at most two waived | 52 rows (27 control, 25 data), two of them planted for the latency controller proof. 47 are killed, 3 proved equivalent (`make mutant-equiv`) and 2 waived | `make mutants` | met |
 | mutants, top-level column | measured outside CI | the 47 drawn rows that are not proved equivalent, measured again after the two refused-read cases joined the case order. 44 are killed by a top-level case and 3 are equivalent. No case catches the waived M13 and M48, or M29. Eleven rows now fail first in a case that joined the order after they were last measured. The proof rows M56 and M57 are not run at the top level, and the two retimed-access cases joined the order after this run | `dv/mutants/top.sh` | met for the 50 drawn rows |
-| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 20.5 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit 314bd29 (`make lint` and `make elab` 2.7, `make test` 12.4, `make coverage` 0.05, `make formal` 0.7, `make mutants` 4.7), 134 CPU-min in all. Not measured on 2 cores on this commit (see known issues) | `.ci/run` (`make ci`) | met on 8 cores, not measured on 2 |
+| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 22.5 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit 8052e45 (`make lint` and `make elab` 3.0, `make test` 13.5, `make coverage` 0.06, `make formal` 0.8, `make mutants` 5.1), 142 CPU-min in all. Held to cores 0 and 1 it took 76 minutes, measured in two parts: the stages up to `make formal` in a clean-clone run at commit 4353bf6 (4.9, 46.2, 0.06 and 0.8 minutes), and `make mutants` again at commit 8052e45 (24.3 minutes, beside a soak on the other six cores) after the first run's mutant stage stalled on a monitor testbench wait that has since been bounded | `.ci/run` (`make ci`) | met |
 
 ### Synthesis
 
@@ -342,14 +342,12 @@ No known issue corrupts data or stops the block, and each entry says why.
   transform and monitor netlists have had the reset check only
   (Implementation, Gate-level checks). This is a gap in gate-level
   verification, not a known fault in a netlist.
-- The CI time held to 2 cores has not been measured on the current commit.
-  The 8-core pass of commit 314bd29 used about 134 CPU-min (user and system
-  time). An earlier pass held to cores 0 and 1 (`JOBS` 2), on commit 3a5e2f2,
-  took 5.2 minutes for lint and elab, 49.6 for `make test` (86.6 CPU-min),
-  0.04 for coverage and 0.8 for formal, all passing, and was stopped in
-  `make mutants`. From these figures we expect about 75 minutes on 2 cores,
-  and that figure is an estimate, not a measurement. This concerns the test
-  flow only.
+- The 2-core CI time was measured in two parts on two commits, not in one
+  run. The first run's `make mutants` stalled on M37, whose fault stops
+  `RATE_DONE` while the monitor testbench's new wrap check waited for it
+  with no cycle limit. The wait is now bounded and M37 is killed, and the
+  mutant stage was timed again on its own. This concerns the test flow
+  only.
 - The model does not know the cycle of an untimed access, so the case
   generator refuses one whose possible cycles span a change of outcome. The
   `meet_` and `casc_meet_` cases place each meeting of host requests,
