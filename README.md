@@ -243,7 +243,7 @@ The targets below are outside CI. Their times and memory were seen on an
 
 | target | what it does | needs | time and memory |
 |---|---|---|---|
-| `make soak` | random cases from `SEEDS` seeds (200) from `SEED0` (1), one in four on the cascade testbench | both testbenches (built if missing) | 7 min 1 s for 200 seeds at `JOBS=8` |
+| `make soak` | random cases from `SEEDS` seeds (200) from `SEED0` (1), one in four on the cascade testbench | both testbenches (built if missing) | 7 min 1 s for 200 seeds at `JOBS=8` alone, 8 min 35 s at `JOBS=6` beside a two-core run |
 | `make synth-units` | synthesis, timing and a timing model of every unit alone | `FLOW_HOME` | about 107 minutes of yosys in all, 0.2 to 29 minutes a unit (the broadcast, 3.4 GB), and a few minutes of timing a unit |
 | `make synth` | timing of a top (`TOP=ashl_bdt_top` by default, or `TOP=ashl_bdt_cascade_top`) stitched from the unit netlists | `FLOW_HOME`, and the unit runs of `make synth-units`, which it makes first where they are missing or stale | about 50 minutes for `ashl_bdt_top` from a clean clone with `SYNTH_JOBS=4`, estimated from a 42-minute run at 3.5 GB before the fast corner models were added, and a few minutes more for the cascade top |
 | `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures | `FLOW_HOME`, and nothing else large beside it | 45 minutes to 4 hours a piece, the tree engine 3 h 27 min and 23.6 GB |
