@@ -1,14 +1,10 @@
 // AXI4-Lite host running axi.txt in order, with random backpressure on the response channels
 
-class tb_axi_host;
-  virtual tb_bdt_if vif;
+class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
   tb_case cs;
   tb_cover coverage;
   tb_trigger_sink sink;
   std::mailbox #(longint) reset_events;
-
-  // Last cycle of the previous operation
-  longint done_cycle = -1;
 
   // The next operation follows the response at once
   bit prompt_next;
@@ -20,104 +16,34 @@ class tb_axi_host;
 
   function new(virtual tb_bdt_if vif, tb_case cs, tb_cover coverage, tb_trigger_sink sink,
                std::mailbox#(longint) reset_events);
-    this.vif = vif;
+    super.new(vif);
     this.cs = cs;
     this.coverage = coverage;
     this.sink = sink;
     this.reset_events = reset_events;
   endfunction
 
-  local function void idle_bus();
-    vif.s_axi_awvalid = 0;
-    vif.s_axi_awaddr  = '0;
-    vif.s_axi_awprot  = '0;
-    vif.s_axi_wvalid  = 0;
-    vif.s_axi_wdata   = '0;
-    vif.s_axi_wstrb   = '0;
-    vif.s_axi_bready  = 0;
-    vif.s_axi_arvalid = 0;
-    vif.s_axi_araddr  = '0;
-    vif.s_axi_arprot  = '0;
-    vif.s_axi_rready  = 0;
-  endfunction
-
-  local task wait_until(longint cycle);
-    while (now_cycle < cycle) @(negedge vif.clk_i);
-  endtask
-
-  local function string where(tb_axi_op op);
+  virtual function string where(tb_bus_op op);
     return $sformatf("%s/axi.txt:%0d '%s'", cs.dir, op.line_number, op.text);
   endfunction
 
   // rst_ni low from this cycle for the given number of cycles
   local task hard_reset(int cycles);
-    vif.rst_ni = 0;
-    idle_bus();
     reset_events.put(now_cycle);
-    repeat (cycles) @(negedge vif.clk_i);
-    done_cycle = now_cycle - 1;
-    vif.rst_ni = 1;
+    hold_reset(cycles);
   endtask
 
   local task do_write(tb_axi_op op);
-    bit address_done = 0;
-    bit data_done = 0;
     int delay = prompt_next ? 0 : $urandom_range(3, 0);
-    int cycles = 0;
     longint effect_cycle;
+    bit taken;
     bit okay;
 
-    vif.s_axi_awvalid = 1;
-    vif.s_axi_awaddr  = op.addr;
-    vif.s_axi_awprot  = '0;
-    vif.s_axi_wvalid  = 1;
-    vif.s_axi_wdata   = op.data;
-    vif.s_axi_wstrb   = '1;
-    vif.s_axi_bready  = 0;
-    op.presented      = now_cycle;
-
-    forever begin
-      bit address_fire;
-      bit data_fire;
-      #(SETTLE_PS);
-      address_fire = vif.s_axi_awvalid && vif.s_axi_awready;
-      data_fire = vif.s_axi_wvalid && vif.s_axi_wready;
-      if ((address_fire || address_done) && (data_fire || data_done) && op.accepted < 0)
-        op.accepted = now_cycle;
-      if (vif.s_axi_bvalid && op.responded < 0) op.responded = now_cycle;
-      if (op.slot == SLOT_PROMPT && cycles == 0 && !(address_fire && data_fire))
-        report_error($sformatf("%s: not accepted in the cycle it was presented", where(op)));
-      if (vif.s_axi_bvalid && !(address_done && data_done))
-        report_error($sformatf("%s: bvalid before address and data were accepted", where(op)));
-      if (vif.s_axi_bvalid && vif.s_axi_bready) break;
-      if (++cycles > AXI_TIMEOUT) begin
-        report_error($sformatf("%s: no write response within %0d cycles", where(op), AXI_TIMEOUT));
-        break;
-      end
-      @(negedge vif.clk_i);
-      if (address_fire) begin
-        vif.s_axi_awvalid = 0;
-        address_done = 1;
-      end
-      if (data_fire) begin
-        vif.s_axi_wvalid = 0;
-        data_done = 1;
-      end
-      if ((address_fire || data_fire) && address_done && data_done) effect_cycle = now_cycle;
-      if (address_done && data_done) begin
-        if (delay == 0) vif.s_axi_bready = 1;
-        else delay--;
-      end
-    end
-
-    if (vif.s_axi_bvalid && vif.s_axi_bready && vif.s_axi_bresp != op.resp)
-      report_error($sformatf("%s: bresp %0d, expected %0d", where(op), vif.s_axi_bresp, op.resp));
-    if (vif.s_axi_bvalid && vif.s_axi_bready && vif.s_axi_bresp != RESP_OKAY)
+    write(op, delay, taken, effect_cycle);
+    if (taken && vif.s_axi_bresp != RESP_OKAY)
       coverage.sample_refusal(1, op.addr, op.data, soft_reset);
-    okay = vif.s_axi_bvalid && vif.s_axi_bready && vif.s_axi_bresp == RESP_OKAY;
-    done_cycle = now_cycle;
-    @(negedge vif.clk_i);
-    idle_bus();
+    okay = taken && vif.s_axi_bresp == RESP_OKAY;
+    end_access();
     note_write(op, okay, effect_cycle);
   endtask
 
@@ -251,65 +177,13 @@ class tb_axi_host;
   endtask
 
   local task do_read(tb_axi_op op);
-    bit address_done = 0;
     int delay = prompt_next ? 0 : $urandom_range(3, 0);
-    int cycles = 0;
-    bit answered = 0;
+    bit answered;
 
-    vif.s_axi_arvalid = 1;
-    vif.s_axi_araddr  = op.addr;
-    vif.s_axi_arprot  = '0;
-    vif.s_axi_rready  = 0;
-    op.presented      = now_cycle;
-
-    forever begin
-      bit address_fire;
-      #(SETTLE_PS);
-      address_fire = vif.s_axi_arvalid && vif.s_axi_arready;
-      if (address_fire && op.accepted < 0) op.accepted = now_cycle;
-      if (vif.s_axi_rvalid && op.responded < 0) op.responded = now_cycle;
-      if (op.slot == SLOT_PROMPT && cycles == 0 && !address_fire)
-        report_error($sformatf("%s: not accepted in the cycle it was presented", where(op)));
-      if (vif.s_axi_rvalid && !address_done)
-        report_error($sformatf("%s: rvalid before the address was accepted", where(op)));
-      if (vif.s_axi_rvalid && vif.s_axi_rready) begin
-        answered = 1;
-        break;
-      end
-      if (++cycles > AXI_TIMEOUT) begin
-        report_error($sformatf("%s: no read response within %0d cycles", where(op), AXI_TIMEOUT));
-        break;
-      end
-      @(negedge vif.clk_i);
-      if (address_fire) begin
-        vif.s_axi_arvalid = 0;
-        address_done = 1;
-      end
-      if (address_done) begin
-        if (delay == 0) vif.s_axi_rready = 1;
-        else delay--;
-      end
-    end
-
+    read(op, delay, answered);
     if (answered && vif.s_axi_rresp != RESP_OKAY)
       coverage.sample_refusal(0, op.addr, '0, soft_reset);
-    if (answered) begin
-      if (vif.s_axi_rresp != op.resp)
-        report_error($sformatf("%s: rresp %0d, expected %0d", where(op), vif.s_axi_rresp, op.resp));
-      else if ((vif.s_axi_rdata & op.mask) != (op.data & op.mask))
-        report_error($sformatf(
-                     "%s: read %08h, expected %08h under mask %08h",
-                     where(
-                         op
-                     ),
-                     vif.s_axi_rdata,
-                     op.data,
-                     op.mask
-                     ));
-    end
-    done_cycle = now_cycle;
-    @(negedge vif.clk_i);
-    idle_bus();
+    end_access();
   endtask
 
   // A write and a read presented in the same cycle, or the read the phase field's count of
@@ -422,9 +296,7 @@ class tb_axi_host;
                 read.accepted - write.accepted,
                 read.responded - write.accepted
                 ));
-    done_cycle = now_cycle;
-    @(negedge vif.clk_i);
-    idle_bus();
+    end_access();
   endtask
 
   // The first marker lands a little later at a seed-dependent phase

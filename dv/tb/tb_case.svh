@@ -43,20 +43,15 @@ localparam int SLOT_WITH = -4;
 // before it is accepted
 localparam int SLOT_AFTER = -5;
 
-class tb_axi_op;
-  int line_number;
-  string text;
+class tb_axi_op extends tb_bus_op;
   int slot;
   int phase;
   op_kind_e kind;
-  logic [AXI_ADDR_W-1:0] addr;
-  logic [AXI_DATA_W-1:0] data;
-  logic [AXI_DATA_W-1:0] mask;
-  logic [1:0] resp;
   int cycles;
-  longint presented = -1;
-  longint accepted = -1;
-  longint responded = -1;
+
+  virtual function bit prompt();
+    return slot == SLOT_PROMPT;
+  endfunction
 endclass
 
 typedef enum int {

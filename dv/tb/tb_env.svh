@@ -1,27 +1,6 @@
 // Environment of the standalone testbench, on a base that both testbenches share
 
-virtual class tb_env_base;
-  pure virtual function bit load();
-  pure virtual task run();
-  pure virtual function void finish();
-  pure virtual function longint cycle_bound();
-
-  // Run the loaded case to its end, or stop it at its cycle bound
-  task run_case(virtual tb_bdt_if vif);
-    longint limit = cycle_bound();
-    fork
-      forever begin
-        @(negedge vif.clk_i);
-        if (now_cycle > limit) begin
-          report_error($sformatf("watchdog: case did not end within %0d cycles", limit));
-          finish();
-        end
-      end
-    join_none
-    run();
-    finish();
-  endtask
-endclass
+typedef tb_run#(virtual tb_bdt_if) tb_env_base;
 
 class tb_env extends tb_env_base;
   virtual tb_bdt_if vif;
