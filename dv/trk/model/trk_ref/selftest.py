@@ -360,7 +360,7 @@ def main():
     test_physics(report=True)
     passed = sum(results)
     failed = len(results) - passed
-    print(f"model: {passed} passed, {failed} failed")
+    print(f"trk_model: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
 

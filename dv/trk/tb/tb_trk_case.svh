@@ -1,0 +1,245 @@
+// Track trigger case as written by the generator: host operations, traffic and expected frames
+
+typedef enum int {
+  TRK_WRITE,
+  TRK_READ,
+  TRK_PAUSE
+} tb_trk_kind_e;
+
+class tb_trk_op extends tb_bus_op;
+  string path;
+  tb_trk_kind_e kind;
+  int cycles;
+endclass
+
+class tb_trk_frame;
+  int line_number;
+  longint cycle;
+  logic [LANE_W-1:0] words[OUT_LANES][FRAME_WORDS];
+endclass
+
+class tb_trk_case;
+  string dir;
+  string meta[string];
+  int cycles;
+  int frames;
+  int latency;
+  int rx_offset;
+
+  tb_trk_op setup_ops[$];
+  tb_trk_op final_ops[$];
+  tb_trk_frame expects[$];
+
+  // Link and marker inputs by traffic cycle
+  bit marker[];
+  logic [XID_W-1:0] marker_xid[];
+  logic [NUM_LANES-1:0] link_valid[];
+  logic [NUM_LANES-1:0] link_sof[];
+  logic [NUM_LANES*LANE_W-1:0] link_data[];
+
+  function new(string dir);
+    this.dir = dir;
+  endfunction
+
+  function bit load();
+    return load_meta() && load_ops("setup.txt", setup_ops) && load_ops("final.txt", final_ops) &&
+        load_traffic() && load_expect();
+  endfunction
+
+  // Traffic cycle in which the final host operations start
+  function longint final_cycle();
+    longint last = cycles;
+    if (expects.size() > 0 && expects[$].cycle + FRAME_WORDS > last)
+      last = expects[$].cycle + FRAME_WORDS;
+    return last + FINAL_GAP;
+  endfunction
+
+  // Upper bound on the run, generous for every host operation
+  function longint cycle_bound();
+    longint bound = INITIAL_RESET_CYCLES + final_cycle() + 1000;
+    foreach (setup_ops[i]) bound += setup_ops[i].kind == TRK_PAUSE ? setup_ops[i].cycles : 100;
+    foreach (final_ops[i]) bound += final_ops[i].kind == TRK_PAUSE ? final_ops[i].cycles : 100;
+    return bound;
+  endfunction
+
+  local function bit meta_int(string key, output int value);
+    if (!meta.exists(key)) begin
+      report_error($sformatf("%s/meta.txt: no '%s'", dir, key));
+      return 0;
+    end
+    if (!parse_dec(meta[key], value)) begin
+      report_error($sformatf("%s/meta.txt: bad %s '%s'", dir, key, meta[key]));
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // meta.txt
+  local function bit load_meta();
+    tb_text_file file = new({dir, "/meta.txt"});
+    string words[$];
+    if (!file.open()) return 0;
+
+    while (file.next(
+        words
+    )) begin
+      if (words.size() != 2) begin
+        file.error("expected '<key> <value>'");
+        continue;
+      end
+      if (meta.exists(words[0])) file.error($sformatf("repeated key %s", words[0]));
+      meta[words[0]] = words[1];
+    end
+    file.close();
+
+    void'(meta_int("cycles", cycles));
+    void'(meta_int("frames", frames));
+    void'(meta_int("latency", latency));
+    void'(meta_int("rx_offset", rx_offset));
+    if (meta.exists("name") && meta["name"] != case_name)
+      report_info($sformatf("meta.txt names the case %s", meta["name"]));
+    if (cycles < 0 || frames < 0) report_error($sformatf("%s/meta.txt: negative count", dir));
+    return error_count == 0;
+  endfunction
+
+  // setup.txt and final.txt
+  local function bit load_ops(string name, ref tb_trk_op ops[$]);
+    tb_text_file file = new({dir, "/", name});
+    string words[$];
+    if (!file.open()) return 0;
+
+    while (file.next(
+        words
+    )) begin
+      tb_trk_op op = new();
+      logic [63:0] hex[4];
+      bit ok = 1;
+      op.path = file.path;
+      op.line_number = file.line_number;
+      op.text = words[0];
+      for (int i = 1; i < words.size(); i++) op.text = {op.text, " ", words[i]};
+
+      case (words[0])
+        "W": begin
+          op.kind = TRK_WRITE;
+          if (words.size() != 4) ok = 0;
+          else for (int i = 0; i < 3; i++) ok &= parse_hex(words[1+i], hex[i]);
+          if (ok && (hex[0] > 16'hFFFF || hex[1] > 32'hFFFF_FFFF || hex[2] > 3)) ok = 0;
+          if (!ok) file.error("expected 'W <addr> <data> <resp>'");
+          op.addr = hex[0][15:0];
+          op.data = hex[1][31:0];
+          op.mask = '1;
+          op.resp = hex[2][1:0];
+        end
+        "R": begin
+          op.kind = TRK_READ;
+          if (words.size() != 5) ok = 0;
+          else for (int i = 0; i < 4; i++) ok &= parse_hex(words[1+i], hex[i]);
+          if (ok && (hex[0] > 16'hFFFF || hex[1] > 32'hFFFF_FFFF || hex[2] > 32'hFFFF_FFFF ||
+                     hex[3] > 3))
+            ok = 0;
+          if (!ok) file.error("expected 'R <addr> <data> <mask> <resp>'");
+          op.addr = hex[0][15:0];
+          op.data = hex[1][31:0];
+          op.mask = hex[2][31:0];
+          op.resp = hex[3][1:0];
+        end
+        "P": begin
+          op.kind = TRK_PAUSE;
+          if (words.size() != 2 || !parse_dec(words[1], op.cycles) || op.cycles < 0)
+            file.error("expected 'P <cycles>'");
+        end
+        default: file.error($sformatf("unknown operation '%s'", words[0]));
+      endcase
+      ops.push_back(op);
+    end
+    file.close();
+    return error_count == 0;
+  endfunction
+
+  // traffic.txt
+  local function bit load_traffic();
+    tb_text_file file = new({dir, "/traffic.txt"});
+    string words[$];
+    int line = 0;
+    if (!file.open()) return 0;
+
+    marker = new[cycles];
+    marker_xid = new[cycles];
+    link_valid = new[cycles];
+    link_sof = new[cycles];
+    link_data = new[cycles];
+
+    while (file.next(
+        words
+    )) begin
+      logic [63:0] hex;
+      bit ok = words.size() == 4 + NUM_LANES;
+      if (line >= cycles) begin
+        line++;
+        continue;
+      end
+      if (ok) begin
+        ok = (words[0] == "0" || words[0] == "1") && words[1].len() == 3 && words[2].len() == 4 &&
+            words[3].len() == 4;
+        marker[line] = words[0] == "1";
+        ok &= parse_hex(words[1], hex);
+        marker_xid[line] = hex[XID_W-1:0];
+        ok &= parse_hex(words[2], hex);
+        link_valid[line] = hex[NUM_LANES-1:0];
+        ok &= parse_hex(words[3], hex);
+        link_sof[line] = hex[NUM_LANES-1:0];
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          ok &= words[4+lane].len() == 16 && parse_hex(words[4+lane], hex);
+          link_data[line][lane*LANE_W+:LANE_W] = hex;
+        end
+      end
+      if (!ok) begin
+        file.error("expected '<marker> <xid> <valid> <sof> <d0> ... <d15>'");
+        break;
+      end
+      line++;
+    end
+    file.close();
+    if (line != cycles)
+      report_error($sformatf("%s/traffic.txt: %0d lines, meta.txt says %0d", dir, line, cycles));
+    return error_count == 0;
+  endfunction
+
+  // expect.txt
+  local function bit load_expect();
+    tb_text_file file = new({dir, "/expect.txt"});
+    string words[$];
+    if (!file.open()) return 0;
+
+    while (file.next(
+        words
+    )) begin
+      tb_trk_frame frame = new();
+      int cycle;
+      bit ok = words.size() == 1 + OUT_LANES * FRAME_WORDS && parse_dec(words[0], cycle) &&
+          cycle >= 0;
+      frame.line_number = file.line_number;
+      frame.cycle = cycle;
+      for (int lane = 0; ok && lane < OUT_LANES; lane++)
+      for (int w = 0; w < FRAME_WORDS; w++) begin
+        logic [63:0] hex;
+        ok &= words[1+lane*FRAME_WORDS+w].len() == 16 && parse_hex(words[1+lane*FRAME_WORDS+w], hex);
+        frame.words[lane][w] = hex;
+      end
+      if (!ok) begin
+        file.error("expected '<cycle> <lane 0 words 0..10> <lane 1 words 0..10>'");
+        break;
+      end
+      if (expects.size() > 0 && frame.cycle < expects[$].cycle + FRAME_WORDS)
+        file.error("frame overlaps the one before");
+      expects.push_back(frame);
+    end
+    file.close();
+    if (expects.size() != frames)
+      report_error($sformatf(
+                   "%s/expect.txt: %0d frames, meta.txt says %0d", dir, expects.size(), frames));
+    return error_count == 0;
+  endfunction
+
+endclass

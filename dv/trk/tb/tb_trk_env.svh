@@ -1,0 +1,68 @@
+// Environment of the track trigger testbench
+
+class tb_trk_env extends tb_run #(virtual tb_trk_if);
+  virtual tb_trk_if vif;
+  tb_trk_case cs;
+  tb_trk_driver driver;
+  tb_trk_sink sink;
+  tb_trk_host host;
+
+  function new(virtual tb_trk_if vif, string dir);
+    this.vif = vif;
+    cs = new(dir);
+    driver = new(vif, cs);
+    sink = new(vif, cs);
+    host = new(vif);
+    driver.idle();
+  endfunction
+
+  virtual function bit load();
+    if (!cs.load()) return 0;
+    report_info($sformatf(
+                "case %s: R %0d L %0d, %0d traffic cycles, %0d frames expected, %0d setup and %0d final operations",
+                case_name,
+                cs.rx_offset,
+                cs.latency,
+                cs.cycles,
+                cs.expects.size(),
+                cs.setup_ops.size(),
+                cs.final_ops.size()
+                ));
+    return 1;
+  endfunction
+
+  virtual task run();
+    longint final_start;
+
+    fork
+      sink.run();
+    join_none
+    host.reset();
+    host.run(cs.setup_ops);
+    host.wait_done();
+
+    sink.start = now_cycle;
+    final_start = now_cycle + cs.final_cycle();
+    report_info($sformatf("traffic cycle 0, final operations from traffic cycle %0d",
+                          cs.final_cycle()));
+    fork
+      driver.play();
+    join_none
+    while (now_cycle < final_start) @(negedge vif.clk_i);
+
+    sink.final_started = 1;
+    host.run(cs.final_ops);
+  endtask
+
+  virtual function longint cycle_bound();
+    return cs.cycle_bound();
+  endfunction
+
+  virtual function void finish();
+    if (sink.start >= 0 && !driver.done)
+      report_error($sformatf("run ended after %0d of %0d traffic lines", now_cycle - sink.start,
+                             cs.cycles));
+    sink.final_checks();
+    finish_case();
+  endfunction
+endclass
