@@ -9,12 +9,15 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from trk_ref import block, core, link, physics, scenarios, spec, synthetic  # noqa: E402
+from trk_ref import block, core, link, physics, scenarios, spec, swap, synthetic, timed  # noqa: E402
 from trk_ref.bank import Bank, ModelError  # noqa: E402
 from trk_ref.classifier import secded  # noqa: E402
 
 FIRST_MARKER = 8
+# The testbench starts the final operations this long after the last traffic line and frame
+FINAL_GAP = 64
 scenarios.KINDS.update(synthetic.KINDS)
+scenarios.KINDS["tracked"] = swap.tracked_fill
 ATTEMPTS = 40
 # Directed cases bring their own patterns and may use more of the region's azimuth
 DIRECTED_PHI0 = (0.14, 0.36)
@@ -55,6 +58,9 @@ class TrackCase:
         self.model = case.get("model", {})
         self.model_kind = self.model.get("kind", "physics")
         self._constants = {}
+        self.second = case.get("second_bank")
+        self.bank_b = None
+        self.timeline = None
 
     # Model
 
@@ -82,11 +88,14 @@ class TrackCase:
             self.coverage = coverage
         return list(self._base)
 
-    def build_bank(self, patterns):
-        model = self.model
-        ss_phi, ss_z = self.superstrip_items()
+    def build_bank(self, patterns, model=None, superstrips=None, table=None, pattern_count=None):
+        first = model is None
+        model = self.model if first else model
+        ss_phi, ss_z = superstrips or self.superstrip_items()
         items = {spec.PATTERN_BASE + p: word for p, word in enumerate(patterns)}
-        items[spec.PATTERN_COUNT] = number(model.get("pattern_count", len(patterns)))
+        if pattern_count is None:
+            pattern_count = number(model.get("pattern_count", len(patterns)))
+        items[spec.PATTERN_COUNT] = pattern_count
         items[spec.MATCH_MIN] = number(model.get("match_min", 5))
         items[spec.DUP_MIN] = number(model.get("dup_min", 3))
         items[spec.GENERATION] = number(model.get("generation", 0x5A5A))
@@ -98,11 +107,13 @@ class TrackCase:
             items[spec.SS_PHI + l] = ss_phi[l]
             items[spec.SS_Z + l] = ss_z[l]
         sets = sorted({core.pattern_fields(w)[2] for w in patterns} | set(model.get("extra_sets", [])))
-        for (s, v), columns in self.constants(sets).items():
-            for c in range(spec.COLUMNS):
-                items[spec.const_address(0, s, v, c)] = core.column_word(columns[c])
+        table = table or self.constants(sets)
+        for s in sets:
+            for v in range(spec.VARIANTS):
+                for c in range(spec.COLUMNS):
+                    items[spec.const_address(0, s, v, c)] = core.column_word(table[(s, v)][c])
         inject = {}
-        for entry in self.case.get("inject", []):
+        for entry in self.case.get("inject", []) if first else []:
             address = number(entry["address"]) if "address" in entry else spec.const_address(
                 0, entry["set"], entry.get("variant", 0), entry["column"])
             width = spec.item_width(address)
@@ -136,7 +147,7 @@ class TrackCase:
             elif k < self.settings.lock_good - 1 and lockup == "empty":
                 draw = scenarios.Draw([], note="lock-up")
             else:
-                draw = scenarios.fill(ctx, fill)
+                draw = scenarios.KINDS[fill.get("kind", "fill")](ctx, fill)
             ctx.register(draw)
             draws.append(draw)
         return draws
@@ -214,14 +225,20 @@ class TrackCase:
             link.set_marker(stream[entry["crossing"]], entry["kind"])
         self.stream = stream
         self.draws = draws
+        self.lines = link.render(stream, self.rx, FIRST_MARKER, rng)
 
-        self.released, self.summary = block.run(stream, self.bank, self.settings, FIRST_MARKER)
+        crossing_banks = final_bank = None
+        if self.second or self.case.get("timed"):
+            crossing_banks, final_bank = self.plan_swaps(draws, xid0)
+        self.released, self.summary = block.run(stream, self.bank, self.settings, FIRST_MARKER, crossing_banks,
+                                                final_bank)
         for k, (draw, crossing) in enumerate(zip(draws, self.released)):
             if draw.check:
                 message = draw.check(crossing.result)
                 if message:
                     raise Retry(f"crossing {k} ({draw.note}): {message}")
-        self.lines = link.render(stream, self.rx, FIRST_MARKER, rng)
+        if self.second and self.second.get("differ"):
+            self.check_differences(crossing_banks)
         self.attempt = attempt
 
     def generate(self):
@@ -233,11 +250,143 @@ class TrackCase:
                 last = retry
         raise ModelError(f"{self.name}: no draw met every directed figure, last: {last}")
 
+    # Swaps and timed accesses
+
+    def final_cycle(self):
+        """Traffic cycle in which the testbench starts the final operations."""
+        last_frame = FIRST_MARKER + spec.SLOT_CYCLES * (self.crossings - 1) + self.rx + 10 + self.latency
+        return max(len(self.lines), last_frame + spec.FRAME_WORDS) + FINAL_GAP
+
+    def timed_accesses(self, xid0):
+        accesses = []
+        for n, entry in enumerate(self.case.get("timed", [])):
+            if "cycle" in entry:
+                cycle = entry["cycle"]
+            else:
+                cycle = FIRST_MARKER + spec.SLOT_CYCLES * entry["slot"] + entry.get("phase", 0)
+            if "arm" in entry:
+                target = entry["arm"]
+                if "slot" in target:
+                    xid = xid0 + target["slot"]
+                elif "ahead" in target:
+                    judged = (cycle + 1 - FIRST_MARKER) // spec.SLOT_CYCLES
+                    xid = xid0 + judged + target["ahead"]
+                else:
+                    xid = number(target["xid"])
+                access = timed.Access(cycle, "W", "SWAP_CTRL", spec.SWAP_ARM | xid % 4096)
+            elif "write" in entry:
+                access = timed.Access(cycle, "W", entry["write"], number(entry.get("data", 0)))
+            else:
+                mask = number(entry["mask"]) if "mask" in entry else None
+                access = timed.Access(cycle, "R", entry["read"], mask=mask)
+            access.note = f"timed access {n} ({entry.get('note', 'no note')})"
+            access.expect = entry.get("expect")
+            accesses.append(access)
+        return accesses
+
+    def second_bank(self, draws, swap_slot):
+        """The bank loaded into bank 0 for the first swap, and the first bank reordered when the second
+        holds patterns out."""
+        knobs = self.second
+        hold_out = knobs.get("hold_out", 0)
+        if hold_out and (swap_slot is None or self.model.get("patterns")):
+            raise ModelError("hold_out needs a swap within the traffic and no physics bank")
+        ss_a = self.superstrip_items()
+        ss_b = swap.alternate_superstrip_items() if knobs.get("superstrips") == "alternate" else ss_a
+        held = 0
+        if hold_out:
+            patterns_a, _ = swap.ordered_patterns(draws, *ss_a, swap_slot, hold_out, first=True)
+            self.bank = self.build_bank(patterns_a)
+        if hold_out or ss_b != ss_a:
+            patterns_b, held = swap.ordered_patterns(draws, *ss_b, swap_slot, hold_out)
+        else:
+            count = core.pattern_count_value(self.bank.items[spec.PATTERN_COUNT])
+            patterns_b = [self.bank.items[spec.PATTERN_BASE + p] for p in range(count)]
+        if hold_out:
+            # Equal lengths let either bank's PATTERN_COUNT apply to the other's patterns. The filler
+            # sits in superstrip 255 of every layer, which neither bank's superstrips reach.
+            filler = core.pattern_word((255,) * spec.LAYERS)
+            gap = len(patterns_b) - len(patterns_a)
+            if gap > 0:
+                self.bank = self.build_bank([filler] * gap + patterns_a)
+            patterns_b = [filler] * -gap + patterns_b
+        table = None
+        if "constants_seed" in knobs:
+            if self.model_kind != "physics":
+                raise ModelError("constants_seed needs physics constants")
+            rng = np.random.default_rng([self.seed, 1, knobs["constants_seed"]])
+            table = physics.derive_constants(rng, range(spec.SETS))
+        model = {key: value for key, value in self.model.items() if key != "pattern_count"}
+        model.update(knobs)
+        return self.build_bank(patterns_b, model, ss_b, table, len(patterns_b) - held)
+
+    def plan_swaps(self, draws, xid0):
+        """Crossing banks from the timed accesses: a first run finds the swap slots, which place the
+        second bank's patterns, and a second run with both banks gives every access its outcome."""
+        final_cycle = self.final_cycle()
+        tags = timed.Timeline(FIRST_MARKER, xid0, self.crossings, final_cycle, timed.Window())
+        tags.run(self.timed_accesses(xid0))
+        swaps = tags.completed()
+        if self.second:
+            self.bank_b = self.second_bank(draws, swaps[0].slot if swaps else None)
+        elif swaps:
+            raise ModelError("a swap without a second bank would make an unloaded bank active")
+        window = timed.Window()
+        window.follow(self.setup_ops())
+        self.timeline = timed.Timeline(FIRST_MARKER, xid0, self.crossings, final_cycle, window,
+                                       [self.bank_b, self.bank])
+        self.accesses = self.timed_accesses(xid0)
+        self.timeline.run(self.accesses)
+        for access in self.accesses:
+            outcome = "refused" if access.resp == spec.SLVERR else "okay"
+            if access.expect and access.expect != outcome:
+                raise ModelError(f"{access.note}: {outcome}, the case expects it {access.expect}")
+        return self.timeline.crossing_banks(), self.timeline.end_state()["bank"]
+
+    def check_differences(self, crossing_banks):
+        """Every item group that differs between the banks must change a frame on each side of the
+        first swap when the crossing takes that group from the other bank. The crossings checked
+        are those still in flight when the swap slot starts, and as many after it."""
+        swaps = self.timeline.completed()
+        if not swaps:
+            raise ModelError("differ needs a swap within the traffic")
+        slot = swaps[0].slot
+        # A crossing whose T0 + 57 falls after M + 1 of the swap slot is still in flight
+        reach = (self.rx + 66) // spec.SLOT_CYCLES
+        before = [k for k in range(slot - reach, slot) if k >= 0]
+        after = [k for k in range(slot, min(slot + reach, self.crossings))]
+        columns = [a for a in crossing_banks[before[0]][0].items if isinstance(spec.item_kind(a), tuple)]
+        groups = {
+            "patterns": [spec.PATTERN_BASE + p for p in range(spec.PATTERNS)],
+            "pattern count": [spec.PATTERN_COUNT],
+            "MATCH_MIN": [spec.MATCH_MIN],
+            "DUP_MIN": [spec.DUP_MIN],
+            "generation": [spec.GENERATION],
+            "chi-square cuts": [spec.CHI2_CUT + s for s in range(spec.SETS)],
+            "superstrips": [spec.SS_PHI + l for l in range(spec.LAYERS)]
+                           + [spec.SS_Z + l for l in range(spec.LAYERS)],
+            "constants": columns,
+        }
+        for name, group in groups.items():
+            addresses = set(group)
+            mixed = list(crossing_banks)
+            for k in before + after:
+                own, tag = crossing_banks[k]
+                other = crossing_banks[after[0] if k in before else before[-1]][0]
+                items = {a: v for a, v in own.items.items() if a not in addresses}
+                items.update({a: v for a, v in other.items.items() if a in addresses})
+                mixed[k] = (Bank(items), tag)
+            released, _ = block.run(self.stream, self.bank, self.settings, FIRST_MARKER, mixed)
+            for side, slots in (("before", before), ("after", after)):
+                if all(released[k].frame == self.released[k].frame for k in slots):
+                    raise Retry(f"the other bank's {name} changes no frame {side} the swap")
+
     # Host operations
 
-    def load_ops(self, ops):
-        bank = self.bank
-        staged = {spec.MODEL_WDATA_HI: 0, **{spec.MODEL_WDATA_EXT(i): 0 for i in range(4)}}
+    def load_ops(self, ops, bank=None, staged=None):
+        bank = bank or self.bank
+        if staged is None:
+            staged = {spec.MODEL_WDATA_HI: 0, **{spec.MODEL_WDATA_EXT(i): 0 for i in range(4)}}
         next_address = None
         for address in sorted(bank.items):
             width = spec.item_width(address)
@@ -276,17 +425,25 @@ class TrackCase:
                Op("W", spec.ERROR_MASK, settings.error_mask),
                Op("W", spec.IRQ_ENABLE, number(self.case.get("irq_enable", spec.IRQ_ALL))),
                Op("W", spec.STAT_INTERVAL, settings.stat_interval)]
-        self.load_ops(ops)
+        staged = {spec.MODEL_WDATA_HI: 0, **{spec.MODEL_WDATA_EXT(i): 0 for i in range(4)}}
+        self.load_ops(ops, self.bank, staged)
         ops += [Op("R", spec.STATUS, spec.STATUS_SOFT_RESET),
                 Op("W", spec.SWAP_CTRL, spec.SWAP_NOW),
                 Op("R", spec.STATUS, spec.STATUS_SOFT_RESET | spec.STATUS_BANK),
-                Op("R", spec.GEN_ACTIVE, self.summary["generation"]),
-                Op("W", spec.CTRL, 0)]
+                Op("R", spec.GEN_ACTIVE, self.bank.view().generation)]
+        if self.bank_b is not None:
+            self.load_ops(ops, self.bank_b, staged)
+        ops.append(Op("W", spec.CTRL, 0))
         return ops
+
+    def end_state(self):
+        if self.timeline:
+            return self.timeline.end_state()
+        return {"active": 1, "bank": self.bank, "last_swap": 0, "sticky": 0, "irq": 0}
 
     def readback_ops(self, ops, address):
         width = spec.item_width(address)
-        data, check = self.bank.readback(address)
+        data, check = self.end_state()["bank"].readback(address)
         ops.append(Op("W", spec.MODEL_ADDR, address))
         ops.append(Op("R", spec.MODEL_DATA, data & 0xFFFFFFFF))
         ops.append(Op("R", spec.MODEL_RDATA_HI, data >> 32 & 0xFFFFFFFF))
@@ -300,11 +457,20 @@ class TrackCase:
     def final_ops(self):
         summary = self.summary
         settings = self.settings
+        end = self.end_state()
+        bank = spec.STATUS_BANK if end["active"] else 0
+        other = 0 if end["active"] else spec.STATUS_BANK
         ops = [Op("W", spec.CTRL, spec.CTRL_SOFT_RESET),
-               Op("R", spec.STATUS, spec.STATUS_SOFT_RESET | spec.STATUS_BANK),
+               Op("R", spec.STATUS, spec.STATUS_SOFT_RESET | bank),
                Op("R", spec.LANE_LOCKED, 0),
-               Op("R", spec.IRQ_STATUS, summary["irq"]),
-               Op("R", spec.ERR_STICKY, 0)]
+               Op("R", spec.IRQ_STATUS, summary["irq"] | end["irq"]),
+               Op("R", spec.ERR_STICKY, end["sticky"])]
+        if self.case.get("final_arm"):
+            # An arm in soft reset is refused
+            ops += [Op("W", spec.SWAP_CTRL, spec.SWAP_ARM | (self.stream[0].true_xid + 100) % 4096,
+                       resp=spec.SLVERR),
+                    Op("R", spec.STATUS, spec.STATUS_SOFT_RESET | bank),
+                    Op("R", spec.ERR_STICKY, end["sticky"] | spec.ERR_REFUSED)]
         counts = summary["counts"]
         # Slots after the traffic read every scalar and pattern again, so a bank-wide error would
         # count in them as well, a number of times that depends on the testbench's pace
@@ -326,10 +492,11 @@ class TrackCase:
             for kind in (spec.KIND_CRC, spec.KIND_LENGTH, spec.KIND_XID):
                 value = summary["lane_counts"].get((lane, kind), 0)
                 ops.append(Op("R", spec.LANE_ERR(lane, kind), min(value, 0xFFFF)))
-        ops += [Op("R", spec.SWAP_STATUS, spec.SWAP_STATUS_BANK),
+        last_swap = end["last_swap"] << 16
+        ops += [Op("R", spec.SWAP_STATUS, (spec.SWAP_STATUS_BANK if end["active"] else 0) | last_swap),
                 Op("W", spec.SWAP_CTRL, spec.SWAP_NOW),
-                Op("R", spec.STATUS, spec.STATUS_SOFT_RESET),
-                Op("R", spec.SWAP_STATUS, 0)]
+                Op("R", spec.STATUS, spec.STATUS_SOFT_RESET | other),
+                Op("R", spec.SWAP_STATUS, (0 if end["active"] else spec.SWAP_STATUS_BANK) | last_swap)]
         for address in self.readback_addresses():
             self.readback_ops(ops, address)
         if self.case.get("refused"):
@@ -338,18 +505,19 @@ class TrackCase:
                     Op("R", spec.MODEL_DATA, 0, resp=spec.SLVERR),
                     Op("W", spec.MODEL_DATA, 0x1234, resp=spec.SLVERR),
                     Op("R", spec.MODEL_ADDR, hole),
-                    Op("R", spec.ERR_STICKY, spec.ERR_REFUSED),
-                    Op("R", spec.IRQ_STATUS, summary["irq"] | 1 << spec.IRQ_REFUSED)]
+                    Op("R", spec.ERR_STICKY, end["sticky"] | spec.ERR_REFUSED),
+                    Op("R", spec.IRQ_STATUS, summary["irq"] | end["irq"] | 1 << spec.IRQ_REFUSED)]
         return ops
 
     def readback_addresses(self):
+        bank = self.end_state()["bank"]
         addresses = [spec.PATTERN_BASE, spec.SS_Z, spec.GENERATION]
-        count = core.pattern_count_value(self.bank.items[spec.PATTERN_COUNT])
+        count = core.pattern_count_value(bank.items[spec.PATTERN_COUNT])
         if count > 1:
             addresses.append(spec.PATTERN_BASE + count - 1)
-        first_set = min(s for s in range(spec.SETS) if spec.const_address(0, s, 0, 0) in self.bank.items)
+        first_set = min(s for s in range(spec.SETS) if spec.const_address(0, s, 0, 0) in bank.items)
         addresses += [spec.const_address(0, first_set, 0, 0), spec.const_address(2, first_set, 6, 6)]
-        addresses += sorted(self.bank.inject)
+        addresses += sorted(bank.inject)
         for entry in self.case.get("readback", []):
             addresses.append(number(entry))
         return addresses
@@ -376,6 +544,12 @@ class TrackCase:
                     self.bank.items[spec.PATTERN_COUNT]), "attempt": self.attempt,
                 "tracks": sum(c.track_count for c in self.released),
                 "truncated": sum(1 for c in self.released if c.flags >> spec.FLAG_TRUNC & 1)}
+        tags = self.timeline.tags() if self.timeline else None
+        if self.timeline:
+            with open(folder / "timed.txt", "w") as out:
+                out.writelines(access.line() + "\n" for access in self.accesses)
+            meta["timed"] = len(self.accesses)
+            meta["swap_slots"] = ",".join(str(s.slot) for s in self.timeline.completed()) or "-"
         with open(folder / "meta.txt", "w") as out:
             out.writelines(f"{key} {value}\n" for key, value in meta.items())
         with open(folder / "crossings.txt", "w") as out:
@@ -385,7 +559,7 @@ class TrackCase:
                           f"stubs {result.lists.valid} roads {len(result.roads)}/{result.matches} "
                           f"fits {len(result.slots)} tracks {crossing.track_count} causes "
                           f"{','.join(spec.CAUSE_NAMES[c] for c in sorted(result.causes)) or '-'} "
-                          f"{draw.note}\n")
+                          + (f"bank {tags[crossing.slot]} " if tags else "") + f"{draw.note}\n")
         return meta
 
 

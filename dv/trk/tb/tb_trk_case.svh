@@ -12,6 +12,14 @@ class tb_trk_op extends tb_bus_op;
   int cycles;
 endclass
 
+// One access of timed.txt: presented in traffic cycle at, expected to be accepted in accept and
+// answered in respond
+class tb_trk_timed_op extends tb_trk_op;
+  longint at;
+  longint accept;
+  longint respond;
+endclass
+
 class tb_trk_frame;
   int line_number;
   longint cycle;
@@ -28,6 +36,7 @@ class tb_trk_case;
 
   tb_trk_op setup_ops[$];
   tb_trk_op final_ops[$];
+  tb_trk_timed_op timed_ops[$];
   tb_trk_frame expects[$];
 
   // Link and marker inputs by traffic cycle
@@ -43,7 +52,7 @@ class tb_trk_case;
 
   function bit load();
     return load_meta() && load_ops("setup.txt", setup_ops) && load_ops("final.txt", final_ops) &&
-        load_traffic() && load_expect();
+        load_traffic() && load_expect() && load_timed();
   endfunction
 
   // Traffic cycle in which the final host operations start
@@ -239,6 +248,71 @@ class tb_trk_case;
     if (expects.size() != frames)
       report_error($sformatf(
                    "%s/expect.txt: %0d frames, meta.txt says %0d", dir, expects.size(), frames));
+    return error_count == 0;
+  endfunction
+
+  // timed.txt, present exactly when meta.txt counts its lines
+  local function bit load_timed();
+    tb_text_file file;
+    string words[$];
+    int count;
+    int fd;
+
+    if (!meta.exists("timed")) begin
+      fd = $fopen({dir, "/timed.txt"}, "r");
+      if (fd != 0) begin
+        $fclose(fd);
+        report_error($sformatf("%s/timed.txt exists, but meta.txt has no 'timed'", dir));
+      end
+      return error_count == 0;
+    end
+    if (!meta_int("timed", count)) return 0;
+
+    file = new({dir, "/timed.txt"});
+    if (!file.open()) return 0;
+    while (file.next(
+        words
+    )) begin
+      tb_trk_timed_op op = new();
+      logic [63:0] hex[4];
+      int number[3];
+      bit write = words.size() == 7 && words[3] == "W";
+      bit ok = write || (words.size() == 8 && words[3] == "R");
+      op.path = file.path;
+      op.line_number = file.line_number;
+      op.text = words[0];
+      for (int i = 1; i < words.size(); i++) op.text = {op.text, " ", words[i]};
+
+      for (int i = 0; ok && i < 3; i++) ok &= parse_dec(words[i], number[i]);
+      for (int i = 0; ok && i < words.size() - 4; i++) ok &= parse_hex(words[4+i], hex[i]);
+      if (ok) begin
+        op.kind = write ? TRK_WRITE : TRK_READ;
+        op.at = number[0];
+        op.accept = number[1];
+        op.respond = number[2];
+        op.addr = hex[0][15:0];
+        op.data = hex[1][31:0];
+        op.mask = write ? '1 : hex[2][31:0];
+        op.resp = write ? hex[2][1:0] : hex[3][1:0];
+        ok = op.at >= 0 && op.accept >= op.at && op.respond > op.accept && hex[0] <= 16'hFFFF &&
+            hex[1] <= 32'hFFFF_FFFF && hex[2] <= 32'hFFFF_FFFF && (write ? hex[2] : hex[3]) <= 3;
+      end
+      if (!ok) begin
+        file.error({"expected '<cycle> <accept> <respond> W <addr> <data> <resp>' or ",
+                    "'<cycle> <accept> <respond> R <addr> <data> <mask> <resp>'"});
+        break;
+      end
+      if (timed_ops.size() > 0 && op.at <= timed_ops[$].respond)
+        file.error("presented before the access above is answered");
+      if (op.respond >= final_cycle())
+        file.error($sformatf("answered after the final operations start in traffic cycle %0d",
+                             final_cycle()));
+      timed_ops.push_back(op);
+    end
+    file.close();
+    if (timed_ops.size() != count)
+      report_error($sformatf(
+                   "%s/timed.txt: %0d accesses, meta.txt says %0d", dir, timed_ops.size(), count));
     return error_count == 0;
   endfunction
 

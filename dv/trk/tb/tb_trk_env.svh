@@ -6,6 +6,7 @@ class tb_trk_env extends tb_run #(virtual tb_trk_if);
   tb_trk_driver driver;
   tb_trk_sink sink;
   tb_trk_host host;
+  tb_trk_timed timed;
 
   function new(virtual tb_trk_if vif, string dir);
     this.vif = vif;
@@ -13,6 +14,7 @@ class tb_trk_env extends tb_run #(virtual tb_trk_if);
     driver = new(vif, cs);
     sink = new(vif, cs);
     host = new(vif);
+    timed = new(vif, cs);
     driver.idle();
   endfunction
 
@@ -28,6 +30,9 @@ class tb_trk_env extends tb_run #(virtual tb_trk_if);
                 cs.setup_ops.size(),
                 cs.final_ops.size()
                 ));
+    if (cs.timed_ops.size() > 0)
+      report_info($sformatf("%0d timed accesses, the last answered in traffic cycle %0d",
+                            cs.timed_ops.size(), cs.timed_ops[$].respond));
     return 1;
   endfunction
 
@@ -47,8 +52,13 @@ class tb_trk_env extends tb_run #(virtual tb_trk_if);
                           cs.final_cycle()));
     fork
       driver.play();
+      timed.play(sink.start);
     join_none
     while (now_cycle < final_start) @(negedge vif.clk_i);
+    if (!timed.done) begin
+      report_error("timed accesses still running when the final operations are due");
+      while (!timed.done) @(negedge vif.clk_i);
+    end
 
     sink.final_started = 1;
     host.run(cs.final_ops);
@@ -62,6 +72,8 @@ class tb_trk_env extends tb_run #(virtual tb_trk_if);
     if (sink.start >= 0 && !driver.done)
       report_error($sformatf("run ended after %0d of %0d traffic lines", now_cycle - sink.start,
                              cs.cycles));
+    if (sink.start >= 0 && !timed.done)
+      report_error("run ended before every timed access was answered");
     sink.final_checks();
     finish_case();
   endfunction

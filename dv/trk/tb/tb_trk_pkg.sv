@@ -30,6 +30,7 @@ package tb_trk_pkg;
   `include "tb_trk_driver.svh"
   `include "tb_trk_sink.svh"
   `include "tb_trk_host.svh"
+  `include "tb_trk_timed.svh"
   `include "tb_trk_env.svh"
 
   /* verilator lint_on WIDTHEXPAND */

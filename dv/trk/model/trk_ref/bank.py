@@ -32,7 +32,7 @@ class Bank:
         data = self.items[address] & spec.item_mask(address)
         check = secded.encode(data, width)
         flip_data, flip_check = self.inject.get(address, (0, 0))
-        return data ^ (flip_data & ((1 << width) - 1)), check ^ (flip_check & ((1 << secded.check_width(width)) - 1))
+        return data ^ (flip_data & spec.item_mask(address)), check ^ (flip_check & ((1 << secded.check_width(width)) - 1))
 
     def column_address(self, fitter, set_index, variant, column):
         """Address of the item that holds a fitter's column, or None when it was never loaded."""

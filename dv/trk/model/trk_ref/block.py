@@ -34,8 +34,12 @@ class Released:
         self.track_count = track_count
 
 
-def run(stream, bank, settings, first_marker):
-    """Every slot of the stream released in order. Returns (released crossings, summary dict)."""
+def run(stream, bank, settings, first_marker, crossing_banks=None, final_bank=None):
+    """Every slot of the stream released in order. Returns (released crossings, summary dict).
+
+    crossing_banks gives (Bank, bank tag) per slot when a swap moves crossings to the other bank,
+    and final_bank the bank active after the traffic. Both default to bank with settings.bank_tag.
+    """
     if stream[0].marker_kind != link.MARKERS["normal"]:
         raise ModelError("the marker that locks the sequencer must be a normal one")
     kinds, words = link.receive(stream, settings.rx_offset)
@@ -43,7 +47,10 @@ def run(stream, bank, settings, first_marker):
     slots = len(stream)
     lock_flags, losses, lock_state = link.lock_states(kinds, enable, settings.lock_good,
                                                       settings.lock_bad, slots)
-    view = bank.view()
+    if crossing_banks is None:
+        crossing_banks = [(bank, settings.bank_tag)] * slots
+    final_view = (final_bank or bank).view()
+    views = [final_view]
     released = []
     lane_counts = {}
     for k, record in enumerate(stream):
@@ -58,6 +65,9 @@ def run(stream, bank, settings, first_marker):
             flags |= 1 << spec.FLAG_LOCK
         if record.marker_kind != link.MARKERS["normal"]:
             flags |= 1 << spec.FLAG_MARKER
+        view = crossing_banks[k][0].view()
+        if view not in views:
+            views.append(view)
         result = datapath.process(datapath.stub_order(words[k], enable), view)
         if result.ecc:
             flags |= 1 << spec.FLAG_ECC
@@ -66,16 +76,17 @@ def run(stream, bank, settings, first_marker):
         empty = flags & settings.error_mask
         tracks = [] if empty else result.tracks
         slot_bits = [core.track_bits(t) for t in tracks] + [0] * (spec.TRACK_SLOTS - len(tracks))
-        frame = [core.frame_words(lane, xid, flags, len(tracks), view.generation, settings.bank_tag, slot_bits)
+        tag = crossing_banks[k][1]
+        frame = [core.frame_words(lane, xid, flags, len(tracks), view.generation, tag, slot_bits)
                  for lane in range(2)]
         t0 = first_marker + spec.SLOT_CYCLES * k + settings.rx_offset + 10
         released.append(Released(k, xid, t0 + settings.latency, flags, result, frame, len(tracks)))
 
-    summary = summarize(released, view, settings, lane_counts, losses, lock_state)
+    summary = summarize(released, views, settings, lane_counts, losses, lock_state)
     return released, summary
 
 
-def summarize(released, view, settings, lane_counts, losses, lock_state):
+def summarize(released, views, settings, lane_counts, losses, lock_state):
     """Counters, statistics and interrupt status as read after the run.
 
     The sequencer runs on after the last marker of the traffic, so every later slot is released with
@@ -140,6 +151,7 @@ def summarize(released, view, settings, lane_counts, losses, lock_state):
         intervals = 1
         irq |= 1 << spec.IRQ_STAT_DONE
 
+    # views[0] is the bank active after the traffic, which the slots after it read
     return {"trunc": trunc, "counts": counts, "stats": snapshot, "intervals": intervals, "irq": irq,
-            "lane_counts": lane_counts, "generation": view.generation,
-            "bank_flags": (view.sbe, view.ecc)}
+            "lane_counts": lane_counts, "generation": views[0].generation,
+            "bank_flags": (any(v.sbe for v in views), any(v.ecc for v in views))}

@@ -5,7 +5,7 @@ import time
 
 import numpy as np
 
-from . import bank, core, datapath, physics, spec, synthetic
+from . import bank, core, datapath, physics, spec, synthetic, timed
 from .classifier import crc, secded
 
 results = []
@@ -301,6 +301,70 @@ def test_crossing():
           (qpt, tracks.qpt[0], phi0, tracks.phi0[0], cot, tracks.cot[0], z0, tracks.z0[0]))
 
 
+def test_timeline():
+    """Swap rules against the bank swap tables, with the drain of 11 slots. The swap slot is slot 10,
+    marker cycle M = 118, and the first marker is in cycle 8."""
+    items = {spec.GENERATION: 0x1111, spec.PATTERN_COUNT: 0, spec.MATCH_MIN: 0}
+    banks = [bank.Bank({**items, spec.GENERATION: 0x2222}), bank.Bank(items)]
+    m = 8 + 11 * 10
+
+    def run(*accesses):
+        line = timed.Timeline(8, 0x100, 40, 2000, timed.Window(), banks)
+        line.run(list(accesses))
+        return line
+
+    def arm(cycle, xid):
+        return timed.Access(cycle, "W", "SWAP_CTRL", spec.SWAP_ARM | xid)
+
+    def write(cycle):
+        return timed.Access(cycle, "W", "MODEL_DATA", 0x33)
+
+    def read(cycle, register):
+        return timed.Access(cycle, "R", register)
+
+    # Arms accepted around slot X = 10, as in the classifier's table
+    for phase, ahead_4, ahead_2047 in ((-2, spec.OKAY, spec.SLVERR), (-1, spec.OKAY, spec.OKAY),
+                                       (9, spec.OKAY, spec.OKAY), (10, spec.SLVERR, spec.OKAY)):
+        near, far = arm(m + phase, 0x100 + 14), arm(m + phase, (0x100 + 10 + 2047) % 4096)
+        run(near)
+        run(far)
+        check(f"arm in M {phase:+d}", (near.resp, far.resp) == (ahead_4, ahead_2047), (near.resp, far.resp))
+    before_lock = arm(7, 0x110)
+    run(before_lock)
+    check("arm before the lock", before_lock.resp == spec.SLVERR)
+
+    # Model writes near the swap of slot 10, armed in cycle 20
+    outcomes = []
+    for offset in (-3, -2, 118, 119):
+        access = write(m + offset)
+        line = run(arm(20, 0x100 + 10), access)
+        outcomes.append((access.resp, access.respond - access.accept, len(line.completed()), line.sticky))
+    shadow = spec.ERR_SHADOW_WRITE | spec.ERR_REFUSED
+    wanted = [(spec.SLVERR, 5, 0, shadow), (spec.SLVERR, 5, 1, shadow), (spec.SLVERR, 5, 1, shadow),
+              (spec.OKAY, 10, 1, 0)]
+    check("model writes near the swap", outcomes == wanted, outcomes)
+
+    # Reads that show the swap, the new generation, the drain's end and SWAP_DONE
+    seen = []
+    for offset, register in ((-2, "STATUS"), (-1, "STATUS"), (1, "GEN_ACTIVE"), (2, "GEN_ACTIVE"),
+                             (118, "SWAP_STATUS"), (119, "SWAP_STATUS"), (121, "IRQ_STATUS"),
+                             (122, "IRQ_STATUS")):
+        access = read(m + offset, register)
+        run(arm(20, 0x100 + 10), access)
+        seen.append(access.data & access.mask)
+    wanted = [spec.STATUS_LOCKED | spec.STATUS_ARMED | spec.STATUS_BANK,
+              spec.STATUS_LOCKED | spec.STATUS_DRAINING, 0x1111, 0x2222, 0x010A0002, 0x010A0000,
+              1 << spec.IRQ_SEQ_LOCKED, 1 << spec.IRQ_SEQ_LOCKED | 1 << spec.IRQ_SWAP_DONE]
+    check("reads near the swap", seen == wanted, [hex(v) for v in seen])
+
+    # The written item lands in the shadow bank and the crossings of the swap slot on use bank 0
+    line = run(arm(20, 0x100 + 10), timed.Access(m + 130, "W", "MODEL_ADDR", spec.GENERATION),
+               timed.Access(m + 140, "W", "MODEL_DATA", 0x4444))
+    check("crossing tags", line.tags()[9:11] == [1, 0] and line.end_state()["last_swap"] == 0x10A)
+    check("write to the old bank", line.bank_at(1, m + 200).items[spec.GENERATION] == 0x4444
+          and line.bank_at(0, m + 200).items[spec.GENERATION] == 0x2222)
+
+
 def test_case_files():
     """A small generated case, read back as the testbench reads it."""
     import importlib.util
@@ -356,6 +420,7 @@ def main():
     test_fit_chain()
     test_bank()
     test_crossing()
+    test_timeline()
     test_case_files()
     test_physics(report=True)
     passed = sum(results)

@@ -1,0 +1,406 @@
+"""Host accesses at fixed traffic cycles: bank swaps, the model window and what each access returns.
+
+Every rule is counted from the acceptance cycle A of an access and the marker cycle M of the swap
+slot, as the bank swap and AXI4-Lite tables give it, with the track trigger's drain of 11 slots.
+"""
+
+from . import spec
+from .bank import Bank, ModelError
+
+# Register block registers answer in A + 2, model store registers and refusals in A + 5
+RESPONSE_REGISTER_BLOCK = 2
+RESPONSE_MODEL_STORE = 5
+RESPONSE_MODEL_WRITE = 10
+RESPONSE_MODEL_READ = 12
+
+# Swap and drain bounds, in acceptance cycles relative to M
+DISARM_LAST = -3
+SWAP_JUDGED = -2
+SWAP_SHOWN = -1
+GENERATION_SHOWN = 2
+DRAIN_LAST = 118
+SWAP_DONE_EVENT = 122
+
+AHEAD_MIN = 4
+AHEAD_MAX = 2047
+
+REGISTER_BLOCK = {"ERR_STICKY", "IRQ_STATUS"}
+MODEL_STORE = {"MODEL_ADDR", "MODEL_WDATA_HI", "SWAP_STATUS", "GEN_ACTIVE"}
+READABLE = REGISTER_BLOCK | MODEL_STORE | {"STATUS", "MODEL_DATA"}
+WRITABLE = {"ERR_STICKY", "IRQ_STATUS", "MODEL_ADDR", "MODEL_WDATA_HI", "MODEL_DATA", "SWAP_CTRL"}
+
+# IRQ_STATUS bits whose events the timeline knows
+IRQ_KNOWN = 1 << spec.IRQ_SWAP_DONE | 1 << spec.IRQ_REFUSED | 1 << spec.IRQ_SEQ_LOCKED
+
+
+class Access:
+    """One timed access. kind is 'W' or 'R'; the model fills in the rest."""
+
+    def __init__(self, cycle, kind, register, data=0, mask=None, note="", expect=None):
+        self.cycle = cycle
+        self.kind = kind
+        self.register = register
+        self.address = getattr(spec, register)
+        self.data = data
+        self.mask = mask
+        self.note = note
+        # "okay" or "refused" when the case names the outcome it is written for
+        self.expect = expect
+        self.accept = None
+        self.respond = None
+        self.resp = spec.OKAY
+
+    def line(self):
+        head = f"{self.cycle} {self.accept} {self.respond}"
+        if self.kind == "W":
+            return f"{head} W {self.address:04x} {self.data:08x} {self.resp:x}"
+        return f"{head} R {self.address:04x} {self.data & self.mask:08x} {self.mask:08x} {self.resp:x}"
+
+
+class Swap:
+    def __init__(self, armed_at, xid, slot, marker):
+        self.armed_at = armed_at
+        self.xid = xid
+        self.slot = slot
+        self.marker = marker
+        self.disarmed_at = None
+
+    def live(self, cycle):
+        """Armed before cycle and not disarmed by then."""
+        return self.armed_at < cycle and (self.disarmed_at is None or self.disarmed_at >= cycle)
+
+
+class Window:
+    """MODEL_ADDR, the staged write data and the inject masks, followed through the host operations."""
+
+    def __init__(self):
+        self.address = 0
+        self.staged = {}
+        self.inject = 0
+
+    def follow(self, ops):
+        for op in ops:
+            if op.op != "W":
+                continue
+            if op.addr == spec.MODEL_ADDR:
+                self.address = op.data & 0xFFFF
+            elif op.addr == spec.MODEL_DATA:
+                self.address = (self.address + 1) & 0xFFFF
+                self.inject = 0
+            elif op.addr in (spec.MODEL_INJECT_LO, spec.MODEL_INJECT_HI, spec.MODEL_INJECT_CHECK) or \
+                    op.addr in [spec.MODEL_INJECT_EXT(i) for i in range(4)]:
+                self.inject |= op.data
+            else:
+                self.staged[op.addr] = op.data
+
+    def value(self, data):
+        value = data
+        for register, shift in [(spec.MODEL_WDATA_HI, 32)] + [(spec.MODEL_WDATA_EXT(i), 64 + 32 * i)
+                                                              for i in range(4)]:
+            value |= self.staged.get(register, 0) << shift
+        return value
+
+
+class Timeline:
+    """Bank state of a run with timed accesses.
+
+    first_marker: traffic cycle of the marker that locks the sequencer; xid0: its crossing ID;
+    slots: crossings in the traffic; final_cycle: traffic cycle of the first final operation;
+    window: the Window after setup; banks: the Bank in bank 0 and in bank 1, or None to find the
+    crossing tags alone. Bank 1 is active when the traffic starts.
+    """
+
+    def __init__(self, first_marker, xid0, slots, final_cycle, window, banks=None):
+        self.first_marker = first_marker
+        self.xid0 = xid0
+        self.slots = slots
+        self.final_cycle = final_cycle
+        self.window = window
+        # Versions of each bank: (first access cycle after the write, Bank)
+        self.versions = [[(-1, bank)] for bank in (banks or [None, None])]
+        self.swaps = []
+        self.sticky = 0
+        self.irq_clears = []
+        self.refusals = []
+
+    # Slots
+
+    def marker(self, slot):
+        return self.first_marker + spec.SLOT_CYCLES * slot
+
+    def slot_of(self, cycle):
+        return (cycle - self.first_marker) // spec.SLOT_CYCLES
+
+    def xid(self, slot):
+        return (self.xid0 + slot) % 4096
+
+    # Swaps as seen from an access accepted in cycle A
+
+    def taken(self, cycle, offset):
+        """Swaps not disarmed whose M + offset is at or before cycle."""
+        return [s for s in self.swaps if s.disarmed_at is None and s.marker + offset <= cycle]
+
+    def active(self, cycle, offset):
+        return (1 + len(self.taken(cycle, offset))) % 2
+
+    def pending(self, cycle):
+        """The armed swap whose slot has not started for an access judged from cycle."""
+        for swap in self.swaps:
+            if swap.live(cycle) and cycle < swap.marker + SWAP_JUDGED:
+                return swap
+        return None
+
+    def draining(self, cycle, offset=SWAP_JUDGED):
+        return any(s.disarmed_at is None and s.marker + offset <= cycle <= s.marker + DRAIN_LAST
+                   for s in self.swaps)
+
+    def bank_at(self, index, cycle):
+        """Contents of a bank as written by accesses accepted before cycle."""
+        contents = None
+        for start, bank in self.versions[index]:
+            if start <= cycle:
+                contents = bank
+        return contents
+
+    # Accesses
+
+    def run(self, accesses):
+        previous = None
+        for access in sorted(accesses, key=lambda a: a.cycle):
+            if access.cycle < 0:
+                raise ModelError(f"{access.note}: traffic cycle {access.cycle}")
+            if previous is not None and access.cycle <= previous.respond:
+                raise ModelError(f"{access.note}: presented in {access.cycle}, but the access before it "
+                                 f"is answered in {previous.respond}")
+            access.accept = access.cycle
+            if access.kind == "W":
+                self.write(access)
+            else:
+                self.read(access)
+            if access.respond >= self.final_cycle:
+                raise ModelError(f"{access.note}: answered in {access.respond}, after the final operations "
+                                 f"start in {self.final_cycle}")
+            previous = access
+        self.check_swaps()
+
+    def refuse(self, access, response):
+        access.resp = spec.SLVERR
+        access.respond = access.accept + response
+        self.sticky |= spec.ERR_REFUSED
+        # The REFUSED event is in the cycle before the response
+        self.refusals.append(access.respond - 1)
+
+    def write(self, access):
+        a = access.accept
+        name = access.register
+        if name not in WRITABLE:
+            raise ModelError(f"{access.note}: timed write of {name} is not modelled")
+        access.mask = 0xFFFFFFFF
+        if name in REGISTER_BLOCK:
+            access.respond = a + RESPONSE_REGISTER_BLOCK
+            if name == "ERR_STICKY":
+                self.sticky &= ~access.data
+            else:
+                if access.data & ~IRQ_KNOWN & 0xFFFFFFFF:
+                    raise ModelError(f"{access.note}: clears interrupt bits the timeline does not follow")
+                self.irq_clears.append((a + 1, access.data))
+            return
+        if name == "SWAP_CTRL":
+            self.arm(access)
+            return
+        if name == "MODEL_DATA":
+            self.model_write(access)
+            return
+        access.respond = a + RESPONSE_MODEL_STORE
+        if name == "MODEL_ADDR":
+            self.window.address = access.data & 0xFFFF
+        else:
+            self.window.staged[access.address] = access.data
+
+    def arm(self, access):
+        a = access.accept
+        data = access.data
+        access.respond = a + RESPONSE_MODEL_STORE
+        arm, now = data & spec.SWAP_ARM, data & spec.SWAP_NOW
+        if now:
+            # The datapath runs through the traffic, so NOW is refused, and so is ARM with NOW
+            self.refuse(access, RESPONSE_MODEL_STORE)
+            return
+        if not arm:
+            return
+        xid = data & 0xFFF
+        # Locked in A itself, which counts the locking marker's cycle
+        if a < self.first_marker:
+            self.refuse(access, RESPONSE_MODEL_STORE)
+            return
+        if any(s.live(a) and a <= s.marker + DRAIN_LAST for s in self.swaps):
+            self.refuse(access, RESPONSE_MODEL_STORE)
+            return
+        judged = self.slot_of(a + 1)
+        ahead = (xid - self.xid(judged)) % 4096
+        if not AHEAD_MIN <= ahead <= AHEAD_MAX:
+            self.refuse(access, RESPONSE_MODEL_STORE)
+            return
+        slot = judged + ahead
+        self.swaps.append(Swap(a, xid, slot, self.marker(slot)))
+
+    def model_write(self, access):
+        a = access.accept
+        pending = self.pending(a)
+        if pending is not None and a <= pending.marker + DISARM_LAST:
+            pending.disarmed_at = a
+            self.sticky |= spec.ERR_SHADOW_WRITE
+            self.refuse(access, RESPONSE_MODEL_STORE)
+            return
+        if self.draining(a):
+            self.sticky |= spec.ERR_SHADOW_WRITE
+            self.refuse(access, RESPONSE_MODEL_STORE)
+            return
+        address = self.window.address
+        kind = spec.item_kind(address)
+        if kind is None:
+            self.refuse(access, RESPONSE_MODEL_STORE)
+            return
+        if kind not in ("scalar", "pattern"):
+            raise ModelError(f"{access.note}: a timed write of a constant column is not modelled")
+        if self.window.inject:
+            raise ModelError(f"{access.note}: a timed write with an inject mask is not modelled")
+        access.respond = a + RESPONSE_MODEL_WRITE
+        shadow = 1 - self.active(a, SWAP_JUDGED)
+        current = self.bank_at(shadow, a)
+        if current is not None:
+            items = dict(current.items)
+            items[address] = self.window.value(access.data) & spec.item_mask(address)
+            inject = {k: v for k, v in current.inject.items() if k != address}
+            self.versions[shadow].append((a + 1, Bank(items, inject)))
+        self.window.address = (address + 1) & 0xFFFF
+
+    def read(self, access):
+        a = access.accept
+        name = access.register
+        if name not in READABLE:
+            raise ModelError(f"{access.note}: timed read of {name} is not modelled")
+        mask = 0xFFFFFFFF
+        value = 0
+        if name == "ERR_STICKY":
+            access.respond = a + RESPONSE_REGISTER_BLOCK
+            value = self.sticky
+        elif name == "IRQ_STATUS":
+            access.respond = a + RESPONSE_REGISTER_BLOCK
+            value, mask = self.irq_status(a + 1), IRQ_KNOWN
+        elif name == "STATUS":
+            access.respond = a + RESPONSE_MODEL_STORE
+            # Bits 0 and 1 are sampled in A + 4, the swap bits in A + 3
+            value = (int(a + 4 >= self.first_marker + 1) * spec.STATUS_LOCKED
+                     | int(self.armed_shown(a)) * spec.STATUS_ARMED
+                     | int(self.draining(a, SWAP_SHOWN)) * spec.STATUS_DRAINING
+                     | self.active(a, SWAP_SHOWN) * spec.STATUS_BANK)
+        elif name == "SWAP_STATUS":
+            access.respond = a + RESPONSE_MODEL_STORE
+            shown = self.taken(a, SWAP_SHOWN)
+            value = (int(self.armed_shown(a)) | int(self.draining(a, SWAP_SHOWN)) << 1
+                     | self.active(a, SWAP_SHOWN) << 2 | (shown[-1].xid << 16 if shown else 0))
+        elif name == "GEN_ACTIVE":
+            access.respond = a + RESPONSE_MODEL_STORE
+            bank = self.bank_at(self.active(a, GENERATION_SHOWN), a)
+            value = bank.decoded(spec.GENERATION)[0] & 0xFFFF if bank is not None else 0
+        elif name == "MODEL_ADDR":
+            access.respond = a + RESPONSE_MODEL_STORE
+            value = self.window.address
+        elif name == "MODEL_DATA":
+            value = self.model_read(access)
+        else:
+            access.respond = a + RESPONSE_MODEL_STORE
+            value = self.window.staged.get(access.address, 0)
+        if access.resp == spec.SLVERR:
+            value, mask = 0, 0xFFFFFFFF
+        if access.mask is not None:
+            mask &= access.mask
+        access.data = value
+        access.mask = mask
+
+    def armed_shown(self, cycle):
+        return any(s.live(cycle) and cycle < s.marker + SWAP_SHOWN for s in self.swaps)
+
+    def model_read(self, access):
+        a = access.accept
+        if self.draining(a):
+            self.refuse(access, RESPONSE_MODEL_STORE)
+            return 0
+        address = self.window.address
+        if spec.item_kind(address) is None:
+            self.refuse(access, RESPONSE_MODEL_STORE)
+            return 0
+        access.respond = a + RESPONSE_MODEL_READ
+        self.window.address = (address + 1) & 0xFFFF
+        bank = self.bank_at(1 - self.active(a, SWAP_JUDGED), a)
+        if bank is None:
+            return 0
+        data, _ = bank.readback(address)
+        return data & 0xFFFFFFFF
+
+    def irq_status(self, sample):
+        """Known IRQ_STATUS bits for a read sampled at the end of a cycle. An event sets its bit at the
+        end of its cycle, so a read sampled in that same cycle misses it."""
+        events = [(self.first_marker + 1, spec.IRQ_SEQ_LOCKED)]
+        events += [(s.marker + SWAP_DONE_EVENT, spec.IRQ_SWAP_DONE) for s in self.taken(sample, 0)]
+        events += [(e, spec.IRQ_REFUSED) for e in self.refusals]
+        value = 0
+        for source in (spec.IRQ_SEQ_LOCKED, spec.IRQ_SWAP_DONE, spec.IRQ_REFUSED):
+            bit = 1 << source
+            last_event = max([e for e, s in events if s == source and e < sample], default=None)
+            last_clear = max([c for c, data in self.irq_clears if data & bit and c < sample], default=None)
+            if last_event is not None and (last_clear is None or last_event >= last_clear):
+                value |= bit
+        return value
+
+    # Outcome
+
+    def check_swaps(self):
+        for swap in self.swaps:
+            if swap.disarmed_at is not None:
+                continue
+            if swap.slot < self.slots and swap.marker + SWAP_DONE_EVENT >= self.final_cycle:
+                raise ModelError(f"swap slot {swap.slot}: SWAP_DONE after the final operations start")
+            if swap.slot >= self.slots and swap.marker < self.final_cycle + 40:
+                raise ModelError(f"swap slot {swap.slot} comes after the traffic but before the final "
+                                 "soft reset can cancel it")
+
+    def completed(self):
+        """Swaps that take place within the traffic."""
+        return [s for s in self.swaps if s.disarmed_at is None and s.slot < self.slots]
+
+    def cancelled(self):
+        """A swap still armed when the final soft reset begins."""
+        return any(s.disarmed_at is None and s.slot >= self.slots for s in self.swaps)
+
+    def tags(self):
+        """Bank of every crossing in the traffic, from the slot of each swap on."""
+        tags = []
+        for k in range(self.slots):
+            tags.append((1 + sum(1 for s in self.completed() if s.slot <= k)) % 2)
+        return tags
+
+    def crossing_banks(self):
+        """(Bank, tag) of every crossing, with the contents the bank holds when its slot starts."""
+        return [(self.bank_at(tag, self.marker(k)), tag) for k, tag in enumerate(self.tags())]
+
+    def end_state(self):
+        """Bank state after the traffic, before the final soft reset, and what that reset adds."""
+        done = self.completed()
+        active = (1 + len(done)) % 2
+        irq = 0
+        if done:
+            irq |= 1 << spec.IRQ_SWAP_DONE
+        if self.refusals:
+            irq |= 1 << spec.IRQ_REFUSED
+        for cycle, data in self.irq_clears:
+            for source in (spec.IRQ_SWAP_DONE, spec.IRQ_REFUSED):
+                bit = 1 << source
+                events = [s.marker + SWAP_DONE_EVENT for s in done] if source == spec.IRQ_SWAP_DONE \
+                    else self.refusals
+                if data & bit and not any(e >= cycle for e in events):
+                    irq &= ~bit
+        sticky = self.sticky | (spec.ERR_SWAP_CANCELLED if self.cancelled() else 0)
+        return {"active": active, "bank": self.bank_at(active, self.final_cycle),
+                "last_swap": done[-1].xid if done else 0, "sticky": sticky, "irq": irq}
