@@ -27,8 +27,8 @@ module ashl_rx_ebuf_formal
   logic                  wr_en;
   logic [     PTR_W-1:0] wr_base;
   logic [WORD_IDX_W-1:0] wr_word;
-  obj_t                  wr_obj;
-  obj_t                  rd_obj;
+  logic [ PAYLOAD_W-1:0] wr_payload;
+  logic [ PAYLOAD_W-1:0] rd_payload;
 
   /* verilator lint_off PINCONNECTEMPTY */
   ashl_rx_seq #(
@@ -81,7 +81,7 @@ module ashl_rx_ebuf_formal
       .wr_en_o       (wr_en),
       .wr_base_o     (wr_base),
       .wr_word_o     (wr_word),
-      .wr_obj_o      (wr_obj),
+      .wr_payload_o  (wr_payload),
       .error_o       (),
       .unlocked_o    (),
       .lock_lost_o   (),
@@ -92,16 +92,16 @@ module ashl_rx_ebuf_formal
   ashl_rx_ebuf #(
       .PTR_W(PTR_W)
   ) u_ebuf (
-      .clk_i    (clk_i),
-      .rst_ni   (dp_rst_ni),
-      .wr_en_i  (wr_en),
-      .wr_base_i(wr_base),
-      .wr_word_i(wr_word),
-      .wr_obj_i (wr_obj),
-      .rd_en_i  (rd_active),
-      .rd_base_i(rd_base),
-      .rd_word_i(rd_word),
-      .rd_obj_o (rd_obj)
+      .clk_i       (clk_i),
+      .rst_ni      (dp_rst_ni),
+      .wr_en_i     (wr_en),
+      .wr_base_i   (wr_base),
+      .wr_word_i   (wr_word),
+      .wr_payload_i(wr_payload),
+      .rd_en_i     (rd_active),
+      .rd_base_i   (rd_base),
+      .rd_word_i   (rd_word),
+      .rd_payload_o(rd_payload)
   );
 
   // Reset at the start, and a receive offset that changes only in soft reset

@@ -9,18 +9,19 @@ module ashl_secded_formal
     input logic [       7:0] second_i
 );
 
-  localparam int unsigned CodeW = DATA_W + CHECK_W;
+  localparam int unsigned CheckW = secded_check_w(DATA_W);
+  localparam int unsigned CodeW = DATA_W + CheckW;
 
-  logic [CHECK_W-1:0] check;
-  logic [  CodeW-1:0] code;
-  logic [  CodeW-1:0] one_flip;
-  logic [  CodeW-1:0] two_flips;
-  logic [ DATA_W-1:0] one_data;
-  logic               one_sbe;
-  logic               one_dbe;
-  logic [ DATA_W-1:0] two_data;
-  logic               two_sbe;
-  logic               two_dbe;
+  logic [CheckW-1:0] check;
+  logic [ CodeW-1:0] code;
+  logic [ CodeW-1:0] one_flip;
+  logic [ CodeW-1:0] two_flips;
+  logic [DATA_W-1:0] one_data;
+  logic              one_sbe;
+  logic              one_dbe;
+  logic [DATA_W-1:0] two_data;
+  logic              two_sbe;
+  logic              two_dbe;
 
   ashl_secded_enc #(
       .DATA_W(DATA_W)

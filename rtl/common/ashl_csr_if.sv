@@ -43,11 +43,6 @@ interface ashl_csr_if;
       input rate_done, spy_frozen, pb_done,
       input link_flagged, model_sbe, model_dbe, missing, xform_flagged, cascade_error
   );
-  modport rx(
-      input cfg,
-      output lane_crc, lane_length, lane_timing, lane_xid, marker_error, lock_lost,
-      output seq_locked_event, seq_locked, lane_locked
-  );
   modport dec(input cfg, menu, menu_commit, output menu_pending, menu_first_xid);
   modport lat(
       input cfg,

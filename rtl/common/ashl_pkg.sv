@@ -11,6 +11,7 @@ package ashl_pkg;
   localparam logic [CRC_W-1:0] CRC_POLY = 16'h1021;
   localparam logic [CRC_W-1:0] CRC_INIT = 16'hFFFF;
   localparam int unsigned SLIP_MAX = 8;
+  localparam int unsigned PAYLOAD_W = 48;
 
   // Object types and slots
   localparam int unsigned NUM_TYPES = 4;
@@ -249,6 +250,12 @@ package ashl_pkg;
   localparam int unsigned IRQ_SPY_FROZEN = 12;
   localparam int unsigned IRQ_PB_DONE = 13;
 
+  // Link word payload, valid in the top bit
+  typedef struct packed {
+    logic                 valid;
+    logic [PAYLOAD_W-2:0] fields;
+  } payload_t;
+
   // Link word object slot
   typedef struct packed {
     logic                    valid;
@@ -338,17 +345,30 @@ package ashl_pkg;
     logic [3:0]             casc_wait;
   } cfg_t;
 
-  // SECDED data bit position
+  // Link receiver configuration, fields as in cfg_t
+  typedef struct packed {
+    logic [RX_OFFSET_W-1:0] rx_offset;
+    logic [NUM_LANES-1:0]   lane_enable;
+    logic [7:0]             lock_good;
+    logic [7:0]             lock_bad;
+  } rx_cfg_t;
+
+  // SECDED check width, Hamming bits and overall parity
+  function automatic int unsigned secded_check_w(int unsigned data_w);
+    int unsigned hamming;
+    hamming = 0;
+    for (int unsigned r = 31; r > 0; r--) begin
+      if ((32'd1 << r) >= data_w + r + 1) hamming = r;
+    end
+    return hamming + 1;
+  endfunction
+
+  // SECDED data bit position, the index-th position that is not a power of two
   function automatic int unsigned secded_position(int unsigned index);
-    int unsigned count;
     int unsigned position;
-    count = 0;
-    position = 0;
-    for (int unsigned p = 3; p < 128; p++) begin
-      if ((p & (p - 1)) != 0) begin
-        if (count == index) position = p;
-        count++;
-      end
+    position = index + 1;
+    for (int unsigned j = 0; j < 32; j++) begin
+      if ((32'd1 << j) <= position) position++;
     end
     return position;
   endfunction

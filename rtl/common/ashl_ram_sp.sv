@@ -13,7 +13,9 @@ module ashl_ram_sp #(
     output logic [ WIDTH-1:0] rdata_o
 );
 
-  localparam int unsigned MACRO_W = 64;
+  localparam int unsigned NARROW_W = 64;
+  localparam int unsigned WIDE_W = 256;
+  localparam int unsigned MACRO_W = (WIDTH <= NARROW_W) ? NARROW_W : WIDE_W;
   localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_LIMIT;
 
   if (!USE_MACRO) begin : g_flops
@@ -38,7 +40,7 @@ module ashl_ram_sp #(
     assign rdata_o = macro_rdata[WIDTH-1:0];
 
     // Any shape other than those below stops elaboration, because only they exist as macros.
-    if (DEPTH <= 128 && WIDTH <= MACRO_W) begin : g_128x64
+    if (DEPTH <= 128 && WIDTH <= NARROW_W) begin : g_128x64
       fakeram7_128x64 u_macro (
           .clk    (clk_i),
           .ce_in  (en_i),
@@ -47,12 +49,21 @@ module ashl_ram_sp #(
           .wd_in  (macro_wdata),
           .rd_out (macro_rdata)
       );
-    end else if (DEPTH <= 256 && WIDTH <= MACRO_W) begin : g_256x64
+    end else if (DEPTH <= 256 && WIDTH <= NARROW_W) begin : g_256x64
       fakeram_256x64 u_macro (
           .clk    (clk_i),
           .ce_in  (en_i),
           .we_in  (we_i),
           .addr_in(8'(addr_i)),
+          .wd_in  (macro_wdata),
+          .rd_out (macro_rdata)
+      );
+    end else if (DEPTH <= 64 && WIDTH <= WIDE_W) begin : g_64x256
+      fakeram7_64x256 u_macro (
+          .clk    (clk_i),
+          .ce_in  (en_i),
+          .we_in  (we_i),
+          .addr_in(6'(addr_i)),
           .wd_in  (macro_wdata),
           .rd_out (macro_rdata)
       );

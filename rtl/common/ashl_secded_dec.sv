@@ -1,18 +1,20 @@
-// SECDED decoder for model items
+// SECDED decoder, check width set by the data width
 module ashl_secded_dec #(
-    parameter int unsigned DATA_W = 32
+    parameter  int unsigned DATA_W  = 32,
+    localparam int unsigned CHECK_W = ashl_pkg::secded_check_w(DATA_W)
 ) (
-    input  logic [           DATA_W-1:0] data_i,
-    input  logic [ashl_pkg::CHECK_W-1:0] check_i,
-    output logic [           DATA_W-1:0] data_o,
-    output logic                         sbe_o,
-    output logic                         dbe_o
+    input  logic [ DATA_W-1:0] data_i,
+    input  logic [CHECK_W-1:0] check_i,
+    output logic [ DATA_W-1:0] data_o,
+    output logic               sbe_o,
+    output logic               dbe_o
 );
 
+  localparam int unsigned HAMMING_W = CHECK_W - 1;
   localparam int unsigned LastPosition = ashl_pkg::secded_position(DATA_W - 1);
 
-  logic [ashl_pkg::CHECK_W-1:0] expected;
-  logic [5:0] syndrome;
+  logic [CHECK_W-1:0] expected;
+  logic [HAMMING_W-1:0] syndrome;
   logic odd;
 
   ashl_secded_enc #(
@@ -22,8 +24,8 @@ module ashl_secded_dec #(
       .check_o(expected)
   );
 
-  assign syndrome = expected[5:0] ^ check_i[5:0];
-  assign odd = expected[6] ^ check_i[6] ^ (^syndrome);
+  assign syndrome = expected[HAMMING_W-1:0] ^ check_i[HAMMING_W-1:0];
+  assign odd = expected[HAMMING_W] ^ check_i[HAMMING_W] ^ (^syndrome);
 
   // We count a syndrome past the last data position as a double error, because it
   // names no bit of this width.
@@ -31,7 +33,7 @@ module ashl_secded_dec #(
   assign dbe_o = (syndrome != '0) && (!odd || (int'(syndrome) > LastPosition));
 
   for (genvar i = 0; i < DATA_W; i++) begin : g_fix
-    localparam logic [5:0] Position = 6'(ashl_pkg::secded_position(i));
+    localparam logic [HAMMING_W-1:0] Position = HAMMING_W'(ashl_pkg::secded_position(i));
     assign data_o[i] = data_i[i] ^ (odd && (syndrome == Position));
   end
 

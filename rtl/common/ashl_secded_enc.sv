@@ -1,10 +1,13 @@
-// SECDED encoder for model items (extended Hamming, 7 check bits)
+// SECDED encoder (extended Hamming), check width set by the data width
 module ashl_secded_enc #(
-    parameter int unsigned DATA_W = 32
+    parameter  int unsigned DATA_W  = 32,
+    localparam int unsigned CHECK_W = ashl_pkg::secded_check_w(DATA_W)
 ) (
-    input  logic [           DATA_W-1:0] data_i,
-    output logic [ashl_pkg::CHECK_W-1:0] check_o
+    input  logic [ DATA_W-1:0] data_i,
+    output logic [CHECK_W-1:0] check_o
 );
+
+  localparam int unsigned HAMMING_W = CHECK_W - 1;
 
   // Hamming check bit mask
   function automatic logic [DATA_W-1:0] check_mask(int unsigned bit_index);
@@ -15,9 +18,9 @@ module ashl_secded_enc #(
     return mask;
   endfunction
 
-  logic [5:0] hamming;
+  logic [HAMMING_W-1:0] hamming;
 
-  for (genvar j = 0; j < 6; j++) begin : g_check
+  for (genvar j = 0; j < HAMMING_W; j++) begin : g_check
     localparam logic [DATA_W-1:0] Mask = check_mask(j);
     assign hamming[j] = ^(data_i & Mask);
   end

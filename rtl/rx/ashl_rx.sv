@@ -1,21 +1,22 @@
 // Link receiver. The sequencer locks to the crossing marker and times a
 // receive window and a read-out for every slot. Each lane checks its frames
-// and writes their objects into its elastic buffer, and we read the 16
+// and writes their 48-bit payloads into its elastic buffer, and we read the 16
 // buffers in lockstep, one beat per frame word.
 module ashl_rx
   import ashl_pkg::*;
 (
-    input logic                                   clk_i,
-    input logic                                   dp_rst_ni,
-    input logic            [NUM_LANES*LANE_W-1:0] link_data_i,
-    input logic            [       NUM_LANES-1:0] link_valid_i,
-    input logic            [       NUM_LANES-1:0] link_sof_i,
-    input logic                                   marker_i,
-    input logic            [           XID_W-1:0] marker_xid_i,
-          ashl_csr_if.rx                          csr,
-          ashl_bank_if.seq                        bank,
-          ashl_seq_if.src                         seq,
-          ashl_obj_if.src                         obj
+    input logic                                       clk_i,
+    input logic                                       dp_rst_ni,
+    input logic                [NUM_LANES*LANE_W-1:0] link_data_i,
+    input logic                [       NUM_LANES-1:0] link_valid_i,
+    input logic                [       NUM_LANES-1:0] link_sof_i,
+    input logic                                       marker_i,
+    input logic                [           XID_W-1:0] marker_xid_i,
+    input rx_cfg_t                                    cfg_i,
+          ashl_rx_event_if.src                        events,
+          ashl_bank_if.seq                            bank,
+          ashl_seq_if.src                             seq,
+          ashl_link_if.src                            beats
 );
 
   localparam int unsigned PTR_W = 4;
@@ -48,8 +49,8 @@ module ashl_rx
       .rst_ni        (dp_rst_ni),
       .marker_i      (marker_i),
       .marker_xid_i  (marker_xid_i),
-      .rx_offset_i   (csr.cfg.rx_offset),
-      .lane_enable_i (csr.cfg.lane_enable),
+      .rx_offset_i   (cfg_i.rx_offset),
+      .lane_enable_i (cfg_i.lane_enable),
       .bank_tag_i    (bank.tag),
       .locked_o      (locked),
       .locked_event_o(locked_event),
@@ -76,8 +77,8 @@ module ashl_rx
   logic [NUM_LANES-1:0] lane_wr_en;
   logic [PTR_W-1:0] lane_wr_base[NUM_LANES];
   logic [WORD_IDX_W-1:0] lane_wr_word[NUM_LANES];
-  obj_t lane_wr_obj[NUM_LANES];
-  obj_t lane_rd_obj[NUM_LANES];
+  payload_t lane_wr_obj[NUM_LANES];
+  payload_t lane_rd_obj[NUM_LANES];
   logic [NUM_LANE_ERR_KINDS-1:0] lane_error[NUM_LANES];
   logic [NUM_LANES-1:0] lane_unlocked;
   logic [NUM_LANES-1:0] lane_lock_lost;
@@ -101,12 +102,12 @@ module ashl_rx
         .judge_i       (judge),
         .judge_half_i  (rd_xid[0]),
         .enable_i      (rd_enable[n]),
-        .lock_good_i   (csr.cfg.lock_good),
-        .lock_bad_i    (csr.cfg.lock_bad),
+        .lock_good_i   (cfg_i.lock_good),
+        .lock_bad_i    (cfg_i.lock_bad),
         .wr_en_o       (lane_wr_en[n]),
         .wr_base_o     (lane_wr_base[n]),
         .wr_word_o     (lane_wr_word[n]),
-        .wr_obj_o      (lane_wr_obj[n]),
+        .wr_payload_o  (lane_wr_obj[n]),
         .error_o       (lane_error[n]),
         .unlocked_o    (lane_unlocked[n]),
         .lock_lost_o   (lane_lock_lost[n]),
@@ -116,16 +117,16 @@ module ashl_rx
     ashl_rx_ebuf #(
         .PTR_W(PTR_W)
     ) u_ebuf (
-        .clk_i    (clk_i),
-        .rst_ni   (dp_rst_ni),
-        .wr_en_i  (lane_wr_en[n]),
-        .wr_base_i(lane_wr_base[n]),
-        .wr_word_i(lane_wr_word[n]),
-        .wr_obj_i (lane_wr_obj[n]),
-        .rd_en_i  (rd_active),
-        .rd_base_i(rd_base),
-        .rd_word_i(rd_word),
-        .rd_obj_o (lane_rd_obj[n])
+        .clk_i       (clk_i),
+        .rst_ni      (dp_rst_ni),
+        .wr_en_i     (lane_wr_en[n]),
+        .wr_base_i   (lane_wr_base[n]),
+        .wr_word_i   (lane_wr_word[n]),
+        .wr_payload_i(lane_wr_obj[n]),
+        .rd_en_i     (rd_active),
+        .rd_base_i   (rd_base),
+        .rd_word_i   (rd_word),
+        .rd_payload_o(lane_rd_obj[n])
     );
   end
 
@@ -152,7 +153,7 @@ module ashl_rx
   logic beat_eof_q;
   logic [WORD_IDX_W-1:0] beat_word_q;
   crossing_ctx_t beat_ctx_q;
-  obj_t [NUM_LANES-1:0] beat_obj_q;
+  payload_t [NUM_LANES-1:0] beat_obj_q;
   logic [NUM_LANES-1:0] lane_kind_q[NUM_LANE_ERR_KINDS];
   logic lock_lost_q;
 
@@ -188,12 +189,12 @@ module ashl_rx
   end
 
   // Beat port
-  assign obj.valid = beat_valid_q;
-  assign obj.sof = beat_sof_q;
-  assign obj.eof = beat_eof_q;
-  assign obj.word = beat_word_q;
-  assign obj.ctx = beat_ctx_q;
-  assign obj.obj = beat_obj_q;
+  assign beats.valid = beat_valid_q;
+  assign beats.sof = beat_sof_q;
+  assign beats.eof = beat_eof_q;
+  assign beats.word = beat_word_q;
+  assign beats.ctx = beat_ctx_q;
+  assign beats.payload = beat_obj_q;
 
   assign seq.t0 = t0;
   assign seq.xid = t0_xid;
@@ -205,14 +206,14 @@ module ashl_rx
   assign bank.slot_start = slot_start;
   assign bank.slot_xid = slot_xid;
 
-  assign csr.lane_crc = lane_kind_q[LANE_ERR_CRC];
-  assign csr.lane_length = lane_kind_q[LANE_ERR_LENGTH];
-  assign csr.lane_timing = lane_kind_q[LANE_ERR_TIMING];
-  assign csr.lane_xid = lane_kind_q[LANE_ERR_XID];
-  assign csr.marker_error = marker_error;
-  assign csr.lock_lost = lock_lost_q;
-  assign csr.seq_locked_event = locked_event;
-  assign csr.seq_locked = locked;
-  assign csr.lane_locked = lane_locked;
+  assign events.lane_crc = lane_kind_q[LANE_ERR_CRC];
+  assign events.lane_length = lane_kind_q[LANE_ERR_LENGTH];
+  assign events.lane_timing = lane_kind_q[LANE_ERR_TIMING];
+  assign events.lane_xid = lane_kind_q[LANE_ERR_XID];
+  assign events.marker_error = marker_error;
+  assign events.lock_lost = lock_lost_q;
+  assign events.seq_locked_event = locked_event;
+  assign events.seq_locked = locked;
+  assign events.lane_locked = lane_locked;
 
 endmodule

@@ -9,18 +9,18 @@ module ashl_rx_ebuf
     input  logic                  wr_en_i,
     input  logic [     PTR_W-1:0] wr_base_i,
     input  logic [WORD_IDX_W-1:0] wr_word_i,
-    input  obj_t                  wr_obj_i,
+    input  logic [ PAYLOAD_W-1:0] wr_payload_i,
     input  logic                  rd_en_i,
     input  logic [     PTR_W-1:0] rd_base_i,
     input  logic [WORD_IDX_W-1:0] rd_word_i,
-    output obj_t                  rd_obj_o
+    output logic [ PAYLOAD_W-1:0] rd_payload_o
 );
 
   localparam int unsigned DEPTH = 2 ** PTR_W;
 
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
-  obj_t entry_q[DEPTH];
+  logic [PAYLOAD_W-1:0] entry_q[DEPTH];
   logic [DEPTH-1:0] held_q;
 
   assign wr_ptr = wr_base_i + PTR_W'(wr_word_i);
@@ -29,7 +29,7 @@ module ashl_rx_ebuf
   // Entry storage
   always_ff @(posedge clk_i) begin
     if (wr_en_i) begin
-      entry_q[wr_ptr] <= wr_obj_i;
+      entry_q[wr_ptr] <= wr_payload_i;
     end
   end
 
@@ -49,6 +49,6 @@ module ashl_rx_ebuf
     end
   end
 
-  assign rd_obj_o = held_q[rd_ptr] ? entry_q[rd_ptr] : '0;
+  assign rd_payload_o = held_q[rd_ptr] ? entry_q[rd_ptr] : '0;
 
 endmodule

@@ -24,7 +24,7 @@ module ashl_rx_lane
     output logic                          wr_en_o,
     output logic [             PTR_W-1:0] wr_base_o,
     output logic [        WORD_IDX_W-1:0] wr_word_o,
-    output obj_t                          wr_obj_o,
+    output logic [         PAYLOAD_W-1:0] wr_payload_o,
     output logic [NUM_LANE_ERR_KINDS-1:0] error_o,
     output logic                          unlocked_o,
     output logic                          lock_lost_o,
@@ -35,7 +35,7 @@ module ashl_rx_lane
   localparam logic [PHASE_W-1:0] LATE_PHASE = PHASE_W'(SLIP_MAX + 1);
   localparam logic [PHASE_W-1:0] EARLY_PHASE = PHASE_W'(SLIP_MAX + 2);
   localparam logic [WORD_IDX_W-1:0] LAST_WORD = WORD_IDX_W'(FRAME_WORDS - 1);
-  localparam int unsigned XID_LSB = OBJ_W;
+  localparam int unsigned XID_LSB = PAYLOAD_W;
   localparam int unsigned CRC_LSB = LANE_W - CRC_W;
 
   typedef struct packed {
@@ -175,10 +175,10 @@ module ashl_rx_lane
   end
 
   // Elastic buffer write
-  assign wr_en_o   = valid_q && (frame_start ? in_window : (in_frame_q && own_window_q));
+  assign wr_en_o = valid_q && (frame_start ? in_window : (in_frame_q && own_window_q));
   assign wr_base_o = frame_start ? window_base_i : own_base_q;
   assign wr_word_o = frame_start ? '0 : word_q;
-  assign wr_obj_o  = data_q[OBJ_W-1:0];
+  assign wr_payload_o = data_q[PAYLOAD_W-1:0];
 
   // Crossing judgement
   lane_err_t judged;

@@ -1,8 +1,7 @@
 // Assertions for the SECDED decoder
-module ashl_secded_chk
-  import ashl_pkg::*;
-#(
-    parameter int unsigned DATA_W = 32
+module ashl_secded_chk #(
+    parameter  int unsigned DATA_W  = 32,
+    localparam int unsigned CHECK_W = ashl_pkg::secded_check_w(DATA_W)
 ) (
     input logic [ DATA_W-1:0] data_i,
     input logic [CHECK_W-1:0] check_i,

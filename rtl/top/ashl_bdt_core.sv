@@ -37,6 +37,8 @@ module ashl_bdt_core
   ashl_bank_if bank ();
   ashl_load_if load ();
   ashl_seq_if seq ();
+  ashl_rx_event_if rx_events ();
+  ashl_link_if link_beats ();
   ashl_obj_if unpacked ();
   ashl_sorted_if sorted ();
   ashl_feat_if feat ();
@@ -51,6 +53,7 @@ module ashl_bdt_core
   logic [NUM_LANES*LANE_W-1:0] rx_link_data;
   logic [NUM_LANES-1:0] rx_link_valid;
   logic [NUM_LANES-1:0] rx_link_sof;
+  rx_cfg_t rx_cfg;
 
   // Datapath reset
   assign dp_rst_n = rst_ni && dp_rst_request_n;
@@ -89,11 +92,43 @@ module ashl_bdt_core
       .link_sof_i  (rx_link_sof),
       .marker_i    (marker_i),
       .marker_xid_i(marker_xid_i),
-      .csr         (csr),
+      .cfg_i       (rx_cfg),
+      .events      (rx_events),
       .bank        (bank),
       .seq         (seq),
-      .obj         (unpacked)
+      .beats       (link_beats)
   );
+
+  // Receiver settings and events
+  assign rx_cfg.rx_offset = csr.cfg.rx_offset;
+  assign rx_cfg.lane_enable = csr.cfg.lane_enable;
+  assign rx_cfg.lock_good = csr.cfg.lock_good;
+  assign rx_cfg.lock_bad = csr.cfg.lock_bad;
+
+  assign csr.lane_crc = rx_events.lane_crc;
+  assign csr.lane_length = rx_events.lane_length;
+  assign csr.lane_timing = rx_events.lane_timing;
+  assign csr.lane_xid = rx_events.lane_xid;
+  assign csr.marker_error = rx_events.marker_error;
+  assign csr.lock_lost = rx_events.lock_lost;
+  assign csr.seq_locked_event = rx_events.seq_locked_event;
+  assign csr.seq_locked = rx_events.seq_locked;
+  assign csr.lane_locked = rx_events.lane_locked;
+
+  // Link payloads as object slots
+  if ($bits(obj_t) != PAYLOAD_W) begin : g_obj_width
+    $error("ashl_bdt_core: an object slot must fill the link payload");
+  end
+
+  assign unpacked.valid = link_beats.valid;
+  assign unpacked.sof   = link_beats.sof;
+  assign unpacked.eof   = link_beats.eof;
+  assign unpacked.word  = link_beats.word;
+  assign unpacked.ctx   = link_beats.ctx;
+
+  for (genvar n = 0; n < NUM_LANES; n++) begin : g_obj
+    assign unpacked.obj[n] = obj_t'(link_beats.payload[n]);
+  end
 
   ashl_sort u_sort (
       .clk_i    (clk_i),

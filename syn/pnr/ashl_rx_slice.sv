@@ -28,7 +28,7 @@ module ashl_rx_slice
     output logic                          lane_unlocked_o,
     output logic                          lane_lock_lost_o,
     output logic                          lane_locked_o,
-    output obj_t                          rd_obj_o
+    output logic [         PAYLOAD_W-1:0] rd_payload_o
 );
 
   localparam int unsigned PTR_W = 4;
@@ -49,7 +49,7 @@ module ashl_rx_slice
   logic wr_en;
   logic [PTR_W-1:0] wr_base;
   logic [WORD_IDX_W-1:0] wr_word;
-  obj_t wr_obj;
+  logic [PAYLOAD_W-1:0] wr_payload;
 
   ashl_rx_seq #(
       .PTR_W(PTR_W)
@@ -103,7 +103,7 @@ module ashl_rx_slice
       .wr_en_o       (wr_en),
       .wr_base_o     (wr_base),
       .wr_word_o     (wr_word),
-      .wr_obj_o      (wr_obj),
+      .wr_payload_o  (wr_payload),
       .error_o       (lane_error_o),
       .unlocked_o    (lane_unlocked_o),
       .lock_lost_o   (lane_lock_lost_o),
@@ -113,16 +113,16 @@ module ashl_rx_slice
   ashl_rx_ebuf #(
       .PTR_W(PTR_W)
   ) u_ebuf (
-      .clk_i    (clk_i),
-      .rst_ni   (dp_rst_ni),
-      .wr_en_i  (wr_en),
-      .wr_base_i(wr_base),
-      .wr_word_i(wr_word),
-      .wr_obj_i (wr_obj),
-      .rd_en_i  (rd_active),
-      .rd_base_i(rd_base),
-      .rd_word_i(rd_word),
-      .rd_obj_o (rd_obj_o)
+      .clk_i       (clk_i),
+      .rst_ni      (dp_rst_ni),
+      .wr_en_i     (wr_en),
+      .wr_base_i   (wr_base),
+      .wr_word_i   (wr_word),
+      .wr_payload_i(wr_payload),
+      .rd_en_i     (rd_active),
+      .rd_base_i   (rd_base),
+      .rd_word_i   (rd_word),
+      .rd_payload_o(rd_payload_o)
   );
 
 endmodule

@@ -2,53 +2,52 @@
 module ashl_rx_syn
   import ashl_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 dp_rst_ni,
-    input  logic          [NUM_LANES*LANE_W-1:0] link_data_i,
-    input  logic          [       NUM_LANES-1:0] link_valid_i,
-    input  logic          [       NUM_LANES-1:0] link_sof_i,
-    input  logic                                 marker_i,
-    input  logic          [           XID_W-1:0] marker_xid_i,
-    input  cfg_t                                 cfg_i,
-    output logic          [       NUM_LANES-1:0] lane_crc_o,
-    output logic          [       NUM_LANES-1:0] lane_length_o,
-    output logic          [       NUM_LANES-1:0] lane_timing_o,
-    output logic          [       NUM_LANES-1:0] lane_xid_o,
-    output logic                                 marker_error_o,
-    output logic                                 lock_lost_o,
-    output logic                                 seq_locked_evt_o,
-    output logic                                 seq_locked_o,
-    output logic          [       NUM_LANES-1:0] lane_locked_o,
-    output logic                                 bank_seq_locked_o,
-    output logic                                 bank_slot_start_o,
-    output logic          [           XID_W-1:0] bank_slot_xid_o,
-    input  logic                                 bank_tag_i,
-    input  logic                                 bank_active_i,
-    output logic                                 seq_t0_o,
-    output logic          [           XID_W-1:0] seq_xid_o,
-    output logic                                 obj_valid_o,
-    output logic                                 obj_sof_o,
-    output logic                                 obj_eof_o,
-    output logic          [      WORD_IDX_W-1:0] obj_word_o,
-    output crossing_ctx_t                        obj_ctx_o,
-    output obj_t          [       NUM_LANES-1:0] obj_obj_o
+    input  logic                                                clk_i,
+    input  logic                                                dp_rst_ni,
+    input  logic          [NUM_LANES*LANE_W-1:0]                link_data_i,
+    input  logic          [       NUM_LANES-1:0]                link_valid_i,
+    input  logic          [       NUM_LANES-1:0]                link_sof_i,
+    input  logic                                                marker_i,
+    input  logic          [           XID_W-1:0]                marker_xid_i,
+    input  rx_cfg_t                                             cfg_i,
+    output logic          [       NUM_LANES-1:0]                lane_crc_o,
+    output logic          [       NUM_LANES-1:0]                lane_length_o,
+    output logic          [       NUM_LANES-1:0]                lane_timing_o,
+    output logic          [       NUM_LANES-1:0]                lane_xid_o,
+    output logic                                                marker_error_o,
+    output logic                                                lock_lost_o,
+    output logic                                                seq_locked_evt_o,
+    output logic                                                seq_locked_o,
+    output logic          [       NUM_LANES-1:0]                lane_locked_o,
+    output logic                                                bank_seq_locked_o,
+    output logic                                                bank_slot_start_o,
+    output logic          [           XID_W-1:0]                bank_slot_xid_o,
+    input  logic                                                bank_tag_i,
+    input  logic                                                bank_active_i,
+    output logic                                                seq_t0_o,
+    output logic          [           XID_W-1:0]                seq_xid_o,
+    output logic                                                beat_valid_o,
+    output logic                                                beat_sof_o,
+    output logic                                                beat_eof_o,
+    output logic          [      WORD_IDX_W-1:0]                beat_word_o,
+    output crossing_ctx_t                                       beat_ctx_o,
+    output logic          [       NUM_LANES-1:0][PAYLOAD_W-1:0] beat_payload_o
 );
 
-  ashl_csr_if csr_bus ();
+  ashl_rx_event_if event_bus ();
   ashl_bank_if bank_bus ();
   ashl_seq_if seq_bus ();
-  ashl_obj_if obj_bus ();
+  ashl_link_if beat_bus ();
 
-  assign csr_bus.cfg = cfg_i;
-  assign lane_crc_o = csr_bus.lane_crc;
-  assign lane_length_o = csr_bus.lane_length;
-  assign lane_timing_o = csr_bus.lane_timing;
-  assign lane_xid_o = csr_bus.lane_xid;
-  assign marker_error_o = csr_bus.marker_error;
-  assign lock_lost_o = csr_bus.lock_lost;
-  assign seq_locked_evt_o = csr_bus.seq_locked_event;
-  assign seq_locked_o = csr_bus.seq_locked;
-  assign lane_locked_o = csr_bus.lane_locked;
+  assign lane_crc_o = event_bus.lane_crc;
+  assign lane_length_o = event_bus.lane_length;
+  assign lane_timing_o = event_bus.lane_timing;
+  assign lane_xid_o = event_bus.lane_xid;
+  assign marker_error_o = event_bus.marker_error;
+  assign lock_lost_o = event_bus.lock_lost;
+  assign seq_locked_evt_o = event_bus.seq_locked_event;
+  assign seq_locked_o = event_bus.seq_locked;
+  assign lane_locked_o = event_bus.lane_locked;
 
   assign bank_seq_locked_o = bank_bus.seq_locked;
   assign bank_slot_start_o = bank_bus.slot_start;
@@ -59,12 +58,12 @@ module ashl_rx_syn
   assign seq_t0_o = seq_bus.t0;
   assign seq_xid_o = seq_bus.xid;
 
-  assign obj_valid_o = obj_bus.valid;
-  assign obj_sof_o = obj_bus.sof;
-  assign obj_eof_o = obj_bus.eof;
-  assign obj_word_o = obj_bus.word;
-  assign obj_ctx_o = obj_bus.ctx;
-  assign obj_obj_o = obj_bus.obj;
+  assign beat_valid_o = beat_bus.valid;
+  assign beat_sof_o = beat_bus.sof;
+  assign beat_eof_o = beat_bus.eof;
+  assign beat_word_o = beat_bus.word;
+  assign beat_ctx_o = beat_bus.ctx;
+  assign beat_payload_o = beat_bus.payload;
 
   ashl_rx u_rx (
       .clk_i       (clk_i),
@@ -74,10 +73,11 @@ module ashl_rx_syn
       .link_sof_i  (link_sof_i),
       .marker_i    (marker_i),
       .marker_xid_i(marker_xid_i),
-      .csr         (csr_bus),
+      .cfg_i       (cfg_i),
+      .events      (event_bus),
       .bank        (bank_bus),
       .seq         (seq_bus),
-      .obj         (obj_bus)
+      .beats       (beat_bus)
   );
 
 endmodule

@@ -24,9 +24,10 @@ module tb_play;
 
   ashl_reg_request_if rreq ();
   ashl_seq_if seq_if ();
-  ashl_csr_if csr_if ();
+  rx_cfg_t cfg;
+  ashl_rx_event_if events_if ();
   ashl_bank_if bank_if ();
-  ashl_obj_if obj_if ();
+  ashl_link_if beats_if ();
 
   assign bank_if.tag = 1'b0;
   assign bank_if.active = 1'b0;
@@ -37,7 +38,7 @@ module tb_play;
       .dp_rst_ni   (dp_rst_n),
       .req         (rreq),
       .seq         (seq_if),
-      .rx_offset_i (csr_if.cfg.rx_offset),
+      .rx_offset_i (cfg.rx_offset),
       .link_data_i (ext_data),
       .link_valid_i(ext_valid),
       .link_sof_i  (ext_sof),
@@ -55,10 +56,11 @@ module tb_play;
       .link_sof_i  (rx_sof),
       .marker_i    (marker),
       .marker_xid_i(marker_xid),
-      .csr         (csr_if),
+      .cfg_i       (cfg),
+      .events      (events_if),
       .bank        (bank_if),
       .seq         (seq_if),
-      .obj         (obj_if)
+      .beats       (beats_if)
   );
 
   // Score keeping
@@ -496,7 +498,7 @@ module tb_play;
     @(negedge clk);
     rst_n = rst_n_set;
     dp_rst_n = dp_rst_n_set;
-    csr_if.cfg.rx_offset = RX_OFFSET_W'(rx_offset_set);
+    cfg.rx_offset = RX_OFFSET_W'(rx_offset_set);
     drive_marker();
     drive_ext();
     rreq.req = req_now;
@@ -603,12 +605,12 @@ module tb_play;
   always @(posedge clk) begin
     if (count_rx && dp_rst_n) begin
       for (int n = 0; n < NUM_LANES; n++) begin
-        lane_errors[LANE_ERR_CRC][n] += int'(csr_if.lane_crc[n]);
-        lane_errors[LANE_ERR_LENGTH][n] += int'(csr_if.lane_length[n]);
-        lane_errors[LANE_ERR_TIMING][n] += int'(csr_if.lane_timing[n]);
-        lane_errors[LANE_ERR_XID][n] += int'(csr_if.lane_xid[n]);
+        lane_errors[LANE_ERR_CRC][n] += int'(events_if.lane_crc[n]);
+        lane_errors[LANE_ERR_LENGTH][n] += int'(events_if.lane_length[n]);
+        lane_errors[LANE_ERR_TIMING][n] += int'(events_if.lane_timing[n]);
+        lane_errors[LANE_ERR_XID][n] += int'(events_if.lane_xid[n]);
       end
-      if (obj_if.valid && obj_if.eof && obj_if.ctx.flags[FLAG_LINK]) beat_flags_link++;
+      if (beats_if.valid && beats_if.eof && beats_if.ctx.flags[FLAG_LINK]) beat_flags_link++;
     end
   end
 
@@ -892,11 +894,11 @@ module tb_play;
     rreq.we = 1'b0;
     rreq.addr = '0;
     rreq.wdata = '0;
-    csr_if.cfg = '0;
+    cfg = '0;
     rx_offset_set = RX_OFFSET_MIN;
-    csr_if.cfg.lane_enable = '1;
-    csr_if.cfg.lock_good = 8'd4;
-    csr_if.cfg.lock_bad = 8'd2;
+    cfg.lane_enable = '1;
+    cfg.lock_good = 8'd4;
+    cfg.lock_bad = 8'd2;
     rx_offset = RX_OFFSET_MIN;
     marker_on = 1'b0;
     ext_mode = EXT_IDLE;

@@ -18,10 +18,11 @@ module tb_rx;
   logic marker;
   logic [XID_W-1:0] marker_xid;
 
-  ashl_csr_if csr_if ();
+  rx_cfg_t cfg;
+  ashl_rx_event_if events_if ();
   ashl_bank_if bank_if ();
   ashl_seq_if seq_if ();
-  ashl_obj_if obj_if ();
+  ashl_link_if beats_if ();
 
   ashl_rx u_dut (
       .clk_i       (clk),
@@ -31,10 +32,11 @@ module tb_rx;
       .link_sof_i  (link_sof),
       .marker_i    (marker),
       .marker_xid_i(marker_xid),
-      .csr         (csr_if),
+      .cfg_i       (cfg),
+      .events      (events_if),
       .bank        (bank_if),
       .seq         (seq_if),
-      .obj         (obj_if)
+      .beats       (beats_if)
   );
 
   // CRC block on its own
@@ -133,8 +135,8 @@ module tb_rx;
 
     snap_t got[MAX_CYCLES];
     snap_t want[MAX_CYCLES];
-    bit [OBJ_W-1:0] got_obj[MAX_CYCLES][NUM_LANES];
-    bit [OBJ_W-1:0] want_obj[MAX_CYCLES][NUM_LANES];
+    bit [PAYLOAD_W-1:0] got_obj[MAX_CYCLES][NUM_LANES];
+    bit [PAYLOAD_W-1:0] want_obj[MAX_CYCLES][NUM_LANES];
 
 
 
@@ -176,10 +178,10 @@ module tb_rx;
       end
     endfunction
 
-    function bit [OBJ_W-1:0] random_object();
-      bit [OBJ_W-1:0] object;
-      object = OBJ_W'(rnd64());
-      object[OBJ_W-1] = rnd(4) != 0;
+    function bit [PAYLOAD_W-1:0] random_object();
+      bit [PAYLOAD_W-1:0] object;
+      object = PAYLOAD_W'(rnd64());
+      object[PAYLOAD_W-1] = rnd(4) != 0;
       return object;
     endfunction
 
@@ -248,7 +250,7 @@ module tb_rx;
               int bit_index;
               put_frame(n, s, x);
               j = s + rnd(FRAME_WORDS);
-              bit_index = rnd(OBJ_W);
+              bit_index = rnd(PAYLOAD_W);
               if (j >= 0 && j < MAX_CYCLES) st_data[j][n][bit_index] ^= 1'b1;
             end
             default: put_frame(n, s, x);
@@ -386,7 +388,7 @@ module tb_rx;
           // Word w comes from the latest frame of the window that reached it
           for (int w = 0; w < FRAME_WORDS; w++) begin
             int best;
-            bit [OBJ_W-1:0] object;
+            bit [PAYLOAD_W-1:0] object;
             int beat;
             best = -1;
             for (int s = m + rx_offset - WINDOW; s <= m + rx_offset; s++) begin
@@ -398,8 +400,8 @@ module tb_rx;
               end
               if (reached && valid_at(s + w, n, last_input)) best = s;
             end
-            object = (best >= 0) ? st_data[best+w][n][OBJ_W-1:0] : '0;
-            if (!enable[n] || !object[OBJ_W-1]) object = '0;
+            object = (best >= 0) ? st_data[best+w][n][PAYLOAD_W-1:0] : '0;
+            if (!enable[n] || !object[PAYLOAD_W-1]) object = '0;
             beat = t0 - 7 + w;
             if (beat <= last) want_obj[beat][n] = object;
           end
@@ -890,29 +892,29 @@ module tb_rx;
   task automatic run();
     for (int t = 0; t < bench.cycles; t++) begin
       @(negedge clk);
-      bench.got[t].valid = obj_if.valid;
-      bench.got[t].sof = obj_if.sof;
-      bench.got[t].eof = obj_if.eof;
-      bench.got[t].word = obj_if.word;
-      bench.got[t].xid = obj_if.ctx.xid;
-      bench.got[t].bank = obj_if.ctx.bank;
-      bench.got[t].flags = obj_if.ctx.flags;
-      bench.got[t].sbe = obj_if.ctx.sbe;
-      bench.got[t].lane_crc = csr_if.lane_crc;
-      bench.got[t].lane_length = csr_if.lane_length;
-      bench.got[t].lane_timing = csr_if.lane_timing;
-      bench.got[t].lane_xid = csr_if.lane_xid;
-      bench.got[t].marker_error = csr_if.marker_error;
-      bench.got[t].lock_lost = csr_if.lock_lost;
-      bench.got[t].locked_event = csr_if.seq_locked_event;
-      bench.got[t].seq_locked = csr_if.seq_locked;
-      bench.got[t].lane_locked = csr_if.lane_locked;
+      bench.got[t].valid = beats_if.valid;
+      bench.got[t].sof = beats_if.sof;
+      bench.got[t].eof = beats_if.eof;
+      bench.got[t].word = beats_if.word;
+      bench.got[t].xid = beats_if.ctx.xid;
+      bench.got[t].bank = beats_if.ctx.bank;
+      bench.got[t].flags = beats_if.ctx.flags;
+      bench.got[t].sbe = beats_if.ctx.sbe;
+      bench.got[t].lane_crc = events_if.lane_crc;
+      bench.got[t].lane_length = events_if.lane_length;
+      bench.got[t].lane_timing = events_if.lane_timing;
+      bench.got[t].lane_xid = events_if.lane_xid;
+      bench.got[t].marker_error = events_if.marker_error;
+      bench.got[t].lock_lost = events_if.lock_lost;
+      bench.got[t].locked_event = events_if.seq_locked_event;
+      bench.got[t].seq_locked = events_if.seq_locked;
+      bench.got[t].lane_locked = events_if.lane_locked;
       bench.got[t].bank_locked = bank_if.seq_locked;
       bench.got[t].slot_start = bank_if.slot_start;
       bench.got[t].slot_xid = bank_if.slot_xid;
       bench.got[t].t0 = seq_if.t0;
       bench.got[t].t0_xid = seq_if.xid;
-      for (int n = 0; n < NUM_LANES; n++) bench.got_obj[t][n] = obj_if.obj[n];
+      for (int n = 0; n < NUM_LANES; n++) bench.got_obj[t][n] = beats_if.payload[n];
 
       dp_rst_n = bench.st_rst_n[t];
       marker = bench.st_marker[t];
@@ -922,11 +924,10 @@ module tb_rx;
       for (int n = 0; n < NUM_LANES; n++) link_data[n*LANE_W+:LANE_W] = bench.st_data[t][n];
       bank_if.tag = bench.st_tag[t];
       bank_if.active = bench.st_tag[t];
-      csr_if.cfg = '0;
-      csr_if.cfg.rx_offset = RX_OFFSET_W'(bench.rx_offset);
-      csr_if.cfg.lane_enable = bench.st_enable[t];
-      csr_if.cfg.lock_good = 8'(bench.lock_good);
-      csr_if.cfg.lock_bad = 8'(bench.lock_bad);
+      cfg.rx_offset = RX_OFFSET_W'(bench.rx_offset);
+      cfg.lane_enable = bench.st_enable[t];
+      cfg.lock_good = 8'(bench.lock_good);
+      cfg.lock_bad = 8'(bench.lock_bad);
     end
   endtask
 
@@ -964,7 +965,7 @@ module tb_rx;
     link_valid = '0;
     link_sof = '0;
     link_data = '0;
-    csr_if.cfg = '0;
+    cfg = '0;
     bank_if.tag = 1'b0;
     bank_if.active = 1'b0;
     bench = new();
