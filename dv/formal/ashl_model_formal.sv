@@ -76,16 +76,14 @@ module ashl_model_formal
   logic armed_slot;
   logic refused_write;
 
-  assign armed_slot = u_model.armed_q && !soft_reset_i && slot_start_i
-      && slot_xid_i == u_model.arm_xid_q;
-  assign refused_write = u_model.data_access && u_model.op_we_q
-      && (u_model.armed_q || u_model.draining_q);
+  assign armed_slot = u_model.armed && !soft_reset_i && slot_start_i && slot_xid_i == u_model.arm_xid;
+  assign refused_write = u_model.data_write && (u_model.armed || u_model.draining);
 
   always_ff @(posedge clk_i) begin
     rst_q           <= rst_ni;
-    active_q        <= u_model.active_q;
+    active_q        <= u_model.active;
     armed_slot_q    <= armed_slot;
-    now_taken_q     <= u_model.swap_now && !u_model.now_refused;
+    now_taken_q     <= u_model.ctrl_write && u_model.op_wdata[31] && !u_model.ctrl_refused;
     refused_write_q <= rst_ni && refused_write;
   end
 
@@ -108,7 +106,7 @@ module ashl_model_formal
 
   always_ff @(posedge clk_i) begin
     if (checking && rst_q) begin
-      assert (u_model.active_q == active_q || armed_slot_q || now_taken_q);
+      assert (u_model.active == active_q || armed_slot_q || now_taken_q);
     end
   end
 

@@ -93,7 +93,7 @@ bind ashl_model ashl_model_chk u_model_chk (
     .bank(bank),
     .load(load),
     .soft_reset_i(csr.soft_reset),
-    .arm_xid_i(arm_xid_q),
-    .now_taken_i(swap_now && !now_refused),
-    .data_write_i(data_access && op_we_q)
+    .arm_xid_i(arm_xid),
+    .now_taken_i(ctrl_write && op_wdata[31] && !ctrl_refused),
+    .data_write_i(data_write)
 );
