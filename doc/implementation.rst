@@ -409,6 +409,35 @@ register block shell in both builds and for both tops with their core as a
 black box. Two ports of the standalone score accumulator shell took the names
 of the cascade shell's ports.
 
+The model store changed after that pass as well. Its indirect window and its
+bank swap moved into two shared modules (``ashl_model_window`` and
+``ashl_swap_ctl``), which the track trigger's model store uses too. Yosys
+equivalence (``equiv_make``, ``equiv_simple`` and ``equiv_induct``, with every
+register of the new store paired with the old one) proves the old and new
+store shells equal in both builds, on every output and every register, from
+the first reset cycle on. ABC maps the regrouped logic a little differently,
+so the store synthesized again has 2,048 cells, 287 um2 and +1039.4 ps
+standalone, and 2,037 cells, 289 um2 and +1044.8 ps in the cascade build. The
+model store rows below and its layout are of the store before the change.
+
+The register block changed after that pass too. Its AXI4-Lite front end, the
+WC counters, the W1C status bits with the interrupt enable and line, the lane
+error counters, ``CTRL`` and the model store port moved into shared modules
+(``ashl_axil_slave``, ``ashl_reg_counter``, ``ashl_reg_w1c``,
+``ashl_reg_irq``, ``ashl_reg_lane_err``, ``ashl_reg_ctrl`` and
+``ashl_reg_model_port``), which the track trigger's register block uses too.
+The front end has one wait state for a forwarded access where the block had
+one for the model store and one for the monitor pages, and a flag names the
+target. Yosys equivalence (``equiv_make``, ``equiv_simple`` and
+``equiv_induct``, with every register of the old block paired with its new
+place, and the two old wait states with the new one and its flag) proves the
+old and new register block shells equal in both builds, on every output and
+every register. Synthesized again, the block has 11,524 cells, 1,556 um2
+and +1371.9 ps standalone, and 9,868 cells, 1,399 um2 and +1449.2 ps in the
+cascade build. The old RTL synthesized in the same way gives 11,253 cells,
+1,531 um2 and +1333.0 ps, and 9,871 cells, 1,399 um2 and +1370.7 ps. The
+register block rows below and its layout are of the block before the change.
+
 .. list-table::
    :header-rows: 1
 
@@ -932,7 +961,7 @@ at the default utilization, and its 521 pins filled almost half of the pin
 slots. That run took 44 minutes on a machine with a load average of about 30 on 8 cores
 and ended at +750.7 ps WC setup and +49.6 ps BC hold with 2,067 cells, 449
 hold buffers from the stricter ideal-edge input constraints of that time, and
-3,125 nets. The second run is of the current RTL, in which a ``MODEL_DATA``
+3,125 nets. The second run is of the RTL in which a ``MODEL_DATA``
 read judged in the swap cycle is refused and a swap arm takes the sequencer
 lock through two more flops (``locked_delay_q``). It was the only layout on
 the machine and took 7 minutes, with four detailed-route iterations (579, 26,
@@ -1303,11 +1332,12 @@ known at once).
      - pass
    * - link receiver (``ashl_rx``)
      - ``dp_rst_ni``
-     - ``csr.lane_crc``, ``csr.lane_length``, ``csr.lane_timing``,
-       ``csr.lane_xid``, ``csr.marker_error``, ``csr.lock_lost``,
-       ``csr.seq_locked_event``, ``csr.seq_locked``, ``csr.lane_locked``,
-       ``bank.seq_locked``, ``bank.slot_start``, ``seq.t0``, ``seq.locked``,
-       ``seq.slot_start``, ``obj.valid``, ``obj.sof``, ``obj.eof``
+     - ``events.lane_crc``, ``events.lane_length``, ``events.lane_timing``,
+       ``events.lane_xid``, ``events.marker_error``, ``events.lock_lost``,
+       ``events.seq_locked_event``, ``events.seq_locked``,
+       ``events.lane_locked``, ``bank.seq_locked``, ``bank.slot_start``,
+       ``seq.t0``, ``seq.locked``, ``seq.slot_start``, ``beats.valid``,
+       ``beats.sof``, ``beats.eof``
      - 17 of 17
      - pass
    * - transform (``ashl_xform``)

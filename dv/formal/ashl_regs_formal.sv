@@ -25,12 +25,6 @@ module ashl_regs_formal
 
   localparam logic [1:0] RespSlvErr = 2'b10;
 
-  // State encodings of the register block, which a hierarchical name cannot reach
-  localparam logic [2:0] StWrite = 3'd2;
-  localparam logic [2:0] StRead = 3'd3;
-  localparam logic [2:0] StModel = 3'd4;
-  localparam logic [2:0] StMon = 3'd7;
-
   ashl_axil_if axi ();
   ashl_csr_if csr ();
   ashl_model_request_if model_request ();
@@ -151,8 +145,6 @@ module ashl_regs_formal
   logic [AXI_DATA_W-1:0] rdata_q;
   logic                  write_refused_q;
   logic                  read_refused_q;
-  logic                  model_err_q;
-  logic                  page_err_q;
 
   always_ff @(posedge clk_i) begin
     rst_q           <= rst_ni;
@@ -161,10 +153,8 @@ module ashl_regs_formal
     r_wait_q        <= rst_ni && axi.rvalid && !rready_i;
     rresp_q         <= axi.rresp;
     rdata_q         <= axi.rdata;
-    write_refused_q <= rst_ni && u_regs.state_q == StWrite && u_regs.wr_refuse;
-    read_refused_q  <= rst_ni && u_regs.state_q == StRead && u_regs.rd_refuse;
-    model_err_q     <= rst_ni && u_regs.state_q == StModel && model_ack_i && model_err_i;
-    page_err_q      <= rst_ni && u_regs.state_q == StMon && page_err_i;
+    write_refused_q <= rst_ni && u_regs.write_refused;
+    read_refused_q  <= rst_ni && u_regs.read_refused;
   end
 
   always_comb begin
@@ -191,12 +181,8 @@ module ashl_regs_formal
 
       // Refusals
       if (axi.bvalid && strb_open_q != 4'hF) assert (axi.bresp == RespSlvErr);
-      if (write_refused_q || model_err_q && u_regs.model_we_q || page_err_q && u_regs.rreq_we_q) begin
-        assert (axi.bvalid && axi.bresp == RespSlvErr);
-      end
-      if (read_refused_q || model_err_q && !u_regs.model_we_q || page_err_q && !u_regs.rreq_we_q) begin
-        assert (axi.rvalid && axi.rresp == RespSlvErr);
-      end
+      if (write_refused_q) assert (axi.bvalid && axi.bresp == RespSlvErr);
+      if (read_refused_q) assert (axi.rvalid && axi.rresp == RespSlvErr);
       if (axi.bvalid) assert (axi.bresp inside {2'b00, RespSlvErr});
       if (axi.rvalid) assert (axi.rresp inside {2'b00, RespSlvErr});
     end

@@ -113,10 +113,6 @@ bind ashl_regs ashl_regs_chk u_regs_chk (
     .rst_ni(rst_ni),
     .axi(axi),
     .model_request(model_request),
-    .write_refused_i((state_q == StWrite && wr_refuse)
-        || (state_q == StModel && model_request.ack && model_request.err && model_we_q)
-        || (state_q == StMon && reg_request.err && rreq_we_q)),
-    .read_refused_i((state_q == StRead && rd_refuse)
-        || (state_q == StModel && model_request.ack && model_request.err && !model_we_q)
-        || (state_q == StMon && reg_request.err && !rreq_we_q))
+    .write_refused_i(write_refused),
+    .read_refused_i(read_refused)
 );

@@ -5,6 +5,13 @@ rtl/common/ashl_csr_if.sv
 rtl/common/ashl_model_request_if.sv
 rtl/common/ashl_reg_request_if.sv
 rtl/common/ashl_score_if.sv
+rtl/common/ashl_axil_slave.sv
+rtl/common/ashl_reg_counter.sv
+rtl/common/ashl_reg_w1c.sv
+rtl/common/ashl_reg_irq.sv
+rtl/common/ashl_reg_lane_err.sv
+rtl/common/ashl_reg_ctrl.sv
+rtl/common/ashl_reg_model_port.sv
 rtl/regs/ashl_regs.sv
 rtl/score/ashl_score_part.sv
 rtl/score/ashl_score_align.sv

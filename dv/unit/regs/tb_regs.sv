@@ -102,7 +102,7 @@ module tb_regs;
         automatic logic known = addr == REG_SPY_TRIG;
         automatic logic [AXI_DATA_W-1:0] rdata = mon_reg;
         mon_requests++;
-        mon_in_exec &= u_regs.state_q inside {3'd2, 3'd3};
+        mon_in_exec &= u_regs.u_front.state_q inside {3'd2, 3'd3};
         if (known && we) mon_reg <= wdata;
         repeat (mon_delay - 1) @(posedge clk);
         reg_request.ack   <= known;
@@ -271,7 +271,7 @@ module tb_regs;
 
   task automatic raise_exec_pulse();
     // Encodings 2 and 3 are the write and read execute states of the register block
-    expect_true(u_regs.state_q inside {3'd2, 3'd3}, "strobe lands in the execute cycle");
+    expect_true(u_regs.u_front.state_q inside {3'd2, 3'd3}, "strobe lands in the execute cycle");
     pulse = exec_pulse;
     exec_pulse = '0;
     @(negedge clk);
