@@ -7,6 +7,9 @@ SVA_F := rtl/ashl_bdt_sva.f
 CASC_F := rtl/ashl_bdt_cascade_top.f
 CASC_SVA_F := rtl/ashl_bdt_cascade_sva.f
 MACROS := dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv
+TRK_F := rtl/ashl_trk_top.f
+TRK_SVA_F := rtl/ashl_trk_sva.f
+TRK_MACROS := $(MACROS) dv/macros/fakeram7_64x256.sv
 UNITS := secded rx sort feat tree xform lat regs casc mon play
 CASES := $(basename $(notdir $(wildcard dv/tests/cases/*.json)))
 export TMPDIR := /tmp
@@ -32,6 +35,7 @@ SIM_CXX = $(MAKE) -C $(1) -f V$(2).mk OBJCACHE=$(OBJCACHE) $(3)
 # done 89 of 578 files after 28 minutes at 6 jobs.
 TOP_SCOPE := dv/coverage/top_scope.vlt
 
+.PHONY: synth-trk-units
 .PHONY: ci all lint elab test unit-tests tb-build tb-casc-build top-tests model-selftest coverage mutants mutant-equiv synth-units synth pnr soak soak-ci clean
 
 all: lint elab test
@@ -44,7 +48,10 @@ LINT_FILES_bdt := -f $(RTL_F) $(MACROS)
 LINT_FILES_bdt-sva := -f $(RTL_F) -f $(SVA_F) $(MACROS)
 LINT_FILES_casc := -f $(CASC_F) $(MACROS)
 LINT_FILES_casc-sva := -f $(CASC_F) -f $(CASC_SVA_F) $(MACROS)
-LINT_SETS := bdt bdt-sva casc casc-sva
+LINT_TOP_trk := ashl_trk_top
+LINT_FILES_trk := dv/lint/trk.vlt -f $(TRK_F) $(TRK_MACROS)
+LINT_FILES_trk-sva := dv/lint/trk.vlt -f $(TRK_F) -f $(TRK_SVA_F) $(TRK_MACROS)
+LINT_SETS := bdt bdt-sva casc casc-sva trk trk-sva
 
 # Every flat-port shell and layout slice alone as well, from the file list that names it,
 # so that an open or unused shell port fails. A shell with a CASCADE parameter is
@@ -55,14 +62,20 @@ CASC_SHELLS := $(basename $(notdir $(shell grep -l 'parameter bit CASCADE' $(she
 SHELL_LINT = verilator --lint-only -Wall dv/lint/verilator.vlt dv/lint/shells.vlt \
   -f $(shell grep -l '^syn/.*/$(1)\.sv$$' syn/*/*.f) $(MACROS) --top-module $(1)
 
+# The track trigger's shells live one folder deeper and take its own waivers
+TRK_SHELLS := $(basename $(notdir $(shell grep -h '^syn/trk/.*\.sv$$' syn/trk/*/*.f)))
+TRK_SHELL_LINT = verilator --lint-only -Wall dv/lint/verilator.vlt dv/lint/shells.vlt dv/lint/trk.vlt \
+  -f $(shell grep -l '^syn/trk/.*/$(1)\.sv$$' syn/trk/*/*.f) $(TRK_MACROS) --top-module $(1)
+
 lint: $(addprefix lint-verilator-,$(LINT_SETS)) $(addprefix lint-slang-,$(LINT_SETS)) \
-  $(addprefix lint-shell-,$(SHELLS)) $(addprefix lint-casc-shell-,$(CASC_SHELLS))
+  $(addprefix lint-shell-,$(SHELLS)) $(addprefix lint-casc-shell-,$(CASC_SHELLS)) \
+  $(addprefix lint-trk-shell-,$(TRK_SHELLS))
 
 lint-verilator-%:
 	verilator --lint-only -Wall dv/lint/verilator.vlt $(LINT_FILES_$*) --top-module $(LINT_TOP_$(subst -sva,,$*))
 
 lint-slang-%:
-	slang --top $(LINT_TOP_$(subst -sva,,$*)) $(LINT_FILES_$*)
+	slang --top $(LINT_TOP_$(subst -sva,,$*)) $(filter-out %.vlt,$(LINT_FILES_$*))
 
 lint-shell-%:
 	$(call SHELL_LINT,$*)
@@ -70,13 +83,16 @@ lint-shell-%:
 lint-casc-shell-%:
 	$(call SHELL_LINT,$*) -GCASCADE=1
 
+lint-trk-shell-%:
+	$(call TRK_SHELL_LINT,$*)
+
 # Yosys elaboration of both tops: no latch, loop, undriven or multiply driven net
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 
-# Model self-test, unit benches and both testbench builds side by side, then the top-level cases
-test: top-tests unit-tests model-selftest
+# Model self-tests, unit benches and the testbench builds side by side, then the top-level cases
+test: top-tests unit-tests model-selftest trk-model-selftest trk-unit-tests trk-top-tests
 	$(MAKE) soak-ci
 	@dv/summary.sh $(BUILD)/results
 
@@ -194,6 +210,18 @@ synth-units:
 	syn/unit_timing.sh ashl_mon_syn syn/mon/mon.f ashl_mon
 	CASCADE=1 syn/unit_timing.sh ashl_mon_syn syn/mon/mon.f ashl_mon
 
+# The track trigger's units alone at the slow corner (outside CI), one run at a time
+synth-trk-units:
+	syn/unit_timing.sh ashl_trk_stub_syn syn/trk/stub/stub.f ashl_trk_stub
+	syn/unit_timing.sh ashl_trk_match_group_syn syn/trk/match/match_group.f ashl_trk_match_group
+	syn/unit_timing.sh ashl_trk_match_roads_syn syn/trk/match/match_roads.f ashl_trk_match_roads
+	syn/unit_timing.sh ashl_trk_comb_syn syn/trk/comb/comb.f ashl_trk_comb
+	syn/unit_timing.sh ashl_trk_fit_unit syn/trk/fit/fit_unit.f
+	syn/unit_timing.sh ashl_trk_sel_syn syn/trk/sel/sel.f ashl_trk_sel
+	syn/unit_timing.sh ashl_trk_out_syn syn/trk/out/out.f ashl_trk_out
+	syn/unit_timing.sh ashl_trk_model_syn syn/trk/model/model.f ashl_trk_model
+	syn/unit_timing.sh ashl_trk_regs_syn syn/trk/regs/regs.f ashl_trk_regs
+
 .PHONY: gate
 
 # Unit netlists at gate level: reset from X in Icarus, the tree unit bench with the engine
@@ -240,6 +268,9 @@ pnr:
 clean:
 	rm -rf $(BUILD)
 
+
+# The track trigger's simulation targets
+include dv/trk/trk.mk
 
 # Everything CI runs, in order, each stage timed. Lint and elab run side by side. The
 # mutants come last because their builds take the unchanged C++ from the compiler cache

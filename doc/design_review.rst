@@ -349,3 +349,68 @@ These cases came up after the RTL was written.
      - The specification says that bit 0 is set from ``M + 1``, with
        ``SEQ_LOCKED``, so a read accepted in ``M - 3`` or later reads it.
      - ``meet_arm_ahead``
+
+Track trigger
+-------------
+
+The track trigger plan was read the same way before its RTL was written, by
+working concrete crossings through it against the classifier's rules and the
+budgets. Every case below broke the plan as it stood, and the design carries
+the fix. The tests column names the track trigger's cases as in
+``dv/tests/cases/trk``, its unit testbenches by their make target and its
+timing runs by ``make synth-trk-units``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 8 32 24
+
+   * - failing case
+     - severity
+     - fix
+     - tests
+   * - The old bank was released when its last crossing left the fitter, but
+       the selector reads the chi-square cuts and ``DUP_MIN`` later. A shadow
+       write accepted a few cycles after the fitter was done reached
+       ``DUP_MIN`` while the crossing before the swap was still being
+       de-duplicated with it.
+     - medium
+     - The old bank stays locked until its last crossing has left the last
+       unit that reads a banked item, the output controller reading
+       ``GENERATION`` at ``T0 + 57``. The drain is 11 slots.
+     - not yet run: a swap under traffic with different cuts and
+       ``DUP_MIN`` in the two banks needs timed host accesses, which the
+       track cases do not have yet (see the known issues)
+   * - The chi-square was to be exact in float64, but the datapath squares
+       saturated integer residuals. A residual of 2.5 LSB squared to 9, not
+       6.25, and one of 40,000 saturated, so both could not hold.
+     - medium
+     - Parameters and residuals are float64 rounded once and then saturated.
+       The chi-square is the exact sum of the squares of those integers,
+       saturated once to 14 bits. The model computes the same chain and
+       checks every fit against float64.
+     - ``trk_saturation``, ``unit-trk-fit``, every case (each generated fit
+       is compared with float64)
+   * - The output buffer of about 12,700 bits would have been a one-port
+       macro, whose write (one per crossing at a fixed phase) and read (at a
+       phase set by ``L``) meet for one ``L`` in every 11.
+     - medium
+     - Flip-flop arrays of at most 4,096 bits each, never a one-port macro.
+     - ``trk_latency_59`` to ``trk_latency_69`` and ``trk_latency_176``
+       (one ``L`` from every residue modulo 11 but that of 66)
+   * - The road list carried no constant set and is overwritten by the next
+       crossing's first beat, so the selector would have read another
+       crossing's pattern indices. An empty layer's stub number compared
+       equal to another road's, so two roads that share 4 real stubs and both
+       omit a layer counted 5 and one was removed at ``DUP_MIN`` 5.
+     - medium
+     - Road entries carry the constant set, and every fit slot carries its
+       road's pattern index and hit mask to the selector. Stub numbers carry
+       a valid bit per layer, and only layers valid in both tracks are
+       compared.
+     - ``trk_new_roads``, ``trk_occupancy``, ``trk_duplicates``
+   * - The pattern bank row gave 1,408 bits per lane, which is both banks.
+     - low
+     - A lane holds 704 bits per bank, 1,408 in all, and the bank 180,224
+       flip-flops.
+     - the matcher's lane group in ``make synth-trk-units``, with its
+       flip-flop count in Implementation

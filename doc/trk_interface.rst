@@ -572,8 +572,8 @@ fixed when its slot starts, so no crossing mixes banks.
 ``t`` selects the fitters: 0 writes both, 1 fitter 0 only and 2 fitter 1
 only. A read with ``t`` 0 or 1 returns fitter 0's word and with ``t`` 2
 fitter 1's. An access to any other item address is refused (SLVERR) and
-changes nothing. Unused bits of an item are written as zero and read back as
-zero.
+changes nothing. Unused bits of an item are stored as zero, whatever is
+written to them or set in the flip masks, and read back as zero.
 
 The scalar items (``PATTERN_COUNT`` to ``SS_Z``) are read for every crossing
 by the unit that uses them, whether or not the crossing's data needs them:

@@ -10,6 +10,9 @@ for unit in secded rx sort feat tree xform lat regs casc mon play; do
 done
 [ -f "$results/model.log" ] || { echo "summary: no result for the model self-test"; failed=$((failed + 1)); }
 [ -f "$results/top.log" ] || { echo "summary: no result for the top-level cases"; failed=$((failed + 1)); }
+for log in trk_model trk_unit_match trk_unit_comb trk_unit_fit trk_top; do
+  [ -f "$results/$log.log" ] || { echo "summary: no result $log of the track trigger"; failed=$((failed + 1)); }
+done
 
 for log in "$results"/*.log; do
   line=$(grep -E '^[a-z_]+: [0-9]+ passed, [0-9]+ failed' "$log" | tail -1)

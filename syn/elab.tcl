@@ -1,4 +1,4 @@
-# Elaborate both tops of the block and fail on latches, loops and bad drivers
+# Elaborate every top and fail on latches, loops and bad drivers
 proc read_list {path} {
   set files {}
   set list [open $path]
@@ -15,9 +15,10 @@ proc read_list {path} {
   return $files
 }
 
-foreach {top list} {ashl_bdt_top rtl/ashl_bdt_top.f ashl_bdt_cascade_top rtl/ashl_bdt_cascade_top.f} {
+set macros {dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv dv/macros/fakeram7_64x256.sv}
+foreach {top list} {ashl_bdt_top rtl/ashl_bdt_top.f ashl_bdt_cascade_top rtl/ashl_bdt_cascade_top.f ashl_trk_top rtl/ashl_trk_top.f} {
   yosys design -reset
-  yosys read_slang --top $top {*}[read_list $list] dv/macros/fakeram7_128x64.sv dv/macros/fakeram_256x64.sv
+  yosys read_slang --top $top {*}[read_list $list] {*}$macros
   yosys hierarchy -check -top $top
   yosys proc
   yosys flatten

@@ -69,7 +69,7 @@ minutes=$(awk '/^Elapsed time:/ {
 # carries the port delays. The model generation ignores those delays.
 platform=$FLOW_HOME/platforms/asap7
 cat > "$work/sta.tcl" <<TCL
-foreach lib [glob $platform/lib/NLDM/*_RVT_SS_nldm*.lib* $platform/lib/NLDM/fakeram7_128x64.lib $platform/lib/NLDM/fakeram_256x64.lib] {
+foreach lib [glob $platform/lib/NLDM/*_RVT_SS_nldm*.lib* $platform/lib/NLDM/fakeram7_128x64.lib $platform/lib/NLDM/fakeram_256x64.lib $platform/lib/NLDM/fakeram7_64x256.lib] {
   read_liberty \$lib
 }
 read_verilog $netlist
@@ -87,7 +87,7 @@ sta -no_init -exit "$work/sta.tcl" > "$work/sta.log" 2>&1 || { tail -20 "$work/s
 
 # Fast corner model for the hold check of the stitched top
 cat > "$work/sta_bc.tcl" <<TCL
-foreach lib [glob $platform/lib/NLDM/*_RVT_FF_nldm*.lib* $platform/lib/NLDM/fakeram7_128x64.lib $platform/lib/NLDM/fakeram_256x64.lib] {
+foreach lib [glob $platform/lib/NLDM/*_RVT_FF_nldm*.lib* $platform/lib/NLDM/fakeram7_128x64.lib $platform/lib/NLDM/fakeram_256x64.lib $platform/lib/NLDM/fakeram7_64x256.lib] {
   read_liberty \$lib
 }
 read_verilog $netlist
