@@ -35,6 +35,8 @@ def mutate(text):
 
 # Units without a testbench of their own are caught by a neighbour's or the top
 TEST_OF_UNIT = {"bcast": "unit-tree", "dec": "unit-lat", "model": "unit-regs", "score": "top-tests"}
+TEST_OF_UNIT.update({f"trk/{unit}": f"trk-unit-{unit}" for unit in ("match", "comb", "fit")})
+TEST_OF_UNIT.update({f"trk/{unit}": "trk-mutant-cases" for unit in ("stub", "sel", "out", "model", "regs")})
 
 
 def main():
