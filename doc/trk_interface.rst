@@ -775,7 +775,8 @@ with the receiver keep the classifier's offsets and layouts.
      - ``GEN_ACTIVE``
      - RO
      - not reset
-     - 15:0 ``GENERATION`` of the active bank, corrected
+     - 15:0 ``GENERATION`` of the active bank, corrected, or as stored
+       when uncorrectable
    * - ``0x0064``
      - ``MODEL_RCHECK``
      - RO
