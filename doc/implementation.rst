@@ -1626,3 +1626,100 @@ The hold figure of the stitched tops is read before any hold repair, and it
 is negative at the monitor's spy buffer RAM inputs and at the marker ID
 inputs (see Whole top). The layout of the monitor repairs the first kind in
 the piece, but the top has no layout that would repair them between units.
+
+Track trigger
+-------------
+
+The track trigger is synthesized unit by unit with the same flow
+configuration, constraints and script as the classifier's units
+(``make synth-trk-units``), and timed at the slow corner at 2273 ps with
+ideal clocks and no wires. No stitched top, layout or gate-level run exists
+for it yet.
+
+Two units are too large for one run to be quick, so they are timed in parts.
+The matcher is 16 lane groups of 8 lanes behind a registered fan-out of the
+hit maps, and one lane group (with its pattern words, its copy of the hit
+maps and the lookup) and the road list network are run alone. The fitter is
+two identical fitters, and one of them is run alone with its 14 constant
+macros. The whole fitter was also run once. The fitter's runs used the
+classifier's script and configuration with the ``fakeram7_64x256`` LEF and
+Liberty files added, which the repository's ``syn/config.mk`` and
+``syn/unit_timing.sh`` now hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - piece
+     - cells
+     - flip-flops
+     - WC setup slack (ps)
+   * - stub former
+     - 291,039
+     - 31,381
+     - +851.1 (input to the range check), +1200.3 between registers
+   * - matcher lane group (8 lanes)
+     - 125,340
+     - 15,777
+     - +1489.9, the lookup stage +1494.9
+   * - matcher road list network
+     - 78,862
+     - 3,760
+     - +645.9 (input port), the compress network +1156.1
+   * - combination builder
+     - 367,458
+     - 13,437
+     - +1136.9
+   * - one fitter, with 14 macros
+     - 135,941
+     - 7,004
+     - +690.1 (the product stage)
+   * - both fitters, with 28 macros
+     - 298,105
+     - 19,299
+     - +670.7
+   * - track selector
+     - 64,307
+     - 6,168
+     - +1133.8
+   * - output controller
+     - 81,478
+     - 15,485
+     - +1185.1
+   * - model store
+     - 21,824
+     - 3,573
+     - +1041.4
+   * - register block
+     - 13,717
+     - 2,009
+     - +1145.2
+
+A lane group holds 15,777 flip-flops: 11,264 pattern bits (8 lanes of two
+banks of 11 words of 64 bits), 2,304 of its copy of the hit maps and 2,209
+of pipeline and load registers. The pattern bank is 16 groups of 11,264,
+which is 180,224 flip-flops for both banks. From the lane group and the road
+network, the whole matcher is estimated at about 268,000 flip-flops and 2.1
+million cells. That figure is an estimate, because the matcher's top (the
+frozen maps, the four fan-out copies and the load registers) was not run.
+
+Most of the stub former's cells are the one-hot write select into the lists.
+A compress-and-rotate placement would probably save 40,000 to 50,000 cells
+and has not been tried. The combination builder's size comes from its 3,072
+superstrip compares and the 132 selects that read phi and z out of the lists.
+Its list read port is a combinational 4:1 select of the stub former's copies,
+so the path from the stub former's list registers into the builder's first
+stage crosses two units, and each unit run times only its own side of it.
+
+The output controller's buffer is 12 entries of flip-flops, 11 being needed
+at ``L = 176``, and no array in it exceeds 4,096 bits, so the flow keeps it in
+flip-flops and no one-port macro sees a write and a read in one cycle.
+
+The shared modules in ``rtl/common`` that the track trigger reuses (the
+receiver's configuration and payload ports, the generic SECDED, the swap
+control and load window of the model stores and the AXI4-Lite front end,
+counters and interrupt state of the register blocks) were factored out of
+the classifier's units. Each classifier unit was proved equal to its former
+RTL with Yosys equivalence (``equiv_make``, ``equiv_simple`` and
+``equiv_induct``): both tops with the receiver, the model store and the
+register block in both builds. The classifier's figures above come from the
+RTL before that change.
