@@ -182,6 +182,62 @@ leaves `IRQ_ENABLE` at 0. A status
 bit stays set until software writes 1 to it. The error counters and the
 flags of each decision word tell which crossing and lane an error hit.
 
+## Track trigger
+
+The track trigger `ashl_trk_top` is a second block in this repository, usable
+without the classifier. It finds and fits charged-particle tracks in one region
+of a six-layer barrel tracker for every crossing. It takes the same 16 links,
+crossing marker and AXI4-Lite port as the classifier, reuses its link
+receiver, and sends one track frame per crossing on two output lanes exactly
+`L` cycles after `T0`. The Ashland-BDT track trigger interface specification
+([doc/trk_interface.rst](doc/trk_interface.rst)) gives its ports, formats,
+arithmetic, registers and timing.
+
+```
+ 16 links ─► ashl_rx ──► ashl_trk_stub ──► ashl_trk_match ──► ashl_trk_comb ──► ashl_trk_fit ──► ashl_trk_sel ──► ashl_trk_out ─► 2 output lanes
+ marker ──►  sequencer,   superstrips,      1,408 patterns     2 stubs per       2 fitters,       best per road,   release at
+             CRC, deskew  stub lists,       on 128 lanes       road and layer,   72 products,     duplicates,      T0 + L, CRC,
+                          hit maps          x 11 beats, 16     4 combinations,   chi-square       pT order,        default frame
+                          (4 copies)        roads              22 fit slots                       11 tracks
+
+ AXI4-Lite ─► ashl_trk_regs ─► ashl_trk_model: two banks of patterns, constants and scalar items, SECDED, swap at a crossing ID
+ irq ◄──────┘                   └─► load bus to the matcher's lanes and the fitters' constant memories
+```
+
+Its features:
+
+- The classifier's receiver, sequencer, lane checks and lock, unchanged.
+- Superstrip conversion per layer with drops of bad-layer and out-of-range
+  stubs, and lists of 32 stubs per layer in four crossing copies.
+- 1,408 patterns of six superstrips with don't-care bits, matched at
+  `MATCH_MIN` 5 or 6, and a road list of the first 16 matches in bank order.
+- Up to 4 combinations per road in 22 fit slots, and two linearized fitters
+  whose parameters and residuals equal the float64 evaluation rounded once,
+  with an exact chi-square.
+- Best fit per road under a per-set cut, duplicate removal judged on all
+  pairs, and the first 11 tracks in pT order.
+- Two model banks of patterns, fit constants and scalar items with SECDED,
+  loads to the shadow bank and a swap at a programmed crossing ID.
+- Every capacity truncated, counted and flagged, an error mask that empties
+  frames, a default frame, statistics over an interval and 11 interrupt
+  sources.
+
+| top | file list | checkers |
+|---|---|---|
+| `ashl_trk_top` | `rtl/ashl_trk_top.f` | `rtl/ashl_trk_sva.f` |
+
+The top has the classifier's link, marker, AXI4-Lite, clock, reset and
+interrupt ports and, in place of the decision and monitor outputs, `trk_data_o`
+(2 x 64), `trk_valid_o` (2) and `trk_sof_o` (2). It instantiates the ASAP7
+macro `fakeram7_64x256`, 28 of them for the fit constants, whose simulation
+model is in `dv/macros`. Bring-up follows the classifier's steps with the
+track registers of the specification: read `ID` (`0x4153_544B`), `VERSION`
+(`0x0000_0001`, 0.1), `CONFIG` and `LMIN` (59), set `RX_OFFSET`, `LATENCY`,
+`LOCK_CFG`, `LANE_ENABLE`, `ERROR_MASK` and `IRQ_ENABLE`, load the model into
+bank 1 through `MODEL_ADDR`, `MODEL_WDATA_EXT`, `MODEL_WDATA_HI` and
+`MODEL_DATA`, write `SWAP_CTRL.NOW`, then 0 to `CTRL`. The C header
+`sw/ashl_trk_regs.h` names every register, field and item address.
+
 ## Building and testing
 
 The checks use Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`,
@@ -225,8 +281,8 @@ times of a fresh clone, the result files and the job settings.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both tops, with and without the checkers, and on every synthesis shell and layout slice |
-| `make elab` | Yosys elaboration of both tops, failing on a latch, a loop, or an undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on the three tops, with and without the checkers, and on every synthesis shell and layout slice |
+| `make elab` | Yosys elaboration of the three tops, failing on a latch, a loop, or an undriven or multiply driven net |
 | `make test` | model self-test, 11 unit testbenches, 148 top-level cases (105 on the standalone testbench, 43 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
 | `make unit-NAME`, `make unit-tests` | one unit testbench (NAME is one of `secded rx sort feat tree xform lat regs casc mon play`), or all eleven |
 | `make model-selftest` | the reference model's own checks |
@@ -237,6 +293,8 @@ times of a fresh clone, the result files and the job settings.
 | `make formal` | the SymbiYosys proofs of `dv/formal`, failing unless every proof passes |
 | `make formal-lat` | the latency controller's three proof tasks alone |
 | `make mutants` | every deliberate test bug of `dv/mutants/mutants.tsv`, applied to a copy and run against its test |
+| `make trk-tests` | the track trigger's model self-test, its three unit testbenches (`make trk-unit-match`, `trk-unit-comb`, `trk-unit-fit`) and its 50 top-level cases (`make trk-case-NAME` runs one), all run by `make test` |
+| `make trk-tb-build` | the track trigger's top-level testbench |
 
 The targets below are outside CI. Their times and memory were seen on an
 8-core machine with 24 GB, usually shared with other runs.
@@ -244,6 +302,7 @@ The targets below are outside CI. Their times and memory were seen on an
 | target | what it does | needs | time and memory |
 |---|---|---|---|
 | `make soak` | random cases from `SEEDS` seeds (200) from `SEED0` (1), one in four on the cascade testbench | both testbenches (built if missing) | 7 min 1 s for 200 seeds at `JOBS=8` alone, 8 min 35 s at `JOBS=6` beside a two-core run |
+| `make synth-trk-units` | synthesis and timing of the track trigger's units and unit parts alone | `FLOW_HOME` | 2 to 16 minutes of yosys a unit, the combination builder the longest |
 | `make synth-units` | synthesis, timing and a timing model of every unit alone | `FLOW_HOME` | about 107 minutes of yosys in all, 0.2 to 29 minutes a unit (the broadcast, 3.4 GB), and a few minutes of timing a unit |
 | `make synth` | timing of a top (`TOP=ashl_bdt_top` by default, or `TOP=ashl_bdt_cascade_top`) stitched from the unit netlists | `FLOW_HOME`, and the unit runs of `make synth-units`, which it makes first where they are missing or stale | about 50 minutes for `ashl_bdt_top` from a clean clone with `SYNTH_JOBS=4`, estimated from a 42-minute run at 3.5 GB before the fast corner models were added, and a few minutes more for the cascade top |
 | `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures | `FLOW_HOME`, and nothing else large beside it | 45 minutes to 4 hours a piece, the tree engine 3 h 27 min and 23.6 GB |
@@ -275,6 +334,19 @@ The targets below are outside CI. Their times and memory were seen on an
 | mutants | every one killed, at most two waived | 52 rows (27 control, 25 data), two of them planted for the latency controller proof. 47 are killed, 3 proved equivalent (`make mutant-equiv`) and 2 waived | `make mutants` | met |
 | mutants, top-level column | measured outside CI | the 47 drawn rows that are not proved equivalent, measured again after the two refused-read cases joined the case order. 44 are killed by a top-level case and 3 are equivalent. No case catches the waived M13 and M48, or M29. Eleven rows now fail first in a case that joined the order after they were last measured. The proof rows M56 and M57 are not run at the top level, and the two retimed-access cases joined the order after this run | `dv/mutants/top.sh` | met for the 50 drawn rows |
 | CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 22.5 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit 8052e45 (`make lint` and `make elab` 3.0, `make test` 13.5, `make coverage` 0.06, `make formal` 0.8, `make mutants` 5.1), 142 CPU-min in all. Held to cores 0 and 1 it took 76 minutes, measured in two parts: the stages up to `make formal` in a clean-clone run at commit 4353bf6 (4.9, 46.2, 0.06 and 0.8 minutes), and `make mutants` again at commit 8052e45 (24.3 minutes, beside a soak on the other six cores) after the first run's mutant stage stalled on a monitor testbench wait that has since been bounded | `.ci/run` (`make ci`) | met |
+
+The track trigger's figures below come from the track cases and unit
+testbenches of `make test` on this repository's RTL.
+
+| figure | target | measured | measured by | result |
+|---|---|---|---|---|
+| track `L_MIN` | at most 80 | 59, word 0 of every frame at exactly `T0 + 59` | `make trk-tests` (`trk_latency_59`) | met |
+| track frame time | `T0 + L` for every crossing | exact in every frame of the 50 cases, at `L` 59 to 65, 67 to 69, 80 and 176 | `make trk-tests` | met, except that no case has `L` at 66 (one residue modulo 11 of the twelve is missing) |
+| any lane's last word to word 0 of the track frame | at most 88 | 67 at `L = 59` with 8 cycles of skew (`trk_skew_lmin`, `trk_latency_59`), 88 at `L = 80` | `make trk-tests` | met |
+| track throughput | one frame per crossing at 100% occupancy | every crossing of the 320-crossing `trk_occupancy` case has its frame | `make trk-tests` | met |
+| track frames | bit-exact with the model | bit-exact in all 50 cases, and every fit of every case also equals the float64 evaluation | `make trk-tests` | met |
+| fitter, matcher and combination builder alone | bit-exact with the model | 874, 1,506 and 600 checks, none failed | `make trk-unit-fit`, `trk-unit-match`, `trk-unit-comb` | met |
+| track unit timing at WC, 2273 ps | no negative setup slack | least +645.9 ps (the road list network, at its input port), per unit in Implementation, Track trigger | `make synth-trk-units` | met for every unit part run |
 
 ### Synthesis
 
@@ -403,7 +475,7 @@ No known issue corrupts data or stops the block, and each entry says why.
   testbench is weaker.
 - Verilator 5.052 never counts the `if` arm of an `if` whose body is a
   `return`, even when the arm runs. The unhit branches in `is_valid_item` of
-  `ashl_model` and `count_next` of `ashl_regs` are of this kind. Only the
+  `ashl_model` and the counter update of the register block are of this kind. Only the
   coverage figure is affected.
 - Mutants M13 and M48 are waived with their reasons in
   `dv/mutants/waived.tsv`, and an eqy proof of M48 was stopped by the
@@ -419,6 +491,39 @@ No known issue corrupts data or stops the block, and each entry says why.
   bound checkers rather than by a port comparison, and the proof rows M56 and
   M57 have no top-level figure. This column measures the tests, and the
   faults it lists are planted in copies, not in the RTL that ships.
+- The track trigger's 30 mutant rows (M58 to M87) are in the table but not
+  in `make mutants`, because a top-level track row rebuilds the track
+  testbench and ran 7 to 8 minutes a row. A first run outside CI found M63
+  (a range check of `RX_OFFSET` in the track register block) caught by no
+  case, and the rows that need a top-level case have no top column yet.
+  This is a gap in the test measurement, not a known fault in the RTL.
+- The track trigger has no coverage figure, formal proof, soak, layout or
+  gate-level run yet, and its matcher and fitter were synthesized in parts
+  (Implementation, Track trigger). The track cases check `irq_o` and the
+  interrupt status only where the final reads name them, resets and
+  `RELOCK` under traffic are not yet among the cases, and no case places
+  two requests that meet on one resource. These are gaps in verification.
+- A track case can inject a constant-column error into the copy of both
+  fitters only, so a column error in one fitter alone is exercised by the
+  fitter's unit testbench and not at the top. The final reads of the track
+  cases leave out `MARKER_ERRORS`, the timing lane counters and, where a
+  pattern or scalar item carries an error, `SBE_COUNT` and `DBE_COUNT`,
+  because the frames sent after the traffic change them.
+- A road's combination count is a power of two, so the track case for one
+  past the limit of 4 combinations has 8.
+- The track output controller matches a buffered result to its slot by
+  crossing ID. A result with a newer ID that no pending slot expects would
+  hold up the results behind it. The sequencer gives every crossing its ID,
+  so this cannot happen from the ports.
+- The classifier's model store and register block were re-synthesized after
+  their logic moved into shared modules, and their cell counts and slack
+  moved by a few percent (Implementation), although both are proved equal to
+  the RTL before the move. The layout and stitched-top figures above come
+  from the RTL before that change, and so does the coverage figure, whose
+  line counts will move.
+- The CI time was not measured again with the track trigger on 2 cores.
+  Its share on 8 cores was about 2 minutes of lint and elaboration and 3
+  minutes of tests beside the classifier's.
 
 ## Documents and source tree
 
@@ -428,6 +533,8 @@ No known issue corrupts data or stops the block, and each entry says why.
 | Implementation | [doc/implementation.rst](doc/implementation.rst) | synthesis, the layout plan and its pieces, constraints, gate-level checks |
 | Design review | [doc/design_review.rst](doc/design_review.rst) | the cases worked through the plan, the specification and the RTL, their fixes and the tests that exercise them |
 | Ashland-BDT functional coverage plan | [doc/test_plan.rst](doc/test_plan.rst) | the covergroups of the top-level testbenches and the cases that hit them |
+| Ashland-BDT track trigger interface specification | [doc/trk_interface.rst](doc/trk_interface.rst) | the track trigger's ports, formats, fit arithmetic, registers and timing |
+| Track trigger reference model | [dv/trk/model/README.rst](dv/trk/model/README.rst) | the track model, its physics, the case keys and formats |
 | Reference model and top-level test cases | [dv/README.rst](dv/README.rst) | the reference model, the case files, running the tests, the formal proofs, coverage, the soak and the mutants |
 
 | folder | contents |
@@ -435,5 +542,5 @@ No known issue corrupts data or stops the block, and each entry says why.
 | `rtl/` | RTL by unit, the file lists of both tops and of their checkers, the list of the shared files in `rtl/common` (`rtl/ashl_common.f`, which the synthesis lists include too), and the bound checkers in `rtl/sva/` |
 | `dv/` | the reference model and case generator, the testbenches, the cases and `tests/known_issues.txt`, proofs, coverage scripts, mutants, gate-level checks, RAM models and lint waivers |
 | `syn/` | flow configuration, constraints, and the synthesis, timing and layout scripts |
-| `sw/` | C register header |
+| `sw/` | C register headers of both blocks |
 | `.ci/` | the CI entry point |
