@@ -377,9 +377,9 @@ timing runs by ``make synth-trk-units``.
      - The old bank stays locked until its last crossing has left the last
        unit that reads a banked item, the output controller reading
        ``GENERATION`` at ``T0 + 57``. The drain is 11 slots.
-     - not yet run: a swap under traffic with different cuts and
-       ``DUP_MIN`` in the two banks needs timed host accesses, which the
-       track cases do not have yet (see the known issues)
+     - ``trk_swap`` (every banked item different in the two banks),
+       ``trk_swap_drain_edges`` (shadow writes accepted in ``M + 118`` and
+       ``M + 119``), ``trk_swap_arm_refusals``
    * - The chi-square was to be exact in float64, but the datapath squares
        saturated integer residuals. A residual of 2.5 LSB squared to 9, not
        6.25, and one of 40,000 saturated, so both could not hold.
@@ -396,7 +396,7 @@ timing runs by ``make synth-trk-units``.
      - medium
      - Flip-flop arrays of at most 4,096 bits each, never a one-port macro.
      - ``trk_latency_59`` to ``trk_latency_69`` and ``trk_latency_176``
-       (one ``L`` from every residue modulo 11 but that of 66)
+       (one ``L`` from every residue modulo 11, 176 standing for 66)
    * - The road list carried no constant set and is overwritten by the next
        crossing's first beat, so the selector would have read another
        crossing's pattern indices. An empty layer's stub number compared

@@ -341,7 +341,7 @@ testbenches of `make test` on this repository's RTL.
 | figure | target | measured | measured by | result |
 |---|---|---|---|---|
 | track `L_MIN` | at most 80 | 59, word 0 of every frame at exactly `T0 + 59` | `make trk-tests` (`trk_latency_59`) | met |
-| track frame time | `T0 + L` for every crossing | exact in every frame of the 50 cases, at `L` 59 to 65, 67 to 69, 80 and 176 | `make trk-tests` | met, except that no case has `L` at 66 (one residue modulo 11 of the twelve is missing) |
+| track frame time | `T0 + L` for every crossing | exact in every frame of the 50 cases, at `L` 59 to 65, 67 to 69, 80 and 176 | `make trk-tests` | met, one `L` from every residue modulo 11 |
 | any lane's last word to word 0 of the track frame | at most 88 | 67 at `L = 59` with 8 cycles of skew (`trk_skew_lmin`, `trk_latency_59`), 88 at `L = 80` | `make trk-tests` | met |
 | track throughput | one frame per crossing at 100% occupancy | every crossing of the 320-crossing `trk_occupancy` case has its frame | `make trk-tests` | met |
 | track frames | bit-exact with the model | bit-exact in all 50 cases, and every fit of every case also equals the float64 evaluation | `make trk-tests` | met |
