@@ -976,3 +976,59 @@ restarts the live statistics counts. As in the classifier, the outputs in the
 first cycle of a reset still show the word due then, and later words are
 discarded, so a frame can be cut after its first words. A crossing whose word
 0 is due in that first cycle or earlier has its counts and events.
+
+Concurrent requests
+-------------------
+
+Requests that meet on one register, counter or bank have the outcomes below.
+Cycles are counted from the cycle ``A`` in which the access is accepted, and
+the register block judges, performs or samples its registers in ``A + 1``
+(see `Registers`_). Where a row gives a rule as the classifier's, the cycles of
+the track trigger's own tables apply.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - W1C of an ``IRQ_STATUS`` bit performed in the cycle of a new event of
+       the same source
+     - the bit stays set, and ``irq_o`` stays high when the bit is enabled
+   * - read of a WC counter sampled in the cycle of an increment
+     - the read returns the old value and the increment is kept
+   * - clearing write of a WC counter performed in the cycle of an increment
+     - the counter holds the increment, 1 for the counters that add one and
+       the crossing's number of stubs for ``DROP_LAYER`` and ``DROP_RANGE``
+   * - read of ``STAT[i]`` or ``STAT_STATUS`` sampled in the cycle ``T0 + L``
+       that ends a statistics interval
+     - the read returns the old snapshot or the old ``STAT_STATUS``, and a
+       read sampled one cycle later the new one
+   * - ``STAT_INTERVAL`` write performed in the cycle ``T0 + L`` of a frame
+     - the frame counts in the old interval, and if it ends that interval the
+       snapshot is taken as usual, see `Statistics`_
+   * - ``SWAP_CTRL`` arm and the slot of the armed ID
+     - the classifier's rule, an arm that is accepted is at least 4 slots
+       ahead of the slot that holds its cycle ``A + 1``, see `Bank swap`_
+   * - ``MODEL_DATA`` write and the start of the swap slot
+     - refused either way, and the swap is disarmed by a write accepted by
+       ``M - 3`` of the swap slot and goes ahead otherwise, as in the
+       classifier
+   * - ``MODEL_DATA`` write and the end of the drain
+     - refused when accepted by ``M + 118`` of the swap slot, performed when
+       accepted in ``M + 119`` or later, see `Bank swap`_
+   * - ``RX_OFFSET`` or ``LATENCY`` write and the ``CTRL`` writes that set
+       and clear ``SOFT_RESET``
+     - judged against ``SOFT_RESET`` as it holds in ``A + 1``. The slave
+       serves one transaction at a time, so a path-length write accepted
+       after the response of the setting write is judged in soft reset, and
+       one accepted after the response of the clearing write is refused
+   * - soft reset and an armed swap
+     - the swap is disarmed and ``SWAP_CANCELLED`` set, as in the classifier
+   * - soft reset and a ``MODEL_DATA`` write in flight
+     - cannot meet, because the write has completed before its response
+   * - hardware reset and a ``MODEL_DATA`` write in flight
+     - see `Resets`_
+   * - soft reset, ``RELOCK`` or hardware reset and a due interrupt event or
+       count
+     - an event due by the first cycle of the reset happens and a later one is
+       dropped, with the classifier's exceptions, see `Resets`_
