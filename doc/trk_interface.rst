@@ -153,7 +153,7 @@ Superstrips
 
 Each stub of layer ``l`` is given an 8-bit superstrip ID from the superstrip
 parameters of layer ``l`` in the crossing's bank (``SS_PHI[l]`` and
-``SS_Z[l]``, see `Model items`_)::
+``SS_Z[l]``, see `Banks and items`_)::
 
    dphi = phi - PHI_OFFSET          (unsigned, as a 17-bit signed difference)
    dz   = z - Z_OFFSET              (13-bit signed difference)
@@ -976,6 +976,30 @@ restarts the live statistics counts. As in the classifier, the outputs in the
 first cycle of a reset still show the word due then, and later words are
 discarded, so a frame can be cut after its first words. A crossing whose word
 0 is due in that first cycle or earlier has its counts and events.
+
+A ``MODEL_DATA`` write can meet a hardware reset. The scalar items are
+written straight from the load bus, two cycles before the patterns and the
+constant columns. For a write accepted in cycle ``A`` the item is kept when
+``rst_ni`` first goes low in the cycle below or later, and keeps its old
+codeword when it first goes low earlier, so it is never written in part. A
+column with target 0 is written to both fitters in the same cycle, so after
+the reset either both fitters hold the new column or both hold the old one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - items
+     - kept from
+   * - ``PATTERN_COUNT``, ``MATCH_MIN``, ``DUP_MIN``, ``GENERATION``,
+       ``CHI2_CUT``, ``SS_PHI``, ``SS_Z``
+     - ``A + 4``
+   * - ``PATTERN``
+     - ``A + 6``
+   * - ``CONST``, every target
+     - ``A + 6``
+
+The write response rises in ``A + 10``, so a reset that first goes low by
+``A + 9`` leaves the write without a response, even when its item was kept.
 
 Concurrent requests
 -------------------
