@@ -644,7 +644,10 @@ an unlisted address or a partial write strobe refused with SLVERR and
 ``ERR_STICKY.REFUSED``, WC counters that saturate at ``0xFFFF`` and clear on
 any write, and "soft reset only" registers refused while running or out of
 range. The AXI4-Lite handshake and its timing are those of the classifier
-(Ashland-BDT interface specification, AXI4-Lite behaviour). Registers shared
+(Ashland-BDT interface specification, AXI4-Lite behaviour). Every register of
+the register block, the statistics registers included, is judged, performed or
+sampled in ``A + 1`` and answered in ``A + 2``, and the model window and swap
+registers are judged in ``A + 3`` as in the classifier. Registers shared
 with the receiver keep the classifier's offsets and layouts.
 
 .. list-table::
@@ -970,7 +973,10 @@ the receiver with its lane lock states, and every stage from the stub former
 to the output controller, with its buffer. While either reset holds it, no
 crossing starts, the link and marker inputs are ignored and no frame is sent.
 During a hardware reset ``trk_valid_o``, ``trk_sof_o`` and ``irq_o`` are low
-and the AXI4-Lite ready signals are low. A soft reset keeps the registers,
+and the AXI4-Lite ready signals are low, except in its first cycle, in which
+every output still shows its value from before the reset, as in the
+classifier. The ready signals stay low in the first cycle after ``rst_ni``
+rises, so a transaction presented then is accepted in the next. A soft reset keeps the registers,
 counters, interrupt state, model banks, bank state and load path, and
 restarts the live statistics counts. As in the classifier, the outputs in the
 first cycle of a reset still show the word due then, and later words are
