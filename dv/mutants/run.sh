@@ -4,7 +4,7 @@ set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$(pwd)
 table=dv/mutants/mutants.tsv
-work=$root/build/mutants
+work=${MUTANT_DIR:-$root/build/mutants}
 
 run_one() {
   local id=$1 unit file line kind old new test copy log status options
@@ -18,7 +18,8 @@ run_one() {
   copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  git ls-files -z | xargs -0 cp --parents -t "$copy"
+  # Untracked sources are copied too, so that a new unit can be run before it is committed
+  git ls-files -z --cached --others --exclude-standard | xargs -0 cp --parents -t "$copy"
   if ! python3 dv/mutants/apply.py "$copy/$file" "$line" "$old" "$new"; then
     echo "$id: ERROR line gone ($unit)"
     return
@@ -30,12 +31,12 @@ run_one() {
   # short run. A unit bench keeps the flags of make test and takes the objects of
   # every unchanged file from the compiler cache.
   case $test in
-    top-*) options=(COVERAGE= TB_OPT=-O0) ;;
+    top-* | trk-mutant-cases) options=(COVERAGE= TB_OPT=-O0) ;;
     *) options=() ;;
   esac
   timeout 3600 make -C "$copy" BUILD=build "${options[@]}" "$test" > "$log" 2>&1
   status=$?
-  rm -rf "$copy"/build/{unit_*,tb,tb_casc}
+  rm -rf "$copy"/build/{unit_*,tb,tb_casc,trk_unit_*,trk_mutant_*}
 
   # A failure report, a fired cycle watchdog or a failed proof kills. A build error,
   # a wall-clock time-out or an undecided proof is no kill but an error.
@@ -99,6 +100,14 @@ if [ $# -gt 0 ]; then
 else
   mapfile -t ids < <(rank)
 fi
+
+# Every track case row compiles the same objects except one or two, so an unmutated
+# build fills the compiler cache for them before the rows start.
+if printf '%s\n' "${ids[@]}" | grep -qxFf <(awk -F'\t' '$8 == "trk-mutant-cases" { print $1 }' "$table"); then
+  make -C "$root" --no-print-directory BUILD="$work/base" COVERAGE= TB_OPT=-O0 trk-mutant-build \
+    || echo "mutants: unmutated track testbench not built, see $work/base/trk_mutant_tb/build.log"
+fi
+
 results=$(printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-${JOBS:-$(nproc)}}" -n 1 "$0" --one | sort)
 printf '%s\n' "$results"
 

@@ -60,3 +60,27 @@ trk-top-tests:
 trk-case-%:
 	@test -x $(TRK_TB)/Vtb_trk_top || $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory trk-tb-build
 	$(TRK_RUN) dv/trk/tb/run_case.sh $*
+
+# Mutant rows outside the three unit benches run a short list of top-level cases. This
+# testbench build keeps one object per generated file, so a mutated copy compiles only
+# the one or two files its fault changes and finds the rest in the compiler cache, which
+# dv/mutants/run.sh fills with an unmutated build before the rows start.
+TRK_MUTANT_TB := $(BUILD)/trk_mutant_tb
+TRK_MUTANT_CASES := trk_dup_off trk_lane_enable
+
+.PHONY: trk-mutant-build trk-mutant-cases
+
+trk-mutant-build:
+	@mkdir -p $(TRK_MUTANT_TB)
+	@rm -f $(TRK_MUTANT_TB)/Vtb_trk_top
+	@{ verilator $(SIM_FLAGS) -Mdir $(TRK_MUTANT_TB) -f $(TRK_F) -f $(TRK_SVA_F) $(TRK_MACROS) -f dv/trk/tb/tb_trk.f --top-module tb_trk_top \
+	  && $(call SIM_CXX,$(TRK_MUTANT_TB),tb_trk_top,OPT_FAST=$(TB_OPT)); } > $(TRK_MUTANT_TB)/build.log 2>&1 \
+	  || { tail -40 $(TRK_MUTANT_TB)/build.log; echo "track trigger testbench not built, see $(TRK_MUTANT_TB)/build.log"; exit 1; }
+
+trk-mutant-cases:
+	@mkdir -p $(BUILD)/results
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory trk-mutant-build \
+	  || { echo "trk_top: 0 passed, 1 failed (build)" > $(BUILD)/results/trk_mutant.log; exit 0; }
+	JOBS=$(JOBS) TRK_SIMULATOR=$(TRK_MUTANT_TB)/Vtb_trk_top TRK_CASE_DIR=$(BUILD)/trk_mutant_cases \
+	  dv/trk/tb/run_all.sh $(TRK_MUTANT_CASES:%=dv/tests/cases/trk/%.json) 2>&1 | tee $(BUILD)/results/trk_mutant.log; true
+	@echo "trk_top: $$(tail -1 $(BUILD)/results/trk_mutant.log)" >> $(BUILD)/results/trk_mutant.log

@@ -9,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from trk_ref import block, core, link, physics, scenarios, spec, swap, synthetic, timed  # noqa: E402
+from trk_ref import block, core, irq, link, physics, scenarios, spec, swap, synthetic, timed  # noqa: E402
 from trk_ref.bank import Bank, ModelError  # noqa: E402
 from trk_ref.classifier import secded  # noqa: E402
 
@@ -54,13 +54,23 @@ class TrackCase:
         lock = case.get("lock_cfg", [4, 2])
         self.settings = block.Settings(self.rx, self.latency, number(case.get("lane_enable", 0xFFFF)),
                                        lock[0], lock[1], number(case.get("error_mask", spec.ERROR_MASK_RESET)),
-                                       self.crossings if case.get("statistics", True) else 0)
+                                       self.stat_interval())
         self.model = case.get("model", {})
         self.model_kind = self.model.get("kind", "physics")
         self._constants = {}
         self.second = case.get("second_bank")
         self.bank_b = None
         self.timeline = None
+        self.accesses = []
+        self.irq_enable = number(case.get("irq_enable", spec.IRQ_ALL))
+        self.reset = case.get("reset")
+        if self.reset and (self.second or case.get("faults") or case.get("markers")):
+            raise ModelError("a reset case takes no second bank, lane fault or marker fault")
+
+    def stat_interval(self):
+        if not self.case.get("statistics", True):
+            return 0
+        return number(self.case.get("stat_interval", self.crossings))
 
     # Model
 
@@ -228,10 +238,16 @@ class TrackCase:
         self.lines = link.render(stream, self.rx, FIRST_MARKER, rng)
 
         crossing_banks = final_bank = None
-        if self.second or self.case.get("timed"):
+        if self.second or self.case.get("timed") or self.reset:
             crossing_banks, final_bank = self.plan_swaps(draws, xid0)
         self.released, self.summary = block.run(stream, self.bank, self.settings, FIRST_MARKER, crossing_banks,
                                                 final_bank)
+        self.lock_markers = [FIRST_MARKER]
+        self.losses = self.summary["losses"]
+        self.cuts = []
+        if self.reset:
+            self.run_reset()
+        self.follow_interrupts()
         for k, (draw, crossing) in enumerate(zip(draws, self.released)):
             if draw.check:
                 message = draw.check(crossing.result)
@@ -240,6 +256,128 @@ class TrackCase:
         if self.second and self.second.get("differ"):
             self.check_differences(crossing_banks)
         self.attempt = attempt
+
+    # Resets in the traffic
+
+    def reset_plan(self):
+        """First cycle F of the reset, the first cycle U whose marker locks the sequencer again, the
+        host accesses that make the reset and the hardware reset as (cycle, cycles low)."""
+        entry = self.reset
+        kind = entry["kind"]
+        cycle = entry["cycle"] if "cycle" in entry else \
+            FIRST_MARKER + spec.SLOT_CYCLES * entry["slot"] + entry.get("phase", 0)
+        hold = entry.get("hold", 0)
+        accesses = []
+        hard = None
+        if kind == "relock":
+            accesses.append(timed.Access(cycle, "W", "CTRL", spec.CTRL_RELOCK, note="RELOCK"))
+            first, unlock = cycle + 2, cycle + 3
+        elif kind == "soft":
+            if hold < 3:
+                raise ModelError("the soft reset is cleared 3 or more cycles after it is set")
+            accesses += [timed.Access(cycle, "W", "CTRL", spec.CTRL_SOFT_RESET, note="soft reset"),
+                         timed.Access(cycle + hold, "W", "CTRL", 0, note="soft reset cleared")]
+            first, unlock = cycle + 2, cycle + hold + 2
+        elif kind == "hard":
+            if not 11 <= hold <= 32:
+                raise ModelError("rst_ni is held low for 11 to 32 cycles")
+            hard = (cycle, hold)
+            first = cycle
+            settings = self.settings
+            # The bring-up starts in the first cycle after rst_ni rises, and each access follows the
+            # response of the one before
+            at = cycle + hold
+            for register, data in (("RX_OFFSET", settings.rx_offset), ("LATENCY", settings.latency),
+                                   ("LOCK_CFG", settings.lock_good | settings.lock_bad << 8),
+                                   ("LANE_ENABLE", settings.lane_enable), ("ERROR_MASK", settings.error_mask),
+                                   ("IRQ_ENABLE", self.irq_enable), ("STAT_INTERVAL", settings.stat_interval),
+                                   ("SWAP_CTRL", spec.SWAP_NOW), ("CTRL", 0)):
+                access = timed.Access(at, "W", register, data, note=f"bring-up {register}")
+                access.in_soft_reset = True
+                accesses.append(access)
+                accept = at + 1 if at == cycle + hold else at
+                respond = accept + (timed.RESPONSE_STATISTICS if register == "STAT_INTERVAL" else
+                                    timed.RESPONSE_MODEL_STORE if register == "SWAP_CTRL" else
+                                    timed.RESPONSE_REGISTER_BLOCK)
+                at = respond + 1
+            unlock = accept + 2
+        else:
+            raise ModelError(f"reset kind {kind}")
+        return {"kind": kind, "first": first, "unlock": unlock, "accesses": accesses, "hard": hard}
+
+    def run_reset(self):
+        """Frames, counts and events with the reset: what is due by F stays, the frame due in F or
+        before is cut after its word of F, and the sequencer locks again at the first marker from U on
+        with every lane unlocked."""
+        plan = self.reset_plan()
+        first, unlock = plan["first"], plan["unlock"]
+        before = self.released
+        kept = [c for c in before if c.cycle <= first]
+        self.cuts = [(c.cycle, first - c.cycle + 1) for c in kept if first - c.cycle + 1 < spec.FRAME_WORDS]
+        relock = next((k for k in range(self.crossings) if FIRST_MARKER + spec.SLOT_CYCLES * k >= unlock), None)
+        if relock is None or self.crossings - relock < self.settings.lock_good + 2:
+            raise ModelError("too few crossings after the reset for the lanes to lock")
+        marker = FIRST_MARKER + spec.SLOT_CYCLES * relock
+        after, summary = block.run(self.stream[relock:], self.bank, self.settings, marker)
+        for crossing in after:
+            crossing.slot += relock
+        losses = [False] * self.crossings
+        for k in range(relock):
+            t0 = FIRST_MARKER + spec.SLOT_CYCLES * k + self.rx + 10
+            losses[k] = self.losses[k] and t0 + 3 <= first
+        for k, lost in enumerate(summary["losses"]):
+            losses[relock + k] = lost
+        counted = after if plan["kind"] == "hard" else kept + after
+        self.summary = block.summarize(counted, [summary["final_view"]], self.settings, summary["lane_counts"],
+                                       losses, summary["lock_state"])
+        self.released = kept + after
+        self.losses = losses
+        self.lock_markers = [FIRST_MARKER, marker]
+        self.reset_info = plan
+
+    def follow_interrupts(self):
+        """Interrupts and statistics intervals through the traffic and the slots after it, and the
+        timed reads that depend on them."""
+        until = self.final_cycle()
+        summary = self.summary
+        tail, tail_losses = irq.tail_slots(self.crossings, FIRST_MARKER, self.settings, summary["lock_state"],
+                                           summary["final_view"], until + irq.TAIL_REACH)
+        found = irq.events(self.released, tail, self.losses, tail_losses, self.stream, FIRST_MARKER,
+                           self.settings, self.lock_markers)
+        timeline = self.timeline
+        writes = list(timeline.stat_writes) if timeline else []
+        cleared = None
+        resets = []
+        if self.reset and self.reset_info["hard"]:
+            # rst_ni low stops counting until the bring-up writes STAT_INTERVAL again
+            cleared = self.reset_info["first"]
+            writes.append((cleared - 1, 0))
+            resets = [self.reset_info["hard"]]
+        elif self.reset:
+            # The crossing released in the first cycle of a soft reset opens the new interval
+            writes.append((self.reset_info["first"] - 2, self.settings.stat_interval))
+        self.intervals = irq.Intervals(list(self.released) + tail, self.settings.stat_interval, writes, cleared)
+        found += [(cycle, spec.IRQ_STAT_DONE) for cycle, _ in self.intervals.ends]
+        clears = enables = []
+        if timeline:
+            found += [(s.marker + timed.SWAP_DONE_EVENT, spec.IRQ_SWAP_DONE) for s in timeline.completed()]
+            found += [(cycle, spec.IRQ_REFUSED) for cycle in timeline.refusals]
+            clears, enables = timeline.irq_clears, timeline.irq_enables
+        self.interrupts = irq.Interrupts(found, self.irq_enable, clears, enables, until, resets)
+
+        for access in self.accesses:
+            if access.kind != "R" or access.register not in timed.AFTER_RUN or access.resp != spec.OKAY:
+                continue
+            sample = access.accept + 1
+            if access.register == "IRQ_STATUS":
+                value = self.interrupts.status[sample]
+            else:
+                if any(cycle == sample for cycle, _ in self.intervals.ends):
+                    raise ModelError(f"{access.note}: sampled in the cycle an interval ends")
+                count, snapshot = self.intervals.read(sample)
+                value = count if access.register == "STAT_STATUS" else snapshot[int(access.register[5:-1])]
+            access.data = value
+            access.mask = 0xFFFFFFFF if access.mask is None else access.mask
 
     def generate(self):
         for attempt in range(ATTEMPTS):
@@ -282,6 +420,8 @@ class TrackCase:
             access.note = f"timed access {n} ({entry.get('note', 'no note')})"
             access.expect = entry.get("expect")
             accesses.append(access)
+        if self.reset:
+            accesses += self.reset_plan()["accesses"]
         return accesses
 
     def second_bank(self, draws, swap_slot):
@@ -325,6 +465,9 @@ class TrackCase:
         second bank's patterns, and a second run with both banks gives every access its outcome."""
         final_cycle = self.final_cycle()
         tags = timed.Timeline(FIRST_MARKER, xid0, self.crossings, final_cycle, timed.Window())
+        tags.initial_enable, tags.initial_interval = self.irq_enable, self.settings.stat_interval
+        hard = self.reset_plan()["hard"] if self.reset else None
+        tags.hard_resets = [hard] if hard else []
         tags.run(self.timed_accesses(xid0))
         swaps = tags.completed()
         if self.second:
@@ -335,6 +478,9 @@ class TrackCase:
         window.follow(self.setup_ops())
         self.timeline = timed.Timeline(FIRST_MARKER, xid0, self.crossings, final_cycle, window,
                                        [self.bank_b, self.bank])
+        self.timeline.initial_enable = self.irq_enable
+        self.timeline.initial_interval = self.settings.stat_interval
+        self.timeline.hard_resets = tags.hard_resets
         self.accesses = self.timed_accesses(xid0)
         self.timeline.run(self.accesses)
         for access in self.accesses:
@@ -423,7 +569,7 @@ class TrackCase:
                Op("W", spec.LOCK_CFG, settings.lock_good | settings.lock_bad << 8),
                Op("W", spec.LANE_ENABLE, settings.lane_enable),
                Op("W", spec.ERROR_MASK, settings.error_mask),
-               Op("W", spec.IRQ_ENABLE, number(self.case.get("irq_enable", spec.IRQ_ALL))),
+               Op("W", spec.IRQ_ENABLE, self.irq_enable),
                Op("W", spec.STAT_INTERVAL, settings.stat_interval)]
         staged = {spec.MODEL_WDATA_HI: 0, **{spec.MODEL_WDATA_EXT(i): 0 for i in range(4)}}
         self.load_ops(ops, self.bank, staged)
@@ -439,7 +585,7 @@ class TrackCase:
     def end_state(self):
         if self.timeline:
             return self.timeline.end_state()
-        return {"active": 1, "bank": self.bank, "last_swap": 0, "sticky": 0, "irq": 0}
+        return {"active": 1, "bank": self.bank, "last_swap": 0, "sticky": 0}
 
     def readback_ops(self, ops, address):
         width = spec.item_width(address)
@@ -460,10 +606,11 @@ class TrackCase:
         end = self.end_state()
         bank = spec.STATUS_BANK if end["active"] else 0
         other = 0 if end["active"] else spec.STATUS_BANK
+        irq_status, irq_mask = self.interrupts.final()
         ops = [Op("W", spec.CTRL, spec.CTRL_SOFT_RESET),
                Op("R", spec.STATUS, spec.STATUS_SOFT_RESET | bank),
                Op("R", spec.LANE_LOCKED, 0),
-               Op("R", spec.IRQ_STATUS, summary["irq"] | end["irq"]),
+               Op("R", spec.IRQ_STATUS, irq_status, irq_mask),
                Op("R", spec.ERR_STICKY, end["sticky"])]
         if self.case.get("final_arm"):
             # An arm in soft reset is refused
@@ -481,11 +628,14 @@ class TrackCase:
         for cause in range(6):
             ops.append(Op("R", spec.TRUNC_COUNT(cause), min(summary["trunc"][cause], 0xFFFF)))
         ops += [Op("R", spec.DROP_LAYER, min(counts["drop_layer"], 0xFFFF)),
-                Op("R", spec.DROP_RANGE, min(counts["drop_range"], 0xFFFF)),
-                Op("R", spec.STAT_STATUS, summary["intervals"])]
+                Op("R", spec.DROP_RANGE, min(counts["drop_range"], 0xFFFF))]
+        # Short intervals also end in the slots after the traffic, so their reads check the response alone
+        known = summary["intervals"] is not None and not (self.timeline and self.timeline.stat_writes)
+        stat_mask = 0xFFFFFFFF if known else 0
+        ops.append(Op("R", spec.STAT_STATUS, summary["intervals"] or 0, stat_mask))
         for i in range(spec.STATISTICS):
             value = summary["stats"][i] if summary["stats"] else 0
-            ops.append(Op("R", spec.STAT(i), value & 0xFFFFFFFF))
+            ops.append(Op("R", spec.STAT(i), value & 0xFFFFFFFF, stat_mask))
         ops.append(Op("R", spec.GEN_ACTIVE, summary["generation"]))
         lanes = range(spec.NUM_LANES) if self.case.get("faults") else (0, spec.NUM_LANES - 1)
         for lane in lanes:
@@ -506,7 +656,7 @@ class TrackCase:
                     Op("W", spec.MODEL_DATA, 0x1234, resp=spec.SLVERR),
                     Op("R", spec.MODEL_ADDR, hole),
                     Op("R", spec.ERR_STICKY, end["sticky"] | spec.ERR_REFUSED),
-                    Op("R", spec.IRQ_STATUS, summary["irq"] | end["irq"] | 1 << spec.IRQ_REFUSED)]
+                    Op("R", spec.IRQ_STATUS, irq_status | 1 << spec.IRQ_REFUSED, irq_mask | 1 << spec.IRQ_REFUSED)]
         return ops
 
     def readback_addresses(self):
@@ -544,16 +694,29 @@ class TrackCase:
                     self.bank.items[spec.PATTERN_COUNT]), "attempt": self.attempt,
                 "tracks": sum(c.track_count for c in self.released),
                 "truncated": sum(1 for c in self.released if c.flags >> spec.FLAG_TRUNC & 1)}
+        with open(folder / "irq.txt", "w") as out:
+            for cycle, level, status, enable in self.interrupts.changes():
+                out.write(f"{cycle} {level} {status:04x} {enable:04x}\n")
+        meta["irq_until"] = self.interrupts.until
+        if self.reset:
+            with open(folder / "cuts.txt", "w") as out:
+                out.writelines(f"{cycle} {shown}\n" for cycle, shown in self.cuts)
+            meta["cuts"] = len(self.cuts)
+            hard = self.reset_info["hard"]
+            with open(folder / "resets.txt", "w") as out:
+                out.writelines([f"{hard[0]} {hard[1]}\n"] if hard else [])
+            meta["resets"] = 1 if hard else 0
         tags = self.timeline.tags() if self.timeline else None
         if self.timeline:
             with open(folder / "timed.txt", "w") as out:
-                out.writelines(access.line() + "\n" for access in self.accesses)
+                out.writelines(access.line() + "\n" for access in sorted(self.accesses, key=lambda a: a.cycle))
             meta["timed"] = len(self.accesses)
             meta["swap_slots"] = ",".join(str(s.slot) for s in self.timeline.completed()) or "-"
         with open(folder / "meta.txt", "w") as out:
             out.writelines(f"{key} {value}\n" for key, value in meta.items())
         with open(folder / "crossings.txt", "w") as out:
-            for crossing, draw in zip(self.released, self.draws):
+            for crossing in self.released:
+                draw = self.draws[crossing.slot]
                 result = crossing.result
                 out.write(f"{crossing.slot} xid {crossing.xid:03x} flags {crossing.flags:02x} "
                           f"stubs {result.lists.valid} roads {len(result.roads)}/{result.matches} "

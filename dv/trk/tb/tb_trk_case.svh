@@ -18,11 +18,24 @@ class tb_trk_timed_op extends tb_trk_op;
   longint at;
   longint accept;
   longint respond;
+  // Answered in accept + 2 or later and by respond, the cycle being left to the design
+  bit respond_bound;
+endclass
+
+// Expected irq_o from a traffic cycle on, with the IRQ_STATUS and IRQ_ENABLE behind it
+class tb_trk_irq_change;
+  int line_number;
+  longint cycle;
+  bit level;
+  logic [31:0] status;
+  logic [31:0] enable;
 endclass
 
 class tb_trk_frame;
   int line_number;
   longint cycle;
+  // Words sent before a reset cut the frame
+  int shown = FRAME_WORDS;
   logic [LANE_W-1:0] words[OUT_LANES][FRAME_WORDS];
 endclass
 
@@ -33,11 +46,17 @@ class tb_trk_case;
   int frames;
   int latency;
   int rx_offset;
+  int irq_until;
 
   tb_trk_op setup_ops[$];
   tb_trk_op final_ops[$];
   tb_trk_timed_op timed_ops[$];
   tb_trk_frame expects[$];
+  tb_trk_irq_change irq_changes[$];
+
+  // Hardware resets: rst_ni low from traffic cycle reset_cycles[i] for reset_lengths[i] cycles
+  longint reset_cycles[$];
+  int reset_lengths[$];
 
   // Link and marker inputs by traffic cycle
   bit marker[];
@@ -52,7 +71,8 @@ class tb_trk_case;
 
   function bit load();
     return load_meta() && load_ops("setup.txt", setup_ops) && load_ops("final.txt", final_ops) &&
-        load_traffic() && load_expect() && load_timed();
+        load_traffic() && load_expect() && load_timed() && load_irq() && load_cuts() &&
+        load_resets();
   endfunction
 
   // Traffic cycle in which the final host operations start
@@ -105,6 +125,7 @@ class tb_trk_case;
     void'(meta_int("frames", frames));
     void'(meta_int("latency", latency));
     void'(meta_int("rx_offset", rx_offset));
+    void'(meta_int("irq_until", irq_until));
     if (meta.exists("name") && meta["name"] != case_name)
       report_info($sformatf("meta.txt names the case %s", meta["name"]));
     if (cycles < 0 || frames < 0) report_error($sformatf("%s/meta.txt: negative count", dir));
@@ -283,6 +304,10 @@ class tb_trk_case;
       op.text = words[0];
       for (int i = 1; i < words.size(); i++) op.text = {op.text, " ", words[i]};
 
+      if (ok && words[2].len() > 2 && words[2].substr(0, 1) == "<=") begin
+        op.respond_bound = 1;
+        words[2] = words[2].substr(2, words[2].len() - 1);
+      end
       for (int i = 0; ok && i < 3; i++) ok &= parse_dec(words[i], number[i]);
       for (int i = 0; ok && i < words.size() - 4; i++) ok &= parse_hex(words[4+i], hex[i]);
       if (ok) begin
@@ -298,7 +323,7 @@ class tb_trk_case;
             hex[1] <= 32'hFFFF_FFFF && hex[2] <= 32'hFFFF_FFFF && (write ? hex[2] : hex[3]) <= 3;
       end
       if (!ok) begin
-        file.error({"expected '<cycle> <accept> <respond> W <addr> <data> <resp>' or ",
+        file.error({"expected '<cycle> <accept> <respond|<=bound> W <addr> <data> <resp>' or ",
                     "'<cycle> <accept> <respond> R <addr> <data> <mask> <resp>'"});
         break;
       end
@@ -313,6 +338,108 @@ class tb_trk_case;
     if (timed_ops.size() != count)
       report_error($sformatf(
                    "%s/timed.txt: %0d accesses, meta.txt says %0d", dir, timed_ops.size(), count));
+    return error_count == 0;
+  endfunction
+
+  // irq.txt, one line wherever the expected irq_o changes, the first in traffic cycle 0
+  local function bit load_irq();
+    tb_text_file file = new({dir, "/irq.txt"});
+    string words[$];
+    if (!file.open()) return 0;
+
+    while (file.next(
+        words
+    )) begin
+      tb_trk_irq_change change = new();
+      logic [63:0] hex[2];
+      int cycle;
+      bit ok = words.size() == 4 && parse_dec(words[0], cycle) && (words[1] == "0" || words[1] == "1") &&
+          parse_hex(words[2], hex[0]) && parse_hex(words[3], hex[1]);
+      change.line_number = file.line_number;
+      change.cycle = cycle;
+      change.level = words.size() > 1 && words[1] == "1";
+      change.status = hex[0][31:0];
+      change.enable = hex[1][31:0];
+      if (!ok) begin
+        file.error("expected '<cycle> <irq> <status> <enable>'");
+        break;
+      end
+      if (irq_changes.size() == 0 ? cycle != 0 : cycle <= irq_changes[$].cycle)
+        file.error("changes must start in traffic cycle 0 and rise in cycle");
+      irq_changes.push_back(change);
+    end
+    file.close();
+    if (irq_changes.size() == 0) report_error($sformatf("%s/irq.txt: no lines", dir));
+    if (irq_until > final_cycle())
+      report_error($sformatf("%s/meta.txt: irq_until %0d is after the final operations start in %0d", dir,
+                             irq_until, final_cycle()));
+    return error_count == 0;
+  endfunction
+
+  // cuts.txt, present exactly when meta.txt counts its lines: '<cycle> <words>' for a frame
+  // whose later words a reset discards
+  local function bit load_cuts();
+    tb_text_file file;
+    string words[$];
+    int count;
+    int seen = 0;
+    if (!meta.exists("cuts")) return 1;
+    if (!meta_int("cuts", count)) return 0;
+
+    file = new({dir, "/cuts.txt"});
+    if (!file.open()) return 0;
+    while (file.next(
+        words
+    )) begin
+      int cycle;
+      int shown;
+      bit found = 0;
+      if (words.size() != 2 || !parse_dec(words[0], cycle) || !parse_dec(words[1], shown) ||
+          shown < 1 || shown >= FRAME_WORDS) begin
+        file.error("expected '<cycle> <words shown, 1 to 10>'");
+        break;
+      end
+      foreach (expects[i])
+      if (expects[i].cycle == cycle) begin
+        expects[i].shown = shown;
+        found = 1;
+      end
+      if (!found) file.error($sformatf("no frame of expect.txt starts in traffic cycle %0d", cycle));
+      seen++;
+    end
+    file.close();
+    if (seen != count)
+      report_error($sformatf("%s/cuts.txt: %0d lines, meta.txt says %0d", dir, seen, count));
+    return error_count == 0;
+  endfunction
+
+  // resets.txt, present exactly when meta.txt counts its lines: '<cycle> <cycles low>'
+  local function bit load_resets();
+    tb_text_file file;
+    string words[$];
+    int count;
+    if (!meta.exists("resets")) return 1;
+    if (!meta_int("resets", count)) return 0;
+
+    file = new({dir, "/resets.txt"});
+    if (!file.open()) return 0;
+    while (file.next(
+        words
+    )) begin
+      int cycle;
+      int length;
+      if (words.size() != 2 || !parse_dec(words[0], cycle) || !parse_dec(words[1], length) ||
+          length < 1 || (reset_cycles.size() > 0 && cycle <= reset_cycles[$] + reset_lengths[$])) begin
+        file.error("expected '<cycle> <cycles low>', in order and apart");
+        break;
+      end
+      reset_cycles.push_back(cycle);
+      reset_lengths.push_back(length);
+    end
+    file.close();
+    if (reset_cycles.size() != count)
+      report_error($sformatf(
+                   "%s/resets.txt: %0d lines, meta.txt says %0d", dir, reset_cycles.size(), count));
     return error_count == 0;
   endfunction
 

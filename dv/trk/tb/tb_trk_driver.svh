@@ -31,4 +31,14 @@ class tb_trk_driver;
     idle();
     done = 1;
   endtask
+
+  // rst_ni low at the traffic cycles of resets.txt, while the traffic goes on
+  task hold_resets(longint start);
+    foreach (cs.reset_cycles[i]) begin
+      while (now_cycle < start + cs.reset_cycles[i]) @(negedge vif.clk_i);
+      vif.rst_ni = 0;
+      repeat (cs.reset_lengths[i]) @(negedge vif.clk_i);
+      vif.rst_ni = 1;
+    end
+  endtask
 endclass

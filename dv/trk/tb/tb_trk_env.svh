@@ -7,6 +7,7 @@ class tb_trk_env extends tb_run #(virtual tb_trk_if);
   tb_trk_sink sink;
   tb_trk_host host;
   tb_trk_timed timed;
+  tb_trk_irq irq;
 
   function new(virtual tb_trk_if vif, string dir);
     this.vif = vif;
@@ -15,6 +16,7 @@ class tb_trk_env extends tb_run #(virtual tb_trk_if);
     sink = new(vif, cs);
     host = new(vif);
     timed = new(vif, cs);
+    irq = new(vif, cs);
     driver.idle();
   endfunction
 
@@ -53,6 +55,8 @@ class tb_trk_env extends tb_run #(virtual tb_trk_if);
     fork
       driver.play();
       timed.play(sink.start);
+      irq.run(sink.start);
+      driver.hold_resets(sink.start);
     join_none
     while (now_cycle < final_start) @(negedge vif.clk_i);
     if (!timed.done) begin
@@ -75,6 +79,7 @@ class tb_trk_env extends tb_run #(virtual tb_trk_if);
     if (sink.start >= 0 && !timed.done)
       report_error("run ended before every timed access was answered");
     sink.final_checks();
+    irq.final_checks(sink.start);
     finish_case();
   endfunction
 endclass

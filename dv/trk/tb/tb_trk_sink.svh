@@ -80,6 +80,19 @@ class tb_trk_sink;
 
   local function void check_expected(longint cycle, tb_trk_frame frame, int word);
     logic [OUT_LANES-1:0] sof = (word == 0) ? '1 : '0;
+    if (word >= frame.shown) begin
+      if (vif.trk_valid_o != '0 || vif.trk_sof_o != '0)
+        report_error($sformatf(
+                     "traffic cycle %0d, expect.txt:%0d word %0d: expected the frame cut after %0d words, seen valid %b sof %b",
+                     cycle,
+                     frame.line_number,
+                     word,
+                     frame.shown,
+                     vif.trk_valid_o,
+                     vif.trk_sof_o
+                     ));
+      return;
+    end
     if (vif.trk_valid_o != '1 || vif.trk_sof_o != sof) begin
       report_error($sformatf(
                    "traffic cycle %0d, expect.txt:%0d word %0d: expected valid 11 sof %b, seen valid %b sof %b",

@@ -113,7 +113,18 @@ class tb_trk_timed extends tb_axi_port #(virtual tb_trk_if);
                    op.accept
                    ));
     if (op.responded < 0) return;
-    if (op.responded - start != op.respond)
+    if (op.respond_bound) begin
+      if (op.responded - start < op.accept + 2 || op.responded - start > op.respond)
+        report_error($sformatf(
+                     "%s: answered in traffic cycle %0d, expected %0d to %0d",
+                     where(
+                         op
+                     ),
+                     op.responded - start,
+                     op.accept + 2,
+                     op.respond
+                     ));
+    end else if (op.responded - start != op.respond)
       report_error($sformatf(
                    "%s: answered in traffic cycle %0d, expected %0d",
                    where(

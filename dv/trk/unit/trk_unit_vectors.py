@@ -427,6 +427,15 @@ def match_vectors(folder, seed):
         out.crossing(bank, out.planted(bank, rng.sample(range(limit), 12), 20))
     for bank in (0, 1):
         out.read(bank, rng.randrange(limit))
+
+    # The count stage still holds the last beat of a finished crossing when this
+    # reset comes, so a valid left high through the reset would end a road list
+    out.section("reset when idle")
+    out.crossing(0, out.planted(0, rng.sample(range(limit), 10), 20))
+    out.idle(40)
+    out.dp_reset(2)
+    for bank in (1, 0):
+        out.crossing(bank, out.planted(bank, rng.sample(range(limit), 10), 20))
     out.close()
     return out.crossings
 

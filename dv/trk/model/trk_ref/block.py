@@ -141,9 +141,11 @@ def summarize(released, views, settings, lane_counts, losses, lock_state):
     interval = settings.stat_interval & 0xFFFFFF
     snapshot = None
     intervals = 0
-    if interval:
-        if interval != len(released):
-            raise ModelError("STAT_INTERVAL must equal the number of crossings released in the traffic")
+    if interval and interval != len(released):
+        # Intervals also end in the slots after the traffic, so only the timed reads know them
+        intervals = None
+        irq |= 1 << spec.IRQ_STAT_DONE
+    elif interval:
         if interval < 24:
             raise ModelError("a statistics interval under 24 crossings could end again in the slots "
                              "after the traffic")
@@ -153,5 +155,6 @@ def summarize(released, views, settings, lane_counts, losses, lock_state):
 
     # views[0] is the bank active after the traffic, which the slots after it read
     return {"trunc": trunc, "counts": counts, "stats": snapshot, "intervals": intervals, "irq": irq,
-            "lane_counts": lane_counts, "generation": views[0].generation,
+            "lane_counts": lane_counts, "generation": views[0].generation, "losses": losses,
+            "lock_state": lock_state, "final_view": views[0],
             "bank_flags": (any(v.sbe for v in views), any(v.ecc for v in views))}

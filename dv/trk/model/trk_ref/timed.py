@@ -12,6 +12,9 @@ RESPONSE_REGISTER_BLOCK = 2
 RESPONSE_MODEL_STORE = 5
 RESPONSE_MODEL_WRITE = 10
 RESPONSE_MODEL_READ = 12
+# The statistics registers answer in A + 2 or later, as the design chooses, and the next access
+# waits for this bound
+RESPONSE_STATISTICS = 12
 
 # Swap and drain bounds, in acceptance cycles relative to M
 DISARM_LAST = -3
@@ -24,13 +27,22 @@ SWAP_DONE_EVENT = 122
 AHEAD_MIN = 4
 AHEAD_MAX = 2047
 
-REGISTER_BLOCK = {"ERR_STICKY", "IRQ_STATUS"}
+# The settings are written in the bring-up after a hardware reset
+SETTINGS = {"CTRL", "RX_OFFSET", "LATENCY", "LOCK_CFG", "LANE_ENABLE", "ERROR_MASK"}
+REGISTER_BLOCK = {"ERR_STICKY", "IRQ_STATUS", "IRQ_ENABLE"} | SETTINGS
 MODEL_STORE = {"MODEL_ADDR", "MODEL_WDATA_HI", "SWAP_STATUS", "GEN_ACTIVE"}
-READABLE = REGISTER_BLOCK | MODEL_STORE | {"STATUS", "MODEL_DATA"}
-WRITABLE = {"ERR_STICKY", "IRQ_STATUS", "MODEL_ADDR", "MODEL_WDATA_HI", "MODEL_DATA", "SWAP_CTRL"}
+STATISTICS = {"STAT_INTERVAL", "STAT_STATUS"} | {f"STAT[{i}]" for i in range(spec.STATISTICS)}
+READABLE = REGISTER_BLOCK | MODEL_STORE | STATISTICS | {"STATUS", "MODEL_DATA"}
+WRITABLE = {"ERR_STICKY", "IRQ_STATUS", "IRQ_ENABLE", "STAT_INTERVAL", "MODEL_ADDR", "MODEL_WDATA_HI",
+            "MODEL_DATA", "SWAP_CTRL"} | SETTINGS
+# Reads whose value is known only once the crossings have run
+AFTER_RUN = {"IRQ_STATUS", "STAT_STATUS"} | {f"STAT[{i}]" for i in range(spec.STATISTICS)}
 
-# IRQ_STATUS bits whose events the timeline knows
-IRQ_KNOWN = 1 << spec.IRQ_SWAP_DONE | 1 << spec.IRQ_REFUSED | 1 << spec.IRQ_SEQ_LOCKED
+
+def address_of(register):
+    if register.startswith("STAT["):
+        return spec.STAT(int(register[5:-1]))
+    return getattr(spec, register)
 
 
 class Access:
@@ -40,7 +52,7 @@ class Access:
         self.cycle = cycle
         self.kind = kind
         self.register = register
-        self.address = getattr(spec, register)
+        self.address = address_of(register)
         self.data = data
         self.mask = mask
         self.note = note
@@ -49,9 +61,14 @@ class Access:
         self.accept = None
         self.respond = None
         self.resp = spec.OKAY
+        # The response cycle is only bounded by respond
+        self.respond_any = False
+        # A NOW swap in soft reset, as the bring-up after a hardware reset has it
+        self.in_soft_reset = False
 
     def line(self):
-        head = f"{self.cycle} {self.accept} {self.respond}"
+        respond = f"<={self.respond}" if self.respond_any else f"{self.respond}"
+        head = f"{self.cycle} {self.accept} {respond}"
         if self.kind == "W":
             return f"{head} W {self.address:04x} {self.data:08x} {self.resp:x}"
         return f"{head} R {self.address:04x} {self.data & self.mask:08x} {self.mask:08x} {self.resp:x}"
@@ -121,7 +138,14 @@ class Timeline:
         self.swaps = []
         self.sticky = 0
         self.irq_clears = []
+        self.irq_enables = []
+        self.stat_writes = []
         self.refusals = []
+        # Setup values of IRQ_ENABLE and STAT_INTERVAL
+        self.initial_enable = spec.IRQ_ALL
+        self.initial_interval = 0
+        # Hardware resets as (first low cycle, cycles low)
+        self.hard_resets = []
 
     # Slots
 
@@ -173,10 +197,18 @@ class Timeline:
                 raise ModelError(f"{access.note}: presented in {access.cycle}, but the access before it "
                                  f"is answered in {previous.respond}")
             access.accept = access.cycle
+            for low, length in self.hard_resets:
+                if low <= access.cycle < low + length:
+                    raise ModelError(f"{access.note}: presented while rst_ni is low")
+                # READY stays low in the first cycle after rst_ni rises
+                if access.cycle == low + length:
+                    access.accept = access.cycle + 1
             if access.kind == "W":
                 self.write(access)
             else:
                 self.read(access)
+            if any(access.cycle < low <= access.respond for low, _ in self.hard_resets):
+                raise ModelError(f"{access.note}: still open when rst_ni falls")
             if access.respond >= self.final_cycle:
                 raise ModelError(f"{access.note}: answered in {access.respond}, after the final operations "
                                  f"start in {self.final_cycle}")
@@ -200,10 +232,15 @@ class Timeline:
             access.respond = a + RESPONSE_REGISTER_BLOCK
             if name == "ERR_STICKY":
                 self.sticky &= ~access.data
+            elif name == "IRQ_ENABLE":
+                self.irq_enables.append((a, access.data))
             else:
-                if access.data & ~IRQ_KNOWN & 0xFFFFFFFF:
-                    raise ModelError(f"{access.note}: clears interrupt bits the timeline does not follow")
-                self.irq_clears.append((a + 1, access.data))
+                self.irq_clears.append((a, access.data))
+            return
+        if name == "STAT_INTERVAL":
+            access.respond = a + RESPONSE_STATISTICS
+            access.respond_any = True
+            self.stat_writes.append((a, access.data))
             return
         if name == "SWAP_CTRL":
             self.arm(access)
@@ -222,6 +259,8 @@ class Timeline:
         data = access.data
         access.respond = a + RESPONSE_MODEL_STORE
         arm, now = data & spec.SWAP_ARM, data & spec.SWAP_NOW
+        if now and not arm and access.in_soft_reset:
+            return
         if now:
             # The datapath runs through the traffic, so NOW is refused, and so is ARM with NOW
             self.refuse(access, RESPONSE_MODEL_STORE)
@@ -286,8 +325,16 @@ class Timeline:
             access.respond = a + RESPONSE_REGISTER_BLOCK
             value = self.sticky
         elif name == "IRQ_STATUS":
+            # Filled in once the crossings have run
             access.respond = a + RESPONSE_REGISTER_BLOCK
-            value, mask = self.irq_status(a + 1), IRQ_KNOWN
+        elif name == "IRQ_ENABLE":
+            access.respond = a + RESPONSE_REGISTER_BLOCK
+            value = self.enable_at(a + 1)
+        elif name in STATISTICS:
+            access.respond = a + RESPONSE_STATISTICS
+            access.respond_any = True
+            if name == "STAT_INTERVAL":
+                value = self.interval_at(a + 1)
         elif name == "STATUS":
             access.respond = a + RESPONSE_MODEL_STORE
             # Bits 0 and 1 are sampled in A + 4, the swap bits in A + 3
@@ -339,19 +386,19 @@ class Timeline:
         data, _ = bank.readback(address)
         return data & 0xFFFFFFFF
 
-    def irq_status(self, sample):
-        """Known IRQ_STATUS bits for a read sampled at the end of a cycle. An event sets its bit at the
-        end of its cycle, so a read sampled in that same cycle misses it."""
-        events = [(self.first_marker + 1, spec.IRQ_SEQ_LOCKED)]
-        events += [(s.marker + SWAP_DONE_EVENT, spec.IRQ_SWAP_DONE) for s in self.taken(sample, 0)]
-        events += [(e, spec.IRQ_REFUSED) for e in self.refusals]
-        value = 0
-        for source in (spec.IRQ_SEQ_LOCKED, spec.IRQ_SWAP_DONE, spec.IRQ_REFUSED):
-            bit = 1 << source
-            last_event = max([e for e, s in events if s == source and e < sample], default=None)
-            last_clear = max([c for c, data in self.irq_clears if data & bit and c < sample], default=None)
-            if last_event is not None and (last_clear is None or last_event >= last_clear):
-                value |= bit
+    def enable_at(self, sample):
+        """IRQ_ENABLE as sampled at the end of cycle sample, a write being performed at the end of A + 1."""
+        value = self.initial_enable
+        for a, data in self.irq_enables:
+            if a + 1 < sample:
+                value = data
+        return value
+
+    def interval_at(self, sample):
+        value = self.initial_interval
+        for a, data in self.stat_writes:
+            if a + 1 < sample:
+                value = data & 0xFFFFFF
         return value
 
     # Outcome
@@ -389,18 +436,6 @@ class Timeline:
         """Bank state after the traffic, before the final soft reset, and what that reset adds."""
         done = self.completed()
         active = (1 + len(done)) % 2
-        irq = 0
-        if done:
-            irq |= 1 << spec.IRQ_SWAP_DONE
-        if self.refusals:
-            irq |= 1 << spec.IRQ_REFUSED
-        for cycle, data in self.irq_clears:
-            for source in (spec.IRQ_SWAP_DONE, spec.IRQ_REFUSED):
-                bit = 1 << source
-                events = [s.marker + SWAP_DONE_EVENT for s in done] if source == spec.IRQ_SWAP_DONE \
-                    else self.refusals
-                if data & bit and not any(e >= cycle for e in events):
-                    irq &= ~bit
         sticky = self.sticky | (spec.ERR_SWAP_CANCELLED if self.cancelled() else 0)
         return {"active": active, "bank": self.bank_at(active, self.final_cycle),
-                "last_swap": done[-1].xid if done else 0, "sticky": sticky, "irq": irq}
+                "last_swap": done[-1].xid if done else 0, "sticky": sticky}
