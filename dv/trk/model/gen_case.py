@@ -237,9 +237,7 @@ class TrackCase:
         self.draws = draws
         self.lines = link.render(stream, self.rx, FIRST_MARKER, rng)
 
-        crossing_banks = final_bank = None
-        if self.second or self.case.get("timed") or self.reset:
-            crossing_banks, final_bank = self.plan_swaps(draws, xid0)
+        crossing_banks, final_bank = self.plan_swaps(draws, xid0)
         self.released, self.summary = block.run(stream, self.bank, self.settings, FIRST_MARKER, crossing_banks,
                                                 final_bank)
         self.lock_markers = [FIRST_MARKER]
@@ -336,16 +334,19 @@ class TrackCase:
         self.reset_info = plan
 
     def follow_interrupts(self):
-        """Interrupts and statistics intervals through the traffic and the slots after it, and the
-        timed reads that depend on them."""
-        until = self.final_cycle()
+        """Interrupts, statistics intervals and counters through the traffic and the slots after it up
+        to the final soft reset, and the timed reads that depend on them."""
+        first = self.stop_first()
+        until = self.host_cycle()
         summary = self.summary
-        tail, tail_losses = irq.tail_slots(self.crossings, FIRST_MARKER, self.settings, summary["lock_state"],
-                                           summary["final_view"], until + irq.TAIL_REACH)
+        settings = self.settings
+        tail, tail_losses = irq.tail_slots(self.crossings, FIRST_MARKER, settings, summary["lock_state"],
+                                           summary["final_view"], first)
         found = irq.events(self.released, tail, self.losses, tail_losses, self.stream, FIRST_MARKER,
-                           self.settings, self.lock_markers)
+                           settings, self.lock_markers)
+        released_tail = [t for t in tail if t.cycle <= first]
         timeline = self.timeline
-        writes = list(timeline.stat_writes) if timeline else []
+        writes = list(timeline.stat_writes)
         cleared = None
         resets = []
         if self.reset and self.reset_info["hard"]:
@@ -355,15 +356,44 @@ class TrackCase:
             resets = [self.reset_info["hard"]]
         elif self.reset:
             # The crossing released in the first cycle of a soft reset opens the new interval
-            writes.append((self.reset_info["first"] - 2, self.settings.stat_interval))
-        self.intervals = irq.Intervals(list(self.released) + tail, self.settings.stat_interval, writes, cleared)
+            writes.append((self.reset_info["first"] - 2, None))
+        writes.append((first - 2, None))
+        self.intervals = irq.Intervals(list(self.released) + released_tail, settings.stat_interval, writes,
+                                       cleared)
         found += [(cycle, spec.IRQ_STAT_DONE) for cycle, _ in self.intervals.ends]
-        clears = enables = []
-        if timeline:
-            found += [(s.marker + timed.SWAP_DONE_EVENT, spec.IRQ_SWAP_DONE) for s in timeline.completed()]
-            found += [(cycle, spec.IRQ_REFUSED) for cycle in timeline.refusals]
-            clears, enables = timeline.irq_clears, timeline.irq_enables
-        self.interrupts = irq.Interrupts(found, self.irq_enable, clears, enables, until, resets)
+        found += irq.host_events(timeline)
+        # Events after the first cycle of the final soft reset never happen
+        found = [(cycle, source) for cycle, source in found if cycle <= first]
+        self.interrupts = irq.Interrupts(found, self.irq_enable, timeline.irq_clears, timeline.irq_enables,
+                                         until, resets)
+
+        # Counters that the slots after the traffic add to, from the hardware reset on
+        def counted(cycle):
+            return cycle <= first and (cleared is None or cycle > cleared)
+        view = summary["final_view"]
+        tag = timeline.end_state()["active"]
+        xid0 = self.stream[0].true_xid
+        self.tail_frames = []
+        for t in released_tail:
+            slots = [0] * spec.TRACK_SLOTS
+            frame = [core.frame_words(lane, xid0 + t.slot, t.flags, 0, view.generation, tag, slots)
+                     for lane in range(2)]
+            self.tail_frames.append((t.cycle, frame))
+            if first - t.cycle + 1 < spec.FRAME_WORDS:
+                self.cuts.append((t.cycle, first - t.cycle + 1))
+        enable = settings.lane_enable & 0xFFFF
+        lane_counts = dict(summary["lane_counts"])
+        for t in tail:
+            if counted(t.cycle - settings.latency + 3):
+                for lane in range(spec.NUM_LANES):
+                    if enable >> lane & 1:
+                        key = (lane, spec.KIND_TIMING)
+                        lane_counts[key] = lane_counts.get(key, 0) + 1
+        self.final_counts = {
+            "sbe": summary["counts"]["sbe"] + sum(1 for t in released_tail if t.sbe),
+            "dbe": summary["counts"]["dbe"] + sum(1 for t in released_tail if t.ecc),
+            "marker": sum(1 for cycle, source in found if source == spec.IRQ_MARKER_ERROR and counted(cycle)),
+            "lanes": lane_counts}
 
         for access in self.accesses:
             if access.kind != "R" or access.register not in timed.AFTER_RUN or access.resp != spec.OKAY:
@@ -391,9 +421,18 @@ class TrackCase:
     # Swaps and timed accesses
 
     def final_cycle(self):
-        """Traffic cycle in which the testbench starts the final operations."""
+        """Traffic cycle in which the final soft reset is presented."""
         last_frame = FIRST_MARKER + spec.SLOT_CYCLES * (self.crossings - 1) + self.rx + 10 + self.latency
         return max(len(self.lines), last_frame + spec.FRAME_WORDS) + FINAL_GAP
+
+    def stop_first(self):
+        """First cycle of the final soft reset."""
+        return self.final_cycle() + 2
+
+    def host_cycle(self):
+        """Traffic cycle in which the testbench starts the final operations, a few cycles after the soft
+        reset's response so that the timed access has ended on the bus."""
+        return self.final_cycle() + timed.RESPONSE_REGISTER_BLOCK + 3
 
     def timed_accesses(self, xid0):
         accesses = []
@@ -422,6 +461,10 @@ class TrackCase:
             accesses.append(access)
         if self.reset:
             accesses += self.reset_plan()["accesses"]
+        # The soft reset that stops the slots after the traffic is timed, so their frames, events and
+        # counts are known
+        accesses.append(timed.Access(self.final_cycle(), "W", "CTRL", spec.CTRL_SOFT_RESET,
+                                     note="final soft reset"))
         return accesses
 
     def second_bank(self, draws, swap_slot):
@@ -463,7 +506,7 @@ class TrackCase:
     def plan_swaps(self, draws, xid0):
         """Crossing banks from the timed accesses: a first run finds the swap slots, which place the
         second bank's patterns, and a second run with both banks gives every access its outcome."""
-        final_cycle = self.final_cycle()
+        final_cycle = self.host_cycle()
         tags = timed.Timeline(FIRST_MARKER, xid0, self.crossings, final_cycle, timed.Window())
         tags.initial_enable, tags.initial_interval = self.irq_enable, self.settings.stat_interval
         hard = self.reset_plan()["hard"] if self.reset else None
@@ -607,8 +650,7 @@ class TrackCase:
         bank = spec.STATUS_BANK if end["active"] else 0
         other = 0 if end["active"] else spec.STATUS_BANK
         irq_status, irq_mask = self.interrupts.final()
-        ops = [Op("W", spec.CTRL, spec.CTRL_SOFT_RESET),
-               Op("R", spec.STATUS, spec.STATUS_SOFT_RESET | bank),
+        ops = [Op("R", spec.STATUS, spec.STATUS_SOFT_RESET | bank),
                Op("R", spec.LANE_LOCKED, 0),
                Op("R", spec.IRQ_STATUS, irq_status, irq_mask),
                Op("R", spec.ERR_STICKY, end["sticky"])]
@@ -619,28 +661,24 @@ class TrackCase:
                     Op("R", spec.STATUS, spec.STATUS_SOFT_RESET | bank),
                     Op("R", spec.ERR_STICKY, end["sticky"] | spec.ERR_REFUSED)]
         counts = summary["counts"]
-        # Slots after the traffic read every scalar and pattern again, so a bank-wide error would
-        # count in them as well, a number of times that depends on the testbench's pace
-        if not any(summary["bank_flags"]):
-            ops += [Op("R", spec.SBE_COUNT, min(counts["sbe"], 0xFFFF)),
-                    Op("R", spec.DBE_COUNT, min(counts["dbe"], 0xFFFF))]
-        ops.append(Op("R", spec.DEFAULT_COUNT, 0))
+        final = self.final_counts
+        ops += [Op("R", spec.SBE_COUNT, min(final["sbe"], 0xFFFF)),
+                Op("R", spec.DBE_COUNT, min(final["dbe"], 0xFFFF)),
+                Op("R", spec.DEFAULT_COUNT, 0),
+                Op("R", spec.MARKER_ERRORS, min(final["marker"], 0xFFFF))]
         for cause in range(6):
             ops.append(Op("R", spec.TRUNC_COUNT(cause), min(summary["trunc"][cause], 0xFFFF)))
         ops += [Op("R", spec.DROP_LAYER, min(counts["drop_layer"], 0xFFFF)),
                 Op("R", spec.DROP_RANGE, min(counts["drop_range"], 0xFFFF))]
-        # Short intervals also end in the slots after the traffic, so their reads check the response alone
-        known = summary["intervals"] is not None and not (self.timeline and self.timeline.stat_writes)
-        stat_mask = 0xFFFFFFFF if known else 0
-        ops.append(Op("R", spec.STAT_STATUS, summary["intervals"] or 0, stat_mask))
+        intervals, snapshot = self.intervals.read(self.host_cycle())
+        ops.append(Op("R", spec.STAT_STATUS, intervals))
         for i in range(spec.STATISTICS):
-            value = summary["stats"][i] if summary["stats"] else 0
-            ops.append(Op("R", spec.STAT(i), value & 0xFFFFFFFF, stat_mask))
+            ops.append(Op("R", spec.STAT(i), snapshot[i]))
         ops.append(Op("R", spec.GEN_ACTIVE, summary["generation"]))
         lanes = range(spec.NUM_LANES) if self.case.get("faults") else (0, spec.NUM_LANES - 1)
         for lane in lanes:
-            for kind in (spec.KIND_CRC, spec.KIND_LENGTH, spec.KIND_XID):
-                value = summary["lane_counts"].get((lane, kind), 0)
+            for kind in (spec.KIND_CRC, spec.KIND_LENGTH, spec.KIND_TIMING, spec.KIND_XID):
+                value = final["lanes"].get((lane, kind), 0)
                 ops.append(Op("R", spec.LANE_ERR(lane, kind), min(value, 0xFFFF)))
         last_swap = end["last_swap"] << 16
         ops += [Op("R", spec.SWAP_STATUS, (spec.SWAP_STATUS_BANK if end["active"] else 0) | last_swap),
@@ -682,15 +720,16 @@ class TrackCase:
             for marker, xid, valid, sof, words in self.lines:
                 out.write(f"{marker} {xid:03x} {valid:04x} {sof:04x} " + " ".join(f"{w:016x}" for w in words) + "\n")
         with open(folder / "expect.txt", "w") as out:
-            for crossing in self.released:
-                words = crossing.frame[0] + crossing.frame[1]
-                out.write(f"{crossing.cycle} " + " ".join(f"{w:016x}" for w in words) + "\n")
+            frames = [(c.cycle, c.frame) for c in self.released] + self.tail_frames
+            for cycle, frame in frames:
+                words = frame[0] + frame[1]
+                out.write(f"{cycle} " + " ".join(f"{w:016x}" for w in words) + "\n")
         with open(folder / "final.txt", "w") as out:
             out.writelines(op.line() + "\n" for op in self.final_ops())
-        last = self.released[-1].cycle
-        meta = {"name": self.name, "seed": self.seed, "cycles": len(self.lines), "frames": len(self.released),
-                "latency": self.latency, "rx_offset": self.rx, "first_marker": FIRST_MARKER,
-                "tail": last + spec.SLOT_CYCLES, "patterns": core.pattern_count_value(
+        meta = {"name": self.name, "seed": self.seed, "cycles": len(self.lines),
+                "frames": len(self.released) + len(self.tail_frames), "latency": self.latency,
+                "rx_offset": self.rx, "first_marker": FIRST_MARKER, "tail": len(self.tail_frames),
+                "final": self.host_cycle(), "patterns": core.pattern_count_value(
                     self.bank.items[spec.PATTERN_COUNT]), "attempt": self.attempt,
                 "tracks": sum(c.track_count for c in self.released),
                 "truncated": sum(1 for c in self.released if c.flags >> spec.FLAG_TRUNC & 1)}
@@ -698,20 +737,19 @@ class TrackCase:
             for cycle, level, status, enable in self.interrupts.changes():
                 out.write(f"{cycle} {level} {status:04x} {enable:04x}\n")
         meta["irq_until"] = self.interrupts.until
+        with open(folder / "cuts.txt", "w") as out:
+            out.writelines(f"{cycle} {shown}\n" for cycle, shown in self.cuts)
+        meta["cuts"] = len(self.cuts)
         if self.reset:
-            with open(folder / "cuts.txt", "w") as out:
-                out.writelines(f"{cycle} {shown}\n" for cycle, shown in self.cuts)
-            meta["cuts"] = len(self.cuts)
             hard = self.reset_info["hard"]
             with open(folder / "resets.txt", "w") as out:
                 out.writelines([f"{hard[0]} {hard[1]}\n"] if hard else [])
             meta["resets"] = 1 if hard else 0
-        tags = self.timeline.tags() if self.timeline else None
-        if self.timeline:
-            with open(folder / "timed.txt", "w") as out:
-                out.writelines(access.line() + "\n" for access in sorted(self.accesses, key=lambda a: a.cycle))
-            meta["timed"] = len(self.accesses)
-            meta["swap_slots"] = ",".join(str(s.slot) for s in self.timeline.completed()) or "-"
+        tags = self.timeline.tags()
+        with open(folder / "timed.txt", "w") as out:
+            out.writelines(access.line() + "\n" for access in sorted(self.accesses, key=lambda a: a.cycle))
+        meta["timed"] = len(self.accesses)
+        meta["swap_slots"] = ",".join(str(s.slot) for s in self.timeline.completed()) or "-"
         with open(folder / "meta.txt", "w") as out:
             out.writelines(f"{key} {value}\n" for key, value in meta.items())
         with open(folder / "crossings.txt", "w") as out:
@@ -722,7 +760,7 @@ class TrackCase:
                           f"stubs {result.lists.valid} roads {len(result.roads)}/{result.matches} "
                           f"fits {len(result.slots)} tracks {crossing.track_count} causes "
                           f"{','.join(spec.CAUSE_NAMES[c] for c in sorted(result.causes)) or '-'} "
-                          + (f"bank {tags[crossing.slot]} " if tags else "") + f"{draw.note}\n")
+                          + f"bank {tags[crossing.slot]} {draw.note}\n")
         return meta
 
 

@@ -47,6 +47,7 @@ class tb_trk_case;
   int latency;
   int rx_offset;
   int irq_until;
+  int final_start;
 
   tb_trk_op setup_ops[$];
   tb_trk_op final_ops[$];
@@ -75,12 +76,10 @@ class tb_trk_case;
         load_resets();
   endfunction
 
-  // Traffic cycle in which the final host operations start
+  // Traffic cycle in which the final host operations start, after the timed soft reset that stops
+  // the frames
   function longint final_cycle();
-    longint last = cycles;
-    if (expects.size() > 0 && expects[$].cycle + FRAME_WORDS > last)
-      last = expects[$].cycle + FRAME_WORDS;
-    return last + FINAL_GAP;
+    return final_start;
   endfunction
 
   // Upper bound on the run, generous for every host operation
@@ -126,9 +125,11 @@ class tb_trk_case;
     void'(meta_int("latency", latency));
     void'(meta_int("rx_offset", rx_offset));
     void'(meta_int("irq_until", irq_until));
+    void'(meta_int("final", final_start));
     if (meta.exists("name") && meta["name"] != case_name)
       report_info($sformatf("meta.txt names the case %s", meta["name"]));
     if (cycles < 0 || frames < 0) report_error($sformatf("%s/meta.txt: negative count", dir));
+    if (final_start < cycles) report_error($sformatf("%s/meta.txt: final before the traffic ends", dir));
     return error_count == 0;
   endfunction
 

@@ -64,7 +64,6 @@ class tb_trk_env extends tb_run #(virtual tb_trk_if);
       while (!timed.done) @(negedge vif.clk_i);
     end
 
-    sink.final_started = 1;
     host.run(cs.final_ops);
   endtask
 

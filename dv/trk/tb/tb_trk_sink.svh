@@ -6,21 +6,12 @@ class tb_trk_sink;
 
   // Traffic cycle 0 as an absolute cycle, -1 until setup is over
   longint start = -1;
-  bit final_started;
 
   int next_expect;
   int frames_seen;
   bit reset_before;
   bit reset_flagged;
   bit reset_done;
-
-  // Word 0 cycle and crossing ID of the latest frame, for the frames that follow the last one
-  // expected
-  longint last_word0 = -1;
-  logic [XID_W-1:0] last_xid;
-  longint tail_word0 = -1;
-  int tail_frames;
-  int tail_cut;
 
   // Words of the frame being received on each lane
   logic [LANE_W-1:0] lane_words[OUT_LANES][FRAME_WORDS];
@@ -120,31 +111,6 @@ class tb_trk_sink;
                    ));
   endfunction
 
-  // After the last expected frame the sequencer runs free and still sends a frame every slot
-  // (a missing marker flags it MARKER). Such a frame is accepted when it follows the previous
-  // frame with no gap, and it is checked for its form alone.
-  local function bit tail_frame(longint cycle);
-    bit after_last = cs.expects.size() == 0 || cycle >= cs.expects[$].cycle + FRAME_WORDS;
-    int word = int'(cycle - tail_word0);
-
-    if (tail_word0 >= 0 && word < FRAME_WORDS) begin
-      if (vif.trk_valid_o == '1 && vif.trk_sof_o == '0) return 1;
-      // Only a reset from the final host operations may cut a frame
-      if (final_started && vif.trk_valid_o == '0 && vif.trk_sof_o == '0) begin
-        tail_cut++;
-        tail_word0 = -1;
-        return 1;
-      end
-      return 0;
-    end
-
-    if (!after_last || last_word0 < 0 || cycle != last_word0 + SLOT_CYCLES) return 0;
-    if (vif.trk_valid_o != '1 || vif.trk_sof_o != '1) return 0;
-    tail_word0 = cycle;
-    tail_frames++;
-    return 1;
-  endfunction
-
   local function void check_cycle();
     longint cycle = now_cycle - start;
     tb_trk_frame frame;
@@ -160,7 +126,7 @@ class tb_trk_sink;
 
     frame = expected_at(cycle, word);
     if (frame != null) check_expected(cycle, frame, word);
-    else if (!tail_frame(cycle) && (vif.trk_valid_o != 0 || vif.trk_sof_o != 0))
+    else if (vif.trk_valid_o != 0 || vif.trk_sof_o != 0)
       report_error($sformatf(
                    "traffic cycle %0d: expected no frame, seen valid %b sof %b data %s %s",
                    cycle,
@@ -201,11 +167,6 @@ class tb_trk_sink;
                      xid,
                      vif.trk_data_o[LANE_W+48+:XID_W]
                      ));
-      if (tail_word0 == cycle && xid != last_xid + 1'b1)
-        report_error($sformatf(
-                     "traffic cycle %0d: crossing ID %03h follows %03h", cycle, xid, last_xid));
-      last_word0 = cycle;
-      last_xid = xid;
       frames_seen++;
       output_cycles.push_back(cycle);
       output_xids.push_back(xid);
@@ -234,20 +195,6 @@ class tb_trk_sink;
                    w,
                    words[w][63:60]
                    ));
-
-    // A slot past the end of the traffic has no marker and no stubs
-    if (lane_word0[lane] == tail_word0 &&
-        lane_word0[lane] - cs.latency - cs.rx_offset - (FRAME_WORDS - 1) >= cs.cycles) begin
-      bit empty = words[1][51:48] == 0;
-      for (int w = 0; w < FRAME_WORDS - 1; w++) empty &= words[w][47:0] == 0;
-      if (!words[1][54] || !empty)
-        report_error($sformatf(
-                     "frame at traffic cycle %0d, lane %0d: expected MARKER and no tracks in a slot past the traffic, seen word 1 %016h",
-                     lane_word0[lane],
-                     lane,
-                     words[1]
-                     ));
-    end
   endfunction
 
   task run();
@@ -325,9 +272,6 @@ class tb_trk_sink;
                    now_cycle - start
                    ));
     $display("frames: %0d seen, %0d expected", frames_seen, cs.expects.size());
-    if (tail_frames > 0)
-      $display("frames: %0d after the last expected one, checked for form alone (%0d cut by a reset)",
-               tail_frames, tail_cut);
     report_latency();
   endfunction
 endclass

@@ -87,18 +87,10 @@ def run(stream, bank, settings, first_marker, crossing_banks=None, final_bank=No
 
 
 def summarize(released, views, settings, lane_counts, losses, lock_state):
-    """Counters, statistics and interrupt status as read after the run.
-
-    The sequencer runs on after the last marker of the traffic, so every later slot is released with
-    MARKER and LINK and, after LOCK_CFG.BAD of them, with its lanes unlocked. Those slots carry no
-    stubs, so they add nothing to the truncation and drop counters, but they do raise LINK_ERROR,
-    MARKER_ERROR and LOCK_LOST and count in the next statistics interval.
-    """
-    enable = settings.lane_enable & 0xFFFF
+    """Counters of the crossings in the traffic. The slots after it are added by the case generator,
+    which follows them up to the final soft reset."""
     trunc = [0] * 6
     counts = {"sbe": 0, "dbe": 0, "drop_layer": 0, "drop_range": 0}
-    stats = [0] * spec.STATISTICS
-    irq = 1 << spec.IRQ_SEQ_LOCKED
     for crossing in released:
         result = crossing.result
         for cause in result.causes:
@@ -107,54 +99,7 @@ def summarize(released, views, settings, lane_counts, losses, lock_state):
         counts["dbe"] += int(result.ecc)
         counts["drop_layer"] += result.lists.drop_layer
         counts["drop_range"] += result.lists.drop_range
-        for i, value in enumerate(result.stats):
-            stats[i] += value
-        stats[spec.STAT_TRACKS] += crossing.track_count
-        stats[spec.STAT_TRUNC] += int(bool(crossing.flags >> spec.FLAG_TRUNC & 1))
-        for flag, source in ((spec.FLAG_LINK, spec.IRQ_LINK_ERROR), (spec.FLAG_MARKER, spec.IRQ_MARKER_ERROR),
-                             (spec.FLAG_TRUNC, spec.IRQ_TRUNC)):
-            if crossing.flags >> flag & 1:
-                irq |= 1 << source
-        if result.sbe:
-            irq |= 1 << spec.IRQ_ECC_SBE
-        if result.ecc:
-            irq |= 1 << spec.IRQ_ECC_DBE
-    if any(losses):
-        irq |= 1 << spec.IRQ_LOCK_LOST
-
-    # Slots after the traffic
-    irq |= 1 << spec.IRQ_MARKER_ERROR
-    if enable:
-        irq |= 1 << spec.IRQ_LINK_ERROR
-    tail = 12
-    missing = [[{spec.KIND_TIMING}] * spec.NUM_LANES for _ in range(tail)]
-    _, tail_losses, _ = link.lock_states(missing, enable, settings.lock_good, settings.lock_bad, tail,
-                                         *lock_state)
-    if any(tail_losses):
-        lost_in = tail_losses.index(True)
-        # LOCK_LOST is raised in T0 + 3 of that slot, which must come before the final operations
-        if spec.SLOT_CYCLES * (lost_in + 1) + 3 > settings.latency + 64:
-            raise ModelError("LOCK_CFG.BAD is too large for the lanes to lose their lock before the "
-                             "final operations")
-        irq |= 1 << spec.IRQ_LOCK_LOST
-
-    interval = settings.stat_interval & 0xFFFFFF
-    snapshot = None
-    intervals = 0
-    if interval and interval != len(released):
-        # Intervals also end in the slots after the traffic, so only the timed reads know them
-        intervals = None
-        irq |= 1 << spec.IRQ_STAT_DONE
-    elif interval:
-        if interval < 24:
-            raise ModelError("a statistics interval under 24 crossings could end again in the slots "
-                             "after the traffic")
-        snapshot = stats
-        intervals = 1
-        irq |= 1 << spec.IRQ_STAT_DONE
 
     # views[0] is the bank active after the traffic, which the slots after it read
-    return {"trunc": trunc, "counts": counts, "stats": snapshot, "intervals": intervals, "irq": irq,
-            "lane_counts": lane_counts, "generation": views[0].generation, "losses": losses,
-            "lock_state": lock_state, "final_view": views[0],
-            "bank_flags": (any(v.sbe for v in views), any(v.ecc for v in views))}
+    return {"trunc": trunc, "counts": counts, "lane_counts": lane_counts, "generation": views[0].generation,
+            "losses": losses, "lock_state": lock_state, "final_view": views[0]}

@@ -1,6 +1,6 @@
 """Interrupt status, irq_o and the statistics intervals, cycle by cycle through the traffic."""
 
-from . import link, spec
+from . import link, spec, timed
 
 # Events of the slots after the traffic are followed this far past the first final operation
 TAIL_REACH = 200
@@ -55,20 +55,23 @@ def crossing_stats(crossing):
 class Intervals:
     """Statistics intervals: every end as (cycle, snapshot), given STAT_INTERVAL from setup and the
     timed writes (accepted cycle, value). A write accepted in A starts a new interval with the
-    crossings released from A + 2, and the crossing released in A + 1 still counts in the old one."""
+    crossings released from A + 2, and the crossing released in A + 1 still counts in the old one.
+    A value of None is a soft reset that begins in A + 2."""
 
     def __init__(self, crossings, interval, writes, cleared=None):
         self.ends = []
         # A hardware reset in cycle cleared drops every earlier end from STAT_STATUS and the snapshots
         self.cleared = cleared
-        writes = sorted(writes)
+        writes = sorted(writes, key=lambda write: write[0])
         live = [0] * spec.STATISTICS
         counted = 0
         n = interval & 0xFFFFFF
         for crossing in sorted(crossings, key=lambda c: c.cycle):
             while writes and writes[0][0] + 2 <= crossing.cycle:
                 _, value = writes.pop(0)
-                n = value & 0xFFFFFF
+                # A soft reset restarts the interval and keeps N
+                if value is not None:
+                    n = value & 0xFFFFFF
                 live = [0] * spec.STATISTICS
                 counted = 0
             if not n:
@@ -169,4 +172,11 @@ def events(released, tail, losses, tail_losses, stream, first_marker, settings, 
             found.append((marker + settings.rx_offset + 13, spec.IRQ_LOCK_LOST))
         if marker_error:
             found.append((marker + 12, spec.IRQ_MARKER_ERROR))
+    return found
+
+
+def host_events(timeline):
+    """SWAP_DONE of every swap taken in the traffic and REFUSED of every refused timed access."""
+    found = [(s.marker + timed.SWAP_DONE_EVENT, spec.IRQ_SWAP_DONE) for s in timeline.completed()]
+    found += [(cycle, spec.IRQ_REFUSED) for cycle in timeline.refusals]
     return found

@@ -5,7 +5,7 @@ import time
 
 import numpy as np
 
-from . import bank, core, datapath, physics, spec, synthetic, timed
+from . import bank, core, datapath, irq, physics, spec, synthetic, timed
 from .classifier import crc, secded
 
 results = []
@@ -350,7 +350,12 @@ def test_timeline():
                              (118, "SWAP_STATUS"), (119, "SWAP_STATUS"), (121, "IRQ_STATUS"),
                              (122, "IRQ_STATUS")):
         access = read(m + offset, register)
-        run(arm(20, 0x100 + 10), access)
+        line = run(arm(20, 0x100 + 10), access)
+        if register == "IRQ_STATUS":
+            # The timeline leaves IRQ_STATUS to the interrupt model, as the case generator does
+            found = [(line.first_marker + 1, spec.IRQ_SEQ_LOCKED)] + irq.host_events(line)
+            access.data = irq.Interrupts(found, spec.IRQ_ALL, line.irq_clears, line.irq_enables,
+                                         access.accept + 2).status[access.accept + 1]
         seen.append(access.data & access.mask)
     wanted = [spec.STATUS_LOCKED | spec.STATUS_ARMED | spec.STATUS_BANK,
               spec.STATUS_LOCKED | spec.STATUS_DRAINING, 0x1111, 0x2222, 0x010A0002, 0x010A0000,
@@ -387,14 +392,24 @@ def test_case_files():
         expect = [line.split() for line in (folder / "expect.txt").read_text().splitlines()]
         setup = (folder / "setup.txt").read_text().splitlines()
         final = (folder / "final.txt").read_text().splitlines()
-    check("case lines", int(meta["cycles"]) == len(traffic) and int(meta["frames"]) == len(expect) == 24)
+        timed_lines = (folder / "timed.txt").read_text().splitlines()
+        cuts = [line.split() for line in (folder / "cuts.txt").read_text().splitlines()]
+    tail = int(meta["tail"])
+    check("case lines", int(meta["cycles"]) == len(traffic) and int(meta["frames"]) == len(expect) == 24 + tail)
     fields = [line.split() for line in traffic]
     check("traffic fields", all(len(f) == 20 and len(f[1]) == 3 and all(len(w) == 16 for w in f[4:]) for f in fields))
     markers = [i for i, f in enumerate(fields) if f[0] == "1"]
     check("markers", markers[0] >= 4 and all(b - a == 11 for a, b in zip(markers, markers[1:])) and len(markers) == 24)
     check("frames back to back", all(int(b[0]) - int(a[0]) == 11 for a, b in zip(expect, expect[1:])))
     check("latency", int(expect[0][0]) == markers[0] + 17 + 10 + 61)
-    check("tail", int(meta["tail"]) == int(expect[-1][0]) + 11)
+    # The slots after the traffic run until the timed soft reset, which cuts the frame of its first cycle
+    stop = int(timed_lines[-1].split()[0])
+    check("final soft reset", timed_lines[-1] == f"{stop} {stop} {stop + 2} W 0008 00000001 0"
+          and int(meta["final"]) > stop + 2, timed_lines[-1])
+    check("tail", tail > 0 and int(expect[-1][0]) <= stop + 2 < int(expect[-1][0]) + 11
+          and all(int(line[2], 16) >> 48 & 0xFFF == (1 << spec.FLAG_MARKER | 1 << spec.FLAG_LINK | 1 << spec.FLAG_LOCK) << 4 for line in expect[-2:]))
+    check("tail cut", cuts == [[expect[-1][0], str(stop + 2 - int(expect[-1][0]) + 1)]]
+          or (cuts == [] and int(expect[-1][0]) + 10 == stop + 2), cuts)
     crc_ok = True
     for line in expect:
         words = [int(w, 16) for w in line[1:]]
@@ -406,7 +421,7 @@ def test_case_files():
             crc_ok &= lane_words[10] >> 48 == value and all(w >> 60 == lane for w in lane_words[:10])
     check("expected frames", crc_ok)
     check("setup ends", setup[-1] == "W 0008 00000000 0" and setup[0].startswith("R 0000 4153544b"))
-    check("final starts", final[0] == "W 0008 00000001 0")
+    check("final starts", final[0].startswith("R 000c 00000012"), final[0])
 
 
 def main():

@@ -234,7 +234,7 @@ class Timeline:
                 self.sticky &= ~access.data
             elif name == "IRQ_ENABLE":
                 self.irq_enables.append((a, access.data))
-            else:
+            elif name == "IRQ_STATUS":
                 self.irq_clears.append((a, access.data))
             return
         if name == "STAT_INTERVAL":
