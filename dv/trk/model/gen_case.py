@@ -16,6 +16,13 @@ from trk_ref.classifier import secded  # noqa: E402
 FIRST_MARKER = 8
 # The testbench starts the final operations this long after the last traffic line and frame
 FINAL_GAP = 64
+# Registers read in the bring-up after a hardware reset, with their reset values
+HARD_RESET_VALUES = (("CTRL", spec.CTRL_SOFT_RESET), ("STATUS", spec.STATUS_SOFT_RESET), ("RX_OFFSET", 8),
+                     ("LATENCY", 80), ("LOCK_CFG", 0x0204), ("LANE_ENABLE", 0xFFFF),
+                     ("ERROR_MASK", spec.ERROR_MASK_RESET), ("LANE_LOCKED", 0), ("IRQ_ENABLE", 0),
+                     ("ERR_STICKY", 0), ("SBE_COUNT", 0), ("DBE_COUNT", 0), ("DEFAULT_COUNT", 0),
+                     ("MARKER_ERRORS", 0), ("DROP_LAYER", 0), ("DROP_RANGE", 0), ("STAT_INTERVAL", 0),
+                     ("SWAP_STATUS", 0), ("MODEL_ADDR", 0))
 scenarios.KINDS.update(synthetic.KINDS)
 scenarios.KINDS["tracked"] = swap.tracked_fill
 ATTEMPTS = 40
@@ -283,20 +290,31 @@ class TrackCase:
             first = cycle
             settings = self.settings
             # The bring-up starts in the first cycle after rst_ni rises, and each access follows the
-            # response of the one before
+            # response of the one before. It reads the reset values first.
+            steps = [("R", register, value) for register, value in HARD_RESET_VALUES]
+            steps += [("R", "IRQ_STATUS", None), ("R", "STAT_STATUS", None), ("R", "STAT[0]", None)]
+            steps += [("W", register, data) for register, data in (
+                ("RX_OFFSET", settings.rx_offset), ("LATENCY", settings.latency),
+                ("LOCK_CFG", settings.lock_good | settings.lock_bad << 8),
+                ("LANE_ENABLE", settings.lane_enable), ("ERROR_MASK", settings.error_mask),
+                ("IRQ_ENABLE", self.irq_enable), ("STAT_INTERVAL", settings.stat_interval),
+                ("SWAP_CTRL", spec.SWAP_NOW), ("CTRL", 0))]
             at = cycle + hold
-            for register, data in (("RX_OFFSET", settings.rx_offset), ("LATENCY", settings.latency),
-                                   ("LOCK_CFG", settings.lock_good | settings.lock_bad << 8),
-                                   ("LANE_ENABLE", settings.lane_enable), ("ERROR_MASK", settings.error_mask),
-                                   ("IRQ_ENABLE", self.irq_enable), ("STAT_INTERVAL", settings.stat_interval),
-                                   ("SWAP_CTRL", spec.SWAP_NOW), ("CTRL", 0)):
-                access = timed.Access(at, "W", register, data, note=f"bring-up {register}")
+            for operation, register, data in steps:
+                if operation == "W":
+                    access = timed.Access(at, "W", register, data, note=f"bring-up {register}")
+                else:
+                    access = timed.Access(at, "R", register, note=f"reset value of {register}")
+                    access.fixed = data
                 access.in_soft_reset = True
                 accesses.append(access)
                 accept = at + 1 if at == cycle + hold else at
-                respond = accept + (timed.RESPONSE_STATISTICS if register == "STAT_INTERVAL" else
-                                    timed.RESPONSE_MODEL_STORE if register == "SWAP_CTRL" else
-                                    timed.RESPONSE_REGISTER_BLOCK)
+                if register in timed.STATISTICS:
+                    respond = accept + timed.RESPONSE_STATISTICS
+                elif register in timed.REGISTER_BLOCK or register in timed.COUNTERS:
+                    respond = accept + timed.RESPONSE_REGISTER_BLOCK
+                else:
+                    respond = accept + timed.RESPONSE_MODEL_STORE
                 at = respond + 1
             unlock = accept + 2
         else:
@@ -396,7 +414,8 @@ class TrackCase:
             "lanes": lane_counts}
 
         for access in self.accesses:
-            if access.kind != "R" or access.register not in timed.AFTER_RUN or access.resp != spec.OKAY:
+            if access.kind != "R" or access.register not in timed.AFTER_RUN or access.resp != spec.OKAY \
+                    or access.fixed is not None:
                 continue
             sample = access.accept + 1
             if access.register == "IRQ_STATUS":

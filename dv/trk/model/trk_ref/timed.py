@@ -32,7 +32,11 @@ SETTINGS = {"CTRL", "RX_OFFSET", "LATENCY", "LOCK_CFG", "LANE_ENABLE", "ERROR_MA
 REGISTER_BLOCK = {"ERR_STICKY", "IRQ_STATUS", "IRQ_ENABLE"} | SETTINGS
 MODEL_STORE = {"MODEL_ADDR", "MODEL_WDATA_HI", "SWAP_STATUS", "GEN_ACTIVE"}
 STATISTICS = {"STAT_INTERVAL", "STAT_STATUS"} | {f"STAT[{i}]" for i in range(spec.STATISTICS)}
-READABLE = REGISTER_BLOCK | MODEL_STORE | STATISTICS | {"STATUS", "MODEL_DATA"}
+# Read only with a value that the case knows, such as a reset value
+COUNTERS = {"SBE_COUNT", "DBE_COUNT", "DEFAULT_COUNT", "MARKER_ERRORS", "DROP_LAYER", "DROP_RANGE",
+            "LANE_LOCKED"}
+FIXED_ONLY = SETTINGS | COUNTERS
+READABLE = REGISTER_BLOCK | MODEL_STORE | STATISTICS | COUNTERS | {"STATUS", "MODEL_DATA"}
 WRITABLE = {"ERR_STICKY", "IRQ_STATUS", "IRQ_ENABLE", "STAT_INTERVAL", "MODEL_ADDR", "MODEL_WDATA_HI",
             "MODEL_DATA", "SWAP_CTRL"} | SETTINGS
 # Reads whose value is known only once the crossings have run
@@ -65,6 +69,8 @@ class Access:
         self.respond_any = False
         # A NOW swap in soft reset, as the bring-up after a hardware reset has it
         self.in_soft_reset = False
+        # The value a read must return when the case knows it without the model
+        self.fixed = None
 
     def line(self):
         respond = f"<={self.respond}" if self.respond_any else f"{self.respond}"
@@ -321,7 +327,18 @@ class Timeline:
             raise ModelError(f"{access.note}: timed read of {name} is not modelled")
         mask = 0xFFFFFFFF
         value = 0
-        if name == "ERR_STICKY":
+        if access.fixed is not None:
+            value = access.fixed
+            if name in STATISTICS:
+                access.respond = a + RESPONSE_STATISTICS
+                access.respond_any = True
+            elif name in REGISTER_BLOCK or name in COUNTERS:
+                access.respond = a + RESPONSE_REGISTER_BLOCK
+            else:
+                access.respond = a + RESPONSE_MODEL_STORE
+        elif name in FIXED_ONLY:
+            raise ModelError(f"{access.note}: a timed read of {name} needs a known value")
+        elif name == "ERR_STICKY":
             access.respond = a + RESPONSE_REGISTER_BLOCK
             value = self.sticky
         elif name == "IRQ_STATUS":
