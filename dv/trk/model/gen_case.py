@@ -229,7 +229,8 @@ class TrackCase:
         xid0 = number(self.case.get("xid0", int(rng.integers(0, 4096))))
         stream = []
         for k, draw in enumerate(draws):
-            stream.append(link.slot_record((xid0 + k) % 4096, self.place(rng, draw, enable), skews))
+            stream.append(link.slot_record((xid0 + k + self.xid_jump(k)) % 4096, self.place(rng, draw, enable),
+                                           skews))
         for entry in self.case.get("faults", []):
             lanes = entry["lanes"] if "lanes" in entry else [entry["lane"]]
             for lane in lanes:
@@ -263,6 +264,18 @@ class TrackCase:
         self.attempt = attempt
 
     # Resets in the traffic
+
+    def relock_slot(self):
+        unlock = self.reset_plan()["unlock"]
+        return next((k for k in range(self.crossings) if FIRST_MARKER + spec.SLOT_CYCLES * k >= unlock), None)
+
+    def xid_jump(self, slot):
+        """The markers from the one that locks again after the reset may carry crossing IDs that do not
+        follow those before it."""
+        if not self.reset or not self.reset.get("xid_jump"):
+            return 0
+        relock = self.relock_slot()
+        return number(self.reset["xid_jump"]) if relock is not None and slot >= relock else 0
 
     def reset_plan(self):
         """First cycle F of the reset, the first cycle U whose marker locks the sequencer again, the
@@ -326,11 +339,11 @@ class TrackCase:
         before is cut after its word of F, and the sequencer locks again at the first marker from U on
         with every lane unlocked."""
         plan = self.reset_plan()
-        first, unlock = plan["first"], plan["unlock"]
+        first = plan["first"]
         before = self.released
         kept = [c for c in before if c.cycle <= first]
         self.cuts = [(c.cycle, first - c.cycle + 1) for c in kept if first - c.cycle + 1 < spec.FRAME_WORDS]
-        relock = next((k for k in range(self.crossings) if FIRST_MARKER + spec.SLOT_CYCLES * k >= unlock), None)
+        relock = self.relock_slot()
         if relock is None or self.crossings - relock < self.settings.lock_good + 2:
             raise ModelError("too few crossings after the reset for the lanes to lock")
         marker = FIRST_MARKER + spec.SLOT_CYCLES * relock
@@ -390,11 +403,12 @@ class TrackCase:
             return cycle <= first and (cleared is None or cycle > cleared)
         view = summary["final_view"]
         tag = timeline.end_state()["active"]
-        xid0 = self.stream[0].true_xid
+        last_xid = self.stream[-1].true_xid
         self.tail_frames = []
         for t in released_tail:
             slots = [0] * spec.TRACK_SLOTS
-            frame = [core.frame_words(lane, xid0 + t.slot, t.flags, 0, view.generation, tag, slots)
+            xid = last_xid + 1 + t.slot - self.crossings
+            frame = [core.frame_words(lane, xid, t.flags, 0, view.generation, tag, slots)
                      for lane in range(2)]
             self.tail_frames.append((t.cycle, frame))
             if first - t.cycle + 1 < spec.FRAME_WORDS:
