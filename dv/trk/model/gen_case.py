@@ -9,13 +9,20 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from trk_ref import block, core, link, physics, scenarios, spec, swap, synthetic, timed  # noqa: E402
+from trk_ref import block, core, irq, link, physics, scenarios, spec, swap, synthetic, timed  # noqa: E402
 from trk_ref.bank import Bank, ModelError  # noqa: E402
 from trk_ref.classifier import secded  # noqa: E402
 
 FIRST_MARKER = 8
 # The testbench starts the final operations this long after the last traffic line and frame
 FINAL_GAP = 64
+# Registers read in the bring-up after a hardware reset, with their reset values
+HARD_RESET_VALUES = (("CTRL", spec.CTRL_SOFT_RESET), ("STATUS", spec.STATUS_SOFT_RESET), ("RX_OFFSET", 8),
+                     ("LATENCY", 80), ("LOCK_CFG", 0x0204), ("LANE_ENABLE", 0xFFFF),
+                     ("ERROR_MASK", spec.ERROR_MASK_RESET), ("LANE_LOCKED", 0), ("IRQ_ENABLE", 0),
+                     ("ERR_STICKY", 0), ("SBE_COUNT", 0), ("DBE_COUNT", 0), ("DEFAULT_COUNT", 0),
+                     ("MARKER_ERRORS", 0), ("DROP_LAYER", 0), ("DROP_RANGE", 0), ("STAT_INTERVAL", 0),
+                     ("SWAP_STATUS", 0), ("MODEL_ADDR", 0))
 scenarios.KINDS.update(synthetic.KINDS)
 scenarios.KINDS["tracked"] = swap.tracked_fill
 ATTEMPTS = 40
@@ -54,13 +61,23 @@ class TrackCase:
         lock = case.get("lock_cfg", [4, 2])
         self.settings = block.Settings(self.rx, self.latency, number(case.get("lane_enable", 0xFFFF)),
                                        lock[0], lock[1], number(case.get("error_mask", spec.ERROR_MASK_RESET)),
-                                       self.crossings if case.get("statistics", True) else 0)
+                                       self.stat_interval())
         self.model = case.get("model", {})
         self.model_kind = self.model.get("kind", "physics")
         self._constants = {}
         self.second = case.get("second_bank")
         self.bank_b = None
         self.timeline = None
+        self.accesses = []
+        self.irq_enable = number(case.get("irq_enable", spec.IRQ_ALL))
+        self.reset = case.get("reset")
+        if self.reset and (self.second or case.get("faults") or case.get("markers")):
+            raise ModelError("a reset case takes no second bank, lane fault or marker fault")
+
+    def stat_interval(self):
+        if not self.case.get("statistics", True):
+            return 0
+        return number(self.case.get("stat_interval", self.crossings))
 
     # Model
 
@@ -212,7 +229,8 @@ class TrackCase:
         xid0 = number(self.case.get("xid0", int(rng.integers(0, 4096))))
         stream = []
         for k, draw in enumerate(draws):
-            stream.append(link.slot_record((xid0 + k) % 4096, self.place(rng, draw, enable), skews))
+            stream.append(link.slot_record((xid0 + k + self.xid_jump(k)) % 4096, self.place(rng, draw, enable),
+                                           skews))
         for entry in self.case.get("faults", []):
             lanes = entry["lanes"] if "lanes" in entry else [entry["lane"]]
             for lane in lanes:
@@ -227,11 +245,15 @@ class TrackCase:
         self.draws = draws
         self.lines = link.render(stream, self.rx, FIRST_MARKER, rng)
 
-        crossing_banks = final_bank = None
-        if self.second or self.case.get("timed"):
-            crossing_banks, final_bank = self.plan_swaps(draws, xid0)
+        crossing_banks, final_bank = self.plan_swaps(draws, xid0)
         self.released, self.summary = block.run(stream, self.bank, self.settings, FIRST_MARKER, crossing_banks,
                                                 final_bank)
+        self.lock_markers = [FIRST_MARKER]
+        self.losses = self.summary["losses"]
+        self.cuts = []
+        if self.reset:
+            self.run_reset()
+        self.follow_interrupts()
         for k, (draw, crossing) in enumerate(zip(draws, self.released)):
             if draw.check:
                 message = draw.check(crossing.result)
@@ -240,6 +262,185 @@ class TrackCase:
         if self.second and self.second.get("differ"):
             self.check_differences(crossing_banks)
         self.attempt = attempt
+
+    # Resets in the traffic
+
+    def relock_slot(self):
+        unlock = self.reset_plan()["unlock"]
+        return next((k for k in range(self.crossings) if FIRST_MARKER + spec.SLOT_CYCLES * k >= unlock), None)
+
+    def xid_jump(self, slot):
+        """The markers from the one that locks again after the reset may carry crossing IDs that do not
+        follow those before it."""
+        if not self.reset or not self.reset.get("xid_jump"):
+            return 0
+        relock = self.relock_slot()
+        return number(self.reset["xid_jump"]) if relock is not None and slot >= relock else 0
+
+    def reset_plan(self):
+        """First cycle F of the reset, the first cycle U whose marker locks the sequencer again, the
+        host accesses that make the reset and the hardware reset as (cycle, cycles low)."""
+        entry = self.reset
+        kind = entry["kind"]
+        cycle = entry["cycle"] if "cycle" in entry else \
+            FIRST_MARKER + spec.SLOT_CYCLES * entry["slot"] + entry.get("phase", 0)
+        hold = entry.get("hold", 0)
+        accesses = []
+        hard = None
+        if kind == "relock":
+            accesses.append(timed.Access(cycle, "W", "CTRL", spec.CTRL_RELOCK, note="RELOCK"))
+            first, unlock = cycle + 2, cycle + 3
+        elif kind == "soft":
+            if hold < 3:
+                raise ModelError("the soft reset is cleared 3 or more cycles after it is set")
+            accesses += [timed.Access(cycle, "W", "CTRL", spec.CTRL_SOFT_RESET, note="soft reset"),
+                         timed.Access(cycle + hold, "W", "CTRL", 0, note="soft reset cleared")]
+            first, unlock = cycle + 2, cycle + hold + 2
+        elif kind == "hard":
+            if not 11 <= hold <= 32:
+                raise ModelError("rst_ni is held low for 11 to 32 cycles")
+            hard = (cycle, hold)
+            first = cycle
+            settings = self.settings
+            # The bring-up starts in the first cycle after rst_ni rises, and each access follows the
+            # response of the one before. It reads the reset values first.
+            steps = [("R", register, value) for register, value in HARD_RESET_VALUES]
+            steps += [("R", "IRQ_STATUS", None), ("R", "STAT_STATUS", None), ("R", "STAT[0]", None)]
+            steps += [("W", register, data) for register, data in (
+                ("RX_OFFSET", settings.rx_offset), ("LATENCY", settings.latency),
+                ("LOCK_CFG", settings.lock_good | settings.lock_bad << 8),
+                ("LANE_ENABLE", settings.lane_enable), ("ERROR_MASK", settings.error_mask),
+                ("IRQ_ENABLE", self.irq_enable), ("STAT_INTERVAL", settings.stat_interval),
+                ("SWAP_CTRL", spec.SWAP_NOW), ("CTRL", 0))]
+            at = cycle + hold
+            for operation, register, data in steps:
+                if operation == "W":
+                    access = timed.Access(at, "W", register, data, note=f"bring-up {register}")
+                else:
+                    access = timed.Access(at, "R", register, note=f"reset value of {register}")
+                    access.fixed = data
+                access.in_soft_reset = True
+                accesses.append(access)
+                accept = at + 1 if at == cycle + hold else at
+                if register in timed.STATISTICS:
+                    respond = accept + timed.RESPONSE_STATISTICS
+                elif register in timed.REGISTER_BLOCK or register in timed.COUNTERS:
+                    respond = accept + timed.RESPONSE_REGISTER_BLOCK
+                else:
+                    respond = accept + timed.RESPONSE_MODEL_STORE
+                at = respond + 1
+            unlock = accept + 2
+        else:
+            raise ModelError(f"reset kind {kind}")
+        return {"kind": kind, "first": first, "unlock": unlock, "accesses": accesses, "hard": hard}
+
+    def run_reset(self):
+        """Frames, counts and events with the reset: what is due by F stays, the frame due in F or
+        before is cut after its word of F, and the sequencer locks again at the first marker from U on
+        with every lane unlocked."""
+        plan = self.reset_plan()
+        first = plan["first"]
+        before = self.released
+        kept = [c for c in before if c.cycle <= first]
+        self.cuts = [(c.cycle, first - c.cycle + 1) for c in kept if first - c.cycle + 1 < spec.FRAME_WORDS]
+        relock = self.relock_slot()
+        if relock is None or self.crossings - relock < self.settings.lock_good + 2:
+            raise ModelError("too few crossings after the reset for the lanes to lock")
+        marker = FIRST_MARKER + spec.SLOT_CYCLES * relock
+        after, summary = block.run(self.stream[relock:], self.bank, self.settings, marker)
+        for crossing in after:
+            crossing.slot += relock
+        losses = [False] * self.crossings
+        for k in range(relock):
+            t0 = FIRST_MARKER + spec.SLOT_CYCLES * k + self.rx + 10
+            losses[k] = self.losses[k] and t0 + 3 <= first
+        for k, lost in enumerate(summary["losses"]):
+            losses[relock + k] = lost
+        counted = after if plan["kind"] == "hard" else kept + after
+        self.summary = block.summarize(counted, [summary["final_view"]], self.settings, summary["lane_counts"],
+                                       losses, summary["lock_state"])
+        self.released = kept + after
+        self.losses = losses
+        self.lock_markers = [FIRST_MARKER, marker]
+        self.reset_info = plan
+
+    def follow_interrupts(self):
+        """Interrupts, statistics intervals and counters through the traffic and the slots after it up
+        to the final soft reset, and the timed reads that depend on them."""
+        first = self.stop_first()
+        until = self.host_cycle()
+        summary = self.summary
+        settings = self.settings
+        tail, tail_losses = irq.tail_slots(self.crossings, FIRST_MARKER, settings, summary["lock_state"],
+                                           summary["final_view"], first)
+        found = irq.events(self.released, tail, self.losses, tail_losses, self.stream, FIRST_MARKER,
+                           settings, self.lock_markers)
+        released_tail = [t for t in tail if t.cycle <= first]
+        timeline = self.timeline
+        writes = list(timeline.stat_writes)
+        cleared = None
+        resets = []
+        if self.reset and self.reset_info["hard"]:
+            # rst_ni low stops counting until the bring-up writes STAT_INTERVAL again
+            cleared = self.reset_info["first"]
+            writes.append((cleared - 1, 0))
+            resets = [self.reset_info["hard"]]
+        elif self.reset:
+            # The crossing released in the first cycle of a soft reset opens the new interval
+            writes.append((self.reset_info["first"] - 2, None))
+        writes.append((first - 2, None))
+        self.intervals = irq.Intervals(list(self.released) + released_tail, settings.stat_interval, writes,
+                                       cleared)
+        found += [(cycle, spec.IRQ_STAT_DONE) for cycle, _ in self.intervals.ends]
+        found += irq.host_events(timeline)
+        # Events after the first cycle of the final soft reset never happen
+        found = [(cycle, source) for cycle, source in found if cycle <= first]
+        self.interrupts = irq.Interrupts(found, self.irq_enable, timeline.irq_clears, timeline.irq_enables,
+                                         until, resets)
+
+        # Counters that the slots after the traffic add to, from the hardware reset on
+        def counted(cycle):
+            return cycle <= first and (cleared is None or cycle > cleared)
+        view = summary["final_view"]
+        tag = timeline.end_state()["active"]
+        last_xid = self.stream[-1].true_xid
+        self.tail_frames = []
+        for t in released_tail:
+            slots = [0] * spec.TRACK_SLOTS
+            xid = last_xid + 1 + t.slot - self.crossings
+            frame = [core.frame_words(lane, xid, t.flags, 0, view.generation, tag, slots)
+                     for lane in range(2)]
+            self.tail_frames.append((t.cycle, frame))
+            if first - t.cycle + 1 < spec.FRAME_WORDS:
+                self.cuts.append((t.cycle, first - t.cycle + 1))
+        enable = settings.lane_enable & 0xFFFF
+        lane_counts = dict(summary["lane_counts"])
+        for t in tail:
+            if counted(t.cycle - settings.latency + 3):
+                for lane in range(spec.NUM_LANES):
+                    if enable >> lane & 1:
+                        key = (lane, spec.KIND_TIMING)
+                        lane_counts[key] = lane_counts.get(key, 0) + 1
+        self.final_counts = {
+            "sbe": summary["counts"]["sbe"] + sum(1 for t in released_tail if t.sbe),
+            "dbe": summary["counts"]["dbe"] + sum(1 for t in released_tail if t.ecc),
+            "marker": sum(1 for cycle, source in found if source == spec.IRQ_MARKER_ERROR and counted(cycle)),
+            "lanes": lane_counts}
+
+        for access in self.accesses:
+            if access.kind != "R" or access.register not in timed.AFTER_RUN or access.resp != spec.OKAY \
+                    or access.fixed is not None:
+                continue
+            sample = access.accept + 1
+            if access.register == "IRQ_STATUS":
+                value = self.interrupts.status[sample]
+            else:
+                if any(cycle == sample for cycle, _ in self.intervals.ends):
+                    raise ModelError(f"{access.note}: sampled in the cycle an interval ends")
+                count, snapshot = self.intervals.read(sample)
+                value = count if access.register == "STAT_STATUS" else snapshot[int(access.register[5:-1])]
+            access.data = value
+            access.mask = 0xFFFFFFFF if access.mask is None else access.mask
 
     def generate(self):
         for attempt in range(ATTEMPTS):
@@ -253,9 +454,18 @@ class TrackCase:
     # Swaps and timed accesses
 
     def final_cycle(self):
-        """Traffic cycle in which the testbench starts the final operations."""
+        """Traffic cycle in which the final soft reset is presented."""
         last_frame = FIRST_MARKER + spec.SLOT_CYCLES * (self.crossings - 1) + self.rx + 10 + self.latency
         return max(len(self.lines), last_frame + spec.FRAME_WORDS) + FINAL_GAP
+
+    def stop_first(self):
+        """First cycle of the final soft reset."""
+        return self.final_cycle() + 2
+
+    def host_cycle(self):
+        """Traffic cycle in which the testbench starts the final operations, a few cycles after the soft
+        reset's response so that the timed access has ended on the bus."""
+        return self.final_cycle() + timed.RESPONSE_REGISTER_BLOCK + 3
 
     def timed_accesses(self, xid0):
         accesses = []
@@ -282,6 +492,12 @@ class TrackCase:
             access.note = f"timed access {n} ({entry.get('note', 'no note')})"
             access.expect = entry.get("expect")
             accesses.append(access)
+        if self.reset:
+            accesses += self.reset_plan()["accesses"]
+        # The soft reset that stops the slots after the traffic is timed, so their frames, events and
+        # counts are known
+        accesses.append(timed.Access(self.final_cycle(), "W", "CTRL", spec.CTRL_SOFT_RESET,
+                                     note="final soft reset"))
         return accesses
 
     def second_bank(self, draws, swap_slot):
@@ -323,8 +539,11 @@ class TrackCase:
     def plan_swaps(self, draws, xid0):
         """Crossing banks from the timed accesses: a first run finds the swap slots, which place the
         second bank's patterns, and a second run with both banks gives every access its outcome."""
-        final_cycle = self.final_cycle()
+        final_cycle = self.host_cycle()
         tags = timed.Timeline(FIRST_MARKER, xid0, self.crossings, final_cycle, timed.Window())
+        tags.initial_enable, tags.initial_interval = self.irq_enable, self.settings.stat_interval
+        hard = self.reset_plan()["hard"] if self.reset else None
+        tags.hard_resets = [hard] if hard else []
         tags.run(self.timed_accesses(xid0))
         swaps = tags.completed()
         if self.second:
@@ -335,6 +554,9 @@ class TrackCase:
         window.follow(self.setup_ops())
         self.timeline = timed.Timeline(FIRST_MARKER, xid0, self.crossings, final_cycle, window,
                                        [self.bank_b, self.bank])
+        self.timeline.initial_enable = self.irq_enable
+        self.timeline.initial_interval = self.settings.stat_interval
+        self.timeline.hard_resets = tags.hard_resets
         self.accesses = self.timed_accesses(xid0)
         self.timeline.run(self.accesses)
         for access in self.accesses:
@@ -423,7 +645,7 @@ class TrackCase:
                Op("W", spec.LOCK_CFG, settings.lock_good | settings.lock_bad << 8),
                Op("W", spec.LANE_ENABLE, settings.lane_enable),
                Op("W", spec.ERROR_MASK, settings.error_mask),
-               Op("W", spec.IRQ_ENABLE, number(self.case.get("irq_enable", spec.IRQ_ALL))),
+               Op("W", spec.IRQ_ENABLE, self.irq_enable),
                Op("W", spec.STAT_INTERVAL, settings.stat_interval)]
         staged = {spec.MODEL_WDATA_HI: 0, **{spec.MODEL_WDATA_EXT(i): 0 for i in range(4)}}
         self.load_ops(ops, self.bank, staged)
@@ -439,7 +661,7 @@ class TrackCase:
     def end_state(self):
         if self.timeline:
             return self.timeline.end_state()
-        return {"active": 1, "bank": self.bank, "last_swap": 0, "sticky": 0, "irq": 0}
+        return {"active": 1, "bank": self.bank, "last_swap": 0, "sticky": 0}
 
     def readback_ops(self, ops, address):
         width = spec.item_width(address)
@@ -460,10 +682,10 @@ class TrackCase:
         end = self.end_state()
         bank = spec.STATUS_BANK if end["active"] else 0
         other = 0 if end["active"] else spec.STATUS_BANK
-        ops = [Op("W", spec.CTRL, spec.CTRL_SOFT_RESET),
-               Op("R", spec.STATUS, spec.STATUS_SOFT_RESET | bank),
+        irq_status, irq_mask = self.interrupts.final()
+        ops = [Op("R", spec.STATUS, spec.STATUS_SOFT_RESET | bank),
                Op("R", spec.LANE_LOCKED, 0),
-               Op("R", spec.IRQ_STATUS, summary["irq"] | end["irq"]),
+               Op("R", spec.IRQ_STATUS, irq_status, irq_mask),
                Op("R", spec.ERR_STICKY, end["sticky"])]
         if self.case.get("final_arm"):
             # An arm in soft reset is refused
@@ -472,25 +694,24 @@ class TrackCase:
                     Op("R", spec.STATUS, spec.STATUS_SOFT_RESET | bank),
                     Op("R", spec.ERR_STICKY, end["sticky"] | spec.ERR_REFUSED)]
         counts = summary["counts"]
-        # Slots after the traffic read every scalar and pattern again, so a bank-wide error would
-        # count in them as well, a number of times that depends on the testbench's pace
-        if not any(summary["bank_flags"]):
-            ops += [Op("R", spec.SBE_COUNT, min(counts["sbe"], 0xFFFF)),
-                    Op("R", spec.DBE_COUNT, min(counts["dbe"], 0xFFFF))]
-        ops.append(Op("R", spec.DEFAULT_COUNT, 0))
+        final = self.final_counts
+        ops += [Op("R", spec.SBE_COUNT, min(final["sbe"], 0xFFFF)),
+                Op("R", spec.DBE_COUNT, min(final["dbe"], 0xFFFF)),
+                Op("R", spec.DEFAULT_COUNT, 0),
+                Op("R", spec.MARKER_ERRORS, min(final["marker"], 0xFFFF))]
         for cause in range(6):
             ops.append(Op("R", spec.TRUNC_COUNT(cause), min(summary["trunc"][cause], 0xFFFF)))
         ops += [Op("R", spec.DROP_LAYER, min(counts["drop_layer"], 0xFFFF)),
-                Op("R", spec.DROP_RANGE, min(counts["drop_range"], 0xFFFF)),
-                Op("R", spec.STAT_STATUS, summary["intervals"])]
+                Op("R", spec.DROP_RANGE, min(counts["drop_range"], 0xFFFF))]
+        intervals, snapshot = self.intervals.read(self.host_cycle())
+        ops.append(Op("R", spec.STAT_STATUS, intervals))
         for i in range(spec.STATISTICS):
-            value = summary["stats"][i] if summary["stats"] else 0
-            ops.append(Op("R", spec.STAT(i), value & 0xFFFFFFFF))
+            ops.append(Op("R", spec.STAT(i), snapshot[i]))
         ops.append(Op("R", spec.GEN_ACTIVE, summary["generation"]))
         lanes = range(spec.NUM_LANES) if self.case.get("faults") else (0, spec.NUM_LANES - 1)
         for lane in lanes:
-            for kind in (spec.KIND_CRC, spec.KIND_LENGTH, spec.KIND_XID):
-                value = summary["lane_counts"].get((lane, kind), 0)
+            for kind in (spec.KIND_CRC, spec.KIND_LENGTH, spec.KIND_TIMING, spec.KIND_XID):
+                value = final["lanes"].get((lane, kind), 0)
                 ops.append(Op("R", spec.LANE_ERR(lane, kind), min(value, 0xFFFF)))
         last_swap = end["last_swap"] << 16
         ops += [Op("R", spec.SWAP_STATUS, (spec.SWAP_STATUS_BANK if end["active"] else 0) | last_swap),
@@ -506,7 +727,7 @@ class TrackCase:
                     Op("W", spec.MODEL_DATA, 0x1234, resp=spec.SLVERR),
                     Op("R", spec.MODEL_ADDR, hole),
                     Op("R", spec.ERR_STICKY, end["sticky"] | spec.ERR_REFUSED),
-                    Op("R", spec.IRQ_STATUS, summary["irq"] | end["irq"] | 1 << spec.IRQ_REFUSED)]
+                    Op("R", spec.IRQ_STATUS, irq_status | 1 << spec.IRQ_REFUSED, irq_mask | 1 << spec.IRQ_REFUSED)]
         return ops
 
     def readback_addresses(self):
@@ -532,34 +753,47 @@ class TrackCase:
             for marker, xid, valid, sof, words in self.lines:
                 out.write(f"{marker} {xid:03x} {valid:04x} {sof:04x} " + " ".join(f"{w:016x}" for w in words) + "\n")
         with open(folder / "expect.txt", "w") as out:
-            for crossing in self.released:
-                words = crossing.frame[0] + crossing.frame[1]
-                out.write(f"{crossing.cycle} " + " ".join(f"{w:016x}" for w in words) + "\n")
+            frames = [(c.cycle, c.frame) for c in self.released] + self.tail_frames
+            for cycle, frame in frames:
+                words = frame[0] + frame[1]
+                out.write(f"{cycle} " + " ".join(f"{w:016x}" for w in words) + "\n")
         with open(folder / "final.txt", "w") as out:
             out.writelines(op.line() + "\n" for op in self.final_ops())
-        last = self.released[-1].cycle
-        meta = {"name": self.name, "seed": self.seed, "cycles": len(self.lines), "frames": len(self.released),
-                "latency": self.latency, "rx_offset": self.rx, "first_marker": FIRST_MARKER,
-                "tail": last + spec.SLOT_CYCLES, "patterns": core.pattern_count_value(
+        meta = {"name": self.name, "seed": self.seed, "cycles": len(self.lines),
+                "frames": len(self.released) + len(self.tail_frames), "latency": self.latency,
+                "rx_offset": self.rx, "first_marker": FIRST_MARKER, "tail": len(self.tail_frames),
+                "final": self.host_cycle(), "patterns": core.pattern_count_value(
                     self.bank.items[spec.PATTERN_COUNT]), "attempt": self.attempt,
                 "tracks": sum(c.track_count for c in self.released),
                 "truncated": sum(1 for c in self.released if c.flags >> spec.FLAG_TRUNC & 1)}
-        tags = self.timeline.tags() if self.timeline else None
-        if self.timeline:
-            with open(folder / "timed.txt", "w") as out:
-                out.writelines(access.line() + "\n" for access in self.accesses)
-            meta["timed"] = len(self.accesses)
-            meta["swap_slots"] = ",".join(str(s.slot) for s in self.timeline.completed()) or "-"
+        with open(folder / "irq.txt", "w") as out:
+            for cycle, level, status, enable in self.interrupts.changes():
+                out.write(f"{cycle} {level} {status:04x} {enable:04x}\n")
+        meta["irq_until"] = self.interrupts.until
+        with open(folder / "cuts.txt", "w") as out:
+            out.writelines(f"{cycle} {shown}\n" for cycle, shown in self.cuts)
+        meta["cuts"] = len(self.cuts)
+        if self.reset:
+            hard = self.reset_info["hard"]
+            with open(folder / "resets.txt", "w") as out:
+                out.writelines([f"{hard[0]} {hard[1]}\n"] if hard else [])
+            meta["resets"] = 1 if hard else 0
+        tags = self.timeline.tags()
+        with open(folder / "timed.txt", "w") as out:
+            out.writelines(access.line() + "\n" for access in sorted(self.accesses, key=lambda a: a.cycle))
+        meta["timed"] = len(self.accesses)
+        meta["swap_slots"] = ",".join(str(s.slot) for s in self.timeline.completed()) or "-"
         with open(folder / "meta.txt", "w") as out:
             out.writelines(f"{key} {value}\n" for key, value in meta.items())
         with open(folder / "crossings.txt", "w") as out:
-            for crossing, draw in zip(self.released, self.draws):
+            for crossing in self.released:
+                draw = self.draws[crossing.slot]
                 result = crossing.result
                 out.write(f"{crossing.slot} xid {crossing.xid:03x} flags {crossing.flags:02x} "
                           f"stubs {result.lists.valid} roads {len(result.roads)}/{result.matches} "
                           f"fits {len(result.slots)} tracks {crossing.track_count} causes "
                           f"{','.join(spec.CAUSE_NAMES[c] for c in sorted(result.causes)) or '-'} "
-                          + (f"bank {tags[crossing.slot]} " if tags else "") + f"{draw.note}\n")
+                          + f"bank {tags[crossing.slot]} {draw.note}\n")
         return meta
 
 
