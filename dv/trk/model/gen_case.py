@@ -9,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from trk_ref import block, core, irq, link, physics, scenarios, spec, swap, synthetic, timed  # noqa: E402
+from trk_ref import block, core, irq, link, meet, physics, scenarios, spec, swap, synthetic, timed  # noqa: E402
 from trk_ref.bank import Bank, ModelError  # noqa: E402
 from trk_ref.classifier import secded  # noqa: E402
 
@@ -364,6 +364,9 @@ class TrackCase:
             found += [(cycle, spec.IRQ_REFUSED) for cycle in timeline.refusals]
             clears, enables = timeline.irq_clears, timeline.irq_enables
         self.interrupts = irq.Interrupts(found, self.irq_enable, clears, enables, until, resets)
+        meet.check_no_reset(self)
+        self.counters = meet.Counters(self.released, tail, self.stream, FIRST_MARKER,
+                                      timeline.counter_clears if timeline else [])
 
         for access in self.accesses:
             if access.kind != "R" or access.register not in timed.AFTER_RUN or access.resp != spec.OKAY:
@@ -371,9 +374,10 @@ class TrackCase:
             sample = access.accept + 1
             if access.register == "IRQ_STATUS":
                 value = self.interrupts.status[sample]
+            elif access.register in timed.COUNTERS:
+                value = self.counters.read(access.register, sample)
             else:
-                if any(cycle == sample for cycle, _ in self.intervals.ends):
-                    raise ModelError(f"{access.note}: sampled in the cycle an interval ends")
+                # A read sampled in the cycle an interval ends returns the old snapshot and count
                 count, snapshot = self.intervals.read(sample)
                 value = count if access.register == "STAT_STATUS" else snapshot[int(access.register[5:-1])]
             access.data = value
@@ -480,6 +484,7 @@ class TrackCase:
                                        [self.bank_b, self.bank])
         self.timeline.initial_enable = self.irq_enable
         self.timeline.initial_interval = self.settings.stat_interval
+        self.timeline.initial_path = {"RX_OFFSET": self.rx, "LATENCY": self.latency}
         self.timeline.hard_resets = tags.hard_resets
         self.accesses = self.timed_accesses(xid0)
         self.timeline.run(self.accesses)
@@ -657,6 +662,7 @@ class TrackCase:
                     Op("R", spec.MODEL_ADDR, hole),
                     Op("R", spec.ERR_STICKY, end["sticky"] | spec.ERR_REFUSED),
                     Op("R", spec.IRQ_STATUS, irq_status | 1 << spec.IRQ_REFUSED, irq_mask | 1 << spec.IRQ_REFUSED)]
+        self.counters.adjust_final(ops)
         return ops
 
     def readback_addresses(self):

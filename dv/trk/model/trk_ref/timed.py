@@ -38,10 +38,20 @@ WRITABLE = {"ERR_STICKY", "IRQ_STATUS", "IRQ_ENABLE", "STAT_INTERVAL", "MODEL_AD
 # Reads whose value is known only once the crossings have run
 AFTER_RUN = {"IRQ_STATUS", "STAT_STATUS"} | {f"STAT[{i}]" for i in range(spec.STATISTICS)}
 
+# WC counters, and the path-length registers that are written in soft reset alone
+COUNTERS = {"SBE_COUNT", "DBE_COUNT", "DEFAULT_COUNT", "MARKER_ERRORS", "DROP_LAYER", "DROP_RANGE"} | \
+    {f"TRUNC_COUNT[{c}]" for c in range(6)}
+PATH_LENGTH = {"RX_OFFSET": (0x3F, spec.RX_MIN, spec.RX_MAX), "LATENCY": (0xFF, spec.L_MIN, spec.L_MAX)}
+READABLE |= COUNTERS
+WRITABLE |= COUNTERS
+AFTER_RUN |= COUNTERS
+
 
 def address_of(register):
     if register.startswith("STAT["):
         return spec.STAT(int(register[5:-1]))
+    if register.startswith("TRUNC_COUNT["):
+        return spec.TRUNC_COUNT(int(register[12:-1]))
     return getattr(spec, register)
 
 
@@ -146,6 +156,11 @@ class Timeline:
         self.initial_interval = 0
         # Hardware resets as (first low cycle, cycles low)
         self.hard_resets = []
+        # Clearing writes of WC counters as (accepted cycle, name), CTRL writes as (accepted cycle, data)
+        self.counter_clears = []
+        self.ctrl_writes = []
+        self.initial_path = {"RX_OFFSET": 8, "LATENCY": 80}
+        self.path_writes = []
 
     # Slots
 
@@ -228,14 +243,23 @@ class Timeline:
         if name not in WRITABLE:
             raise ModelError(f"{access.note}: timed write of {name} is not modelled")
         access.mask = 0xFFFFFFFF
+        if name in COUNTERS:
+            access.respond = a + RESPONSE_REGISTER_BLOCK
+            self.counter_clears.append((a, name))
+            return
+        if name in PATH_LENGTH:
+            self.path_write(access)
+            return
         if name in REGISTER_BLOCK:
             access.respond = a + RESPONSE_REGISTER_BLOCK
             if name == "ERR_STICKY":
                 self.sticky &= ~access.data
             elif name == "IRQ_ENABLE":
                 self.irq_enables.append((a, access.data))
-            else:
+            elif name == "IRQ_STATUS":
                 self.irq_clears.append((a, access.data))
+            elif name == "CTRL":
+                self.ctrl_writes.append((a, access.data))
             return
         if name == "STAT_INTERVAL":
             access.respond = a + RESPONSE_STATISTICS
@@ -253,6 +277,35 @@ class Timeline:
             self.window.address = access.data & 0xFFFF
         else:
             self.window.staged[access.address] = access.data
+
+    def soft_reset_held(self, cycle):
+        """CTRL.SOFT_RESET as held in cycle: 0 while the traffic runs, 1 from the second cycle of a
+        hardware reset, and a CTRL write accepted in A sets it from A + 2."""
+        changes = [(low + 1, True) for low, _ in self.hard_resets]
+        changes += [(a + 2, bool(data & spec.CTRL_SOFT_RESET)) for a, data in self.ctrl_writes]
+        held = False
+        for start, value in sorted(changes, key=lambda change: change[0]):
+            if start <= cycle:
+                held = value
+        return held
+
+    def path_write(self, access):
+        """Judged in A + 1 against SOFT_RESET as it holds then and the field alone against its range."""
+        a = access.accept
+        access.respond = a + RESPONSE_REGISTER_BLOCK
+        field, low, high = PATH_LENGTH[access.register]
+        value = access.data & field
+        if not (self.soft_reset_held(a + 1) or access.in_soft_reset) or not low <= value <= high:
+            self.refuse(access, RESPONSE_REGISTER_BLOCK)
+            return
+        self.path_writes.append((a, access.register, value))
+
+    def path_value(self, name, sample):
+        value = self.initial_path[name]
+        for a, register, data in self.path_writes:
+            if register == name and a + 1 < sample:
+                value = data
+        return value
 
     def arm(self, access):
         a = access.accept
@@ -330,6 +383,12 @@ class Timeline:
         elif name == "IRQ_ENABLE":
             access.respond = a + RESPONSE_REGISTER_BLOCK
             value = self.enable_at(a + 1)
+        elif name in COUNTERS:
+            # Filled in once the crossings have run
+            access.respond = a + RESPONSE_REGISTER_BLOCK
+        elif name in PATH_LENGTH:
+            access.respond = a + RESPONSE_REGISTER_BLOCK
+            value = self.path_value(name, a + 1)
         elif name in STATISTICS:
             access.respond = a + RESPONSE_STATISTICS
             access.respond_any = True
