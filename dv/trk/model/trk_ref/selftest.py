@@ -5,7 +5,7 @@ import time
 
 import numpy as np
 
-from . import bank, core, datapath, physics, spec, synthetic, timed
+from . import bank, core, datapath, meet, physics, spec, synthetic, timed
 from .classifier import crc, secded
 
 results = []
@@ -409,6 +409,32 @@ def test_case_files():
     check("final starts", final[0] == "W 0008 00000001 0")
 
 
+def test_meet():
+    """Counter reads and clears against an increment, and path-length writes against the CTRL writes
+    that set and clear SOFT_RESET, as the concurrent requests table gives them."""
+    counters = meet.Counters([], [], [], 8, [])
+    counters.increments["SBE_COUNT"] = [(100, 1), (111, 1)]
+    check("counter read sampled with the increment", [counters.read("SBE_COUNT", s) for s in (100, 101)] == [0, 1])
+    outcomes = []
+    for performed in (99, 100, 101):
+        counters.increments["DROP_RANGE"] = [(100, 5)]
+        counters.clears["DROP_RANGE"] = [performed]
+        outcomes.append(counters.read("DROP_RANGE", 105))
+    check("counter clear against an increment of 5", outcomes == [5, 5, 0], outcomes)
+
+    def path(*accesses):
+        line = timed.Timeline(8, 0x100, 40, 2000, timed.Window())
+        line.run(list(accesses))
+        return [a.resp for a in accesses if a.register != "CTRL"]
+
+    write = timed.Access
+    responses = path(write(47, "W", "RX_OFFSET", 20), write(50, "W", "CTRL", 1), write(53, "W", "RX_OFFSET", 72),
+                     write(56, "W", "RX_OFFSET", 7), write(59, "W", "LATENCY", 177), write(62, "W", "LATENCY", 59),
+                     write(65, "W", "CTRL", 0), write(68, "W", "LATENCY", 90))
+    wanted = [spec.SLVERR, spec.OKAY, spec.SLVERR, spec.SLVERR, spec.OKAY, spec.SLVERR]
+    check("path-length writes around the soft reset", responses == wanted, responses)
+
+
 def main():
     test_crc()
     test_secded()
@@ -421,6 +447,7 @@ def main():
     test_bank()
     test_crossing()
     test_timeline()
+    test_meet()
     test_case_files()
     test_physics(report=True)
     passed = sum(results)
