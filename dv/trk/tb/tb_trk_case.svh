@@ -20,6 +20,8 @@ class tb_trk_timed_op extends tb_trk_op;
   longint respond;
   // Answered in accept + 2 or later and by respond, the cycle being left to the design
   bit respond_bound;
+  // Never answered, because rst_ni falls in respond
+  bit cut;
 endclass
 
 // Expected irq_o from a traffic cycle on, with the IRQ_STATUS and IRQ_ENABLE behind it
@@ -71,8 +73,8 @@ class tb_trk_case;
 
   function bit load();
     return load_meta() && load_ops("setup.txt", setup_ops) && load_ops("final.txt", final_ops) &&
-        load_traffic() && load_expect() && load_timed() && load_irq() && load_cuts() &&
-        load_resets();
+        load_traffic() && load_expect() && load_resets() && load_timed() && load_irq() &&
+        load_cuts();
   endfunction
 
   // Traffic cycle in which the final host operations start
@@ -308,13 +310,18 @@ class tb_trk_case;
         op.respond_bound = 1;
         words[2] = words[2].substr(2, words[2].len() - 1);
       end
+      // A write cut by a hardware reset gives the cycle in which rst_ni falls
+      if (ok && words[2] == "-") begin
+        op.cut   = 1;
+        words[2] = "0";
+      end
       for (int i = 0; ok && i < 3; i++) ok &= parse_dec(words[i], number[i]);
       for (int i = 0; ok && i < words.size() - 4; i++) ok &= parse_hex(words[4+i], hex[i]);
       if (ok) begin
         op.kind = write ? TRK_WRITE : TRK_READ;
         op.at = number[0];
         op.accept = number[1];
-        op.respond = number[2];
+        op.respond = op.cut ? reset_after(number[1]) : number[2];
         op.addr = hex[0][15:0];
         op.data = hex[1][31:0];
         op.mask = write ? '1 : hex[2][31:0];
@@ -414,6 +421,12 @@ class tb_trk_case;
   endfunction
 
   // resets.txt, present exactly when meta.txt counts its lines: '<cycle> <cycles low>'
+  // First cycle with rst_ni low after cycle, or -1
+  local function longint reset_after(longint cycle);
+    foreach (reset_cycles[i]) if (reset_cycles[i] > cycle) return reset_cycles[i];
+    return -1;
+  endfunction
+
   local function bit load_resets();
     tb_text_file file;
     string words[$];

@@ -45,6 +45,7 @@ class tb_trk_timed extends tb_axi_port #(virtual tb_trk_if);
     bit address_done = 0;
     bit data_done = !write;
     int cycles = 0;
+    longint cut_at = -1;
 
     if (write) begin
       vif.s_axi_awvalid = 1;
@@ -71,6 +72,10 @@ class tb_trk_timed extends tb_axi_port #(virtual tb_trk_if);
       if ((address_fire || address_done) && (data_fire || data_done) && op.accepted < 0)
         op.accepted = now_cycle;
       response = write ? vif.s_axi_bvalid : vif.s_axi_rvalid;
+      if (!response && !vif.rst_ni) begin
+        cut_at = now_cycle;
+        break;
+      end
       if (response) begin
         if (op.accepted < 0 || op.accepted == now_cycle)
           report_error($sformatf("%s: response before the access was accepted", where(op)));
@@ -93,12 +98,29 @@ class tb_trk_timed extends tb_axi_port #(virtual tb_trk_if);
       end
     end
 
-    check(op, start);
+    if (op.cut || cut_at >= 0) check_cut(op, start, cut_at);
+    else check(op, start);
     @(negedge vif.clk_i);
     vif.s_axi_awvalid = 0;
     vif.s_axi_wvalid  = 0;
     vif.s_axi_arvalid = 0;
   endtask
+
+  // rst_ni falls while the access waits for its response
+  local function void check_cut(tb_trk_timed_op op, longint start, longint cut_at);
+    if (!op.cut) begin
+      report_error($sformatf("%s: rst_ni fell in traffic cycle %0d before the response", where(op),
+                             cut_at - start));
+      return;
+    end
+    if (op.accepted < 0 || op.accepted - start != op.accept)
+      report_error($sformatf("%s: accepted in traffic cycle %0d, expected %0d", where(op),
+                             op.accepted < 0 ? -1 : op.accepted - start, op.accept));
+    if (cut_at < 0) report_error($sformatf("%s: answered, expected no response", where(op)));
+    else if (cut_at - start != op.respond)
+      report_error($sformatf("%s: rst_ni fell in traffic cycle %0d, expected %0d", where(op),
+                             cut_at - start, op.respond));
+  endfunction
 
   local function void check(tb_trk_timed_op op, longint start);
     logic [1:0] resp = op.kind == TRK_WRITE ? vif.s_axi_bresp : vif.s_axi_rresp;

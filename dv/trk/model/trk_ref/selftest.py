@@ -434,6 +434,19 @@ def test_meet():
     wanted = [spec.SLVERR, spec.OKAY, spec.SLVERR, spec.SLVERR, spec.OKAY, spec.SLVERR]
     check("path-length writes around the soft reset", responses == wanted, responses)
 
+    # MODEL_DATA writes that meet a hardware reset in cycle 140
+    kept = []
+    for address, offset in ((spec.GENERATION, 3), (spec.GENERATION, 4), (spec.PATTERN_BASE, 5),
+                            (spec.PATTERN_BASE, 6)):
+        line = timed.Timeline(8, 0x100, 40, 2000, timed.Window())
+        line.hard_resets = [(140, 16)]
+        cut = write(140 - offset, "W", "MODEL_DATA", 0x2222)
+        line.run([write(100, "W", "MODEL_ADDR", address), cut])
+        stored = line.bank_at(0, 200)
+        kept.append((cut.cut, stored is not None and stored.items.get(address) == 0x2222))
+    check("model writes cut by a hardware reset", kept == [(True, False), (True, True), (True, False), (True, True)],
+          kept)
+
 
 def main():
     test_crc()

@@ -24,6 +24,11 @@ GENERATION_SHOWN = 2
 DRAIN_LAST = 118
 SWAP_DONE_EVENT = 122
 
+# A MODEL_DATA write that meets a hardware reset keeps its item when rst_ni first goes low in
+# A + 4 or later for a scalar item, and A + 6 or later for a pattern or a column
+CUT_KEPT_SCALAR = 4
+CUT_KEPT_OTHER = 6
+
 AHEAD_MIN = 4
 AHEAD_MAX = 2047
 
@@ -75,9 +80,13 @@ class Access:
         self.respond_any = False
         # A NOW swap in soft reset, as the bring-up after a hardware reset has it
         self.in_soft_reset = False
+        # A MODEL_DATA write whose response a hardware reset cuts off
+        self.cut = False
 
     def line(self):
         respond = f"<={self.respond}" if self.respond_any else f"{self.respond}"
+        if self.cut:
+            respond = "-"
         head = f"{self.cycle} {self.accept} {respond}"
         if self.kind == "W":
             return f"{head} W {self.address:04x} {self.data:08x} {self.resp:x}"
@@ -222,7 +231,7 @@ class Timeline:
                 self.write(access)
             else:
                 self.read(access)
-            if any(access.cycle < low <= access.respond for low, _ in self.hard_resets):
+            if not access.cut and any(access.cycle < low <= access.respond for low, _ in self.hard_resets):
                 raise ModelError(f"{access.note}: still open when rst_ni falls")
             if access.respond >= self.final_cycle:
                 raise ModelError(f"{access.note}: answered in {access.respond}, after the final operations "
@@ -360,12 +369,28 @@ class Timeline:
         access.respond = a + RESPONSE_MODEL_WRITE
         shadow = 1 - self.active(a, SWAP_JUDGED)
         current = self.bank_at(shadow, a)
+        value = self.window.value(access.data) & spec.item_mask(address)
+        low = next((low for low, _ in self.hard_resets if a < low < access.respond), None)
+        if low is not None:
+            # rst_ni falls before the response, so the write is answered never, the window registers
+            # take their reset values, and the item is kept only when the reset comes late enough
+            access.cut = True
+            access.respond = low
+            self.window = Window()
+            keep = CUT_KEPT_SCALAR if kind == "scalar" else CUT_KEPT_OTHER
+            if low < a + keep:
+                return
+            current = current or Bank()
+        elif current is None and self.hard_resets:
+            # The bank that a hardware reset case never loads holds the items written in the traffic
+            current = Bank()
         if current is not None:
             items = dict(current.items)
-            items[address] = self.window.value(access.data) & spec.item_mask(address)
+            items[address] = value
             inject = {k: v for k, v in current.inject.items() if k != address}
             self.versions[shadow].append((a + 1, Bank(items, inject)))
-        self.window.address = (address + 1) & 0xFFFF
+        if not access.cut:
+            self.window.address = (address + 1) & 0xFFFF
 
     def read(self, access):
         a = access.accept
