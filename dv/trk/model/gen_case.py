@@ -9,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from trk_ref import block, core, irq, link, physics, scenarios, spec, swap, synthetic, timed  # noqa: E402
+from trk_ref import block, core, irq, link, meet, physics, scenarios, spec, swap, synthetic, timed  # noqa: E402
 from trk_ref.bank import Bank, ModelError  # noqa: E402
 from trk_ref.classifier import secded  # noqa: E402
 
@@ -426,6 +426,9 @@ class TrackCase:
             "dbe": summary["counts"]["dbe"] + sum(1 for t in released_tail if t.ecc),
             "marker": sum(1 for cycle, source in found if source == spec.IRQ_MARKER_ERROR and counted(cycle)),
             "lanes": lane_counts}
+        meet.check_no_reset(self)
+        self.counters = meet.Counters(self.released, tail, self.stream, FIRST_MARKER, timeline.counter_clears,
+                                      first)
 
         for access in self.accesses:
             if access.kind != "R" or access.register not in timed.AFTER_RUN or access.resp != spec.OKAY \
@@ -434,9 +437,10 @@ class TrackCase:
             sample = access.accept + 1
             if access.register == "IRQ_STATUS":
                 value = self.interrupts.status[sample]
+            elif access.register in timed.COUNTERS:
+                value = self.counters.read(access.register, sample)
             else:
-                if any(cycle == sample for cycle, _ in self.intervals.ends):
-                    raise ModelError(f"{access.note}: sampled in the cycle an interval ends")
+                # A read sampled in the cycle an interval ends returns the old snapshot and count
                 count, snapshot = self.intervals.read(sample)
                 value = count if access.register == "STAT_STATUS" else snapshot[int(access.register[5:-1])]
             access.data = value
@@ -556,6 +560,7 @@ class TrackCase:
                                        [self.bank_b, self.bank])
         self.timeline.initial_enable = self.irq_enable
         self.timeline.initial_interval = self.settings.stat_interval
+        self.timeline.initial_path = {"RX_OFFSET": self.rx, "LATENCY": self.latency}
         self.timeline.hard_resets = tags.hard_resets
         self.accesses = self.timed_accesses(xid0)
         self.timeline.run(self.accesses)
@@ -728,6 +733,7 @@ class TrackCase:
                     Op("R", spec.MODEL_ADDR, hole),
                     Op("R", spec.ERR_STICKY, end["sticky"] | spec.ERR_REFUSED),
                     Op("R", spec.IRQ_STATUS, irq_status | 1 << spec.IRQ_REFUSED, irq_mask | 1 << spec.IRQ_REFUSED)]
+        self.counters.adjust_final(ops)
         return ops
 
     def readback_addresses(self):

@@ -5,7 +5,7 @@ import time
 
 import numpy as np
 
-from . import bank, core, datapath, irq, physics, spec, synthetic, timed
+from . import bank, core, datapath, irq, meet, physics, spec, synthetic, timed
 from .classifier import crc, secded
 
 results = []
@@ -424,6 +424,45 @@ def test_case_files():
     check("final starts", final[0].startswith("R 000c 00000012"), final[0])
 
 
+def test_meet():
+    """Counter reads and clears against an increment, and path-length writes against the CTRL writes
+    that set and clear SOFT_RESET, as the concurrent requests table gives them."""
+    counters = meet.Counters([], [], [], 8, [])
+    counters.increments["SBE_COUNT"] = [(100, 1), (111, 1)]
+    check("counter read sampled with the increment", [counters.read("SBE_COUNT", s) for s in (100, 101)] == [0, 1])
+    outcomes = []
+    for performed in (99, 100, 101):
+        counters.increments["DROP_RANGE"] = [(100, 5)]
+        counters.clears["DROP_RANGE"] = [performed]
+        outcomes.append(counters.read("DROP_RANGE", 105))
+    check("counter clear against an increment of 5", outcomes == [5, 5, 0], outcomes)
+
+    def path(*accesses):
+        line = timed.Timeline(8, 0x100, 40, 2000, timed.Window())
+        line.run(list(accesses))
+        return [a.resp for a in accesses if a.register != "CTRL"]
+
+    write = timed.Access
+    responses = path(write(47, "W", "RX_OFFSET", 20), write(50, "W", "CTRL", 1), write(53, "W", "RX_OFFSET", 72),
+                     write(56, "W", "RX_OFFSET", 7), write(59, "W", "LATENCY", 177), write(62, "W", "LATENCY", 59),
+                     write(65, "W", "CTRL", 0), write(68, "W", "LATENCY", 90))
+    wanted = [spec.SLVERR, spec.OKAY, spec.SLVERR, spec.SLVERR, spec.OKAY, spec.SLVERR]
+    check("path-length writes around the soft reset", responses == wanted, responses)
+
+    # MODEL_DATA writes that meet a hardware reset in cycle 140
+    kept = []
+    for address, offset in ((spec.GENERATION, 3), (spec.GENERATION, 4), (spec.PATTERN_BASE, 5),
+                            (spec.PATTERN_BASE, 6)):
+        line = timed.Timeline(8, 0x100, 40, 2000, timed.Window())
+        line.hard_resets = [(140, 16)]
+        cut = write(140 - offset, "W", "MODEL_DATA", 0x2222)
+        line.run([write(100, "W", "MODEL_ADDR", address), cut])
+        stored = line.bank_at(0, 200)
+        kept.append((cut.cut, stored is not None and stored.items.get(address) == 0x2222))
+    check("model writes cut by a hardware reset", kept == [(True, False), (True, True), (True, False), (True, True)],
+          kept)
+
+
 def main():
     test_crc()
     test_secded()
@@ -436,6 +475,7 @@ def main():
     test_bank()
     test_crossing()
     test_timeline()
+    test_meet()
     test_case_files()
     test_physics(report=True)
     passed = sum(results)
