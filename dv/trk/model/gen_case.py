@@ -9,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from trk_ref import block, core, irq, link, physics, scenarios, spec, swap, synthetic, timed  # noqa: E402
+from trk_ref import block, core, irq, link, physics, scenarios, spec, swap, swap_reset, synthetic, timed  # noqa: E402
 from trk_ref.bank import Bank, ModelError  # noqa: E402
 from trk_ref.classifier import secded  # noqa: E402
 
@@ -64,8 +64,10 @@ class TrackCase:
         self.accesses = []
         self.irq_enable = number(case.get("irq_enable", spec.IRQ_ALL))
         self.reset = case.get("reset")
-        if self.reset and (self.second or case.get("faults") or case.get("markers")):
-            raise ModelError("a reset case takes no second bank, lane fault or marker fault")
+        if self.reset and (case.get("faults") or case.get("markers")):
+            raise ModelError("a reset case takes no lane fault or marker fault")
+        if self.reset and self.second and self.reset["kind"] == "hard":
+            raise ModelError("a hardware reset case takes no second bank")
 
     def stat_interval(self):
         if not self.case.get("statistics", True):
@@ -240,6 +242,7 @@ class TrackCase:
         crossing_banks = final_bank = None
         if self.second or self.case.get("timed") or self.reset:
             crossing_banks, final_bank = self.plan_swaps(draws, xid0)
+        self.crossing_banks, self.final_bank = crossing_banks, final_bank
         self.released, self.summary = block.run(stream, self.bank, self.settings, FIRST_MARKER, crossing_banks,
                                                 final_bank)
         self.lock_markers = [FIRST_MARKER]
@@ -318,7 +321,9 @@ class TrackCase:
         if relock is None or self.crossings - relock < self.settings.lock_good + 2:
             raise ModelError("too few crossings after the reset for the lanes to lock")
         marker = FIRST_MARKER + spec.SLOT_CYCLES * relock
-        after, summary = block.run(self.stream[relock:], self.bank, self.settings, marker)
+        banks = self.crossing_banks[relock:] if self.second else None
+        after, summary = block.run(self.stream[relock:], self.bank, self.settings, marker, banks,
+                                   self.final_bank if self.second else None)
         for crossing in after:
             crossing.slot += relock
         losses = [False] * self.crossings
@@ -360,7 +365,7 @@ class TrackCase:
         found += [(cycle, spec.IRQ_STAT_DONE) for cycle, _ in self.intervals.ends]
         clears = enables = []
         if timeline:
-            found += [(s.marker + timed.SWAP_DONE_EVENT, spec.IRQ_SWAP_DONE) for s in timeline.completed()]
+            found += [(cycle, spec.IRQ_SWAP_DONE) for cycle in timeline.swap_done_events()]
             found += [(cycle, spec.IRQ_REFUSED) for cycle in timeline.refusals]
             clears, enables = timeline.irq_clears, timeline.irq_enables
         self.interrupts = irq.Interrupts(found, self.irq_enable, clears, enables, until, resets)
@@ -464,7 +469,9 @@ class TrackCase:
         """Crossing banks from the timed accesses: a first run finds the swap slots, which place the
         second bank's patterns, and a second run with both banks gives every access its outcome."""
         final_cycle = self.final_cycle()
-        tags = timed.Timeline(FIRST_MARKER, xid0, self.crossings, final_cycle, timed.Window())
+        # A soft reset or RELOCK in the traffic meets the swaps of the second bank
+        kind = swap_reset.ResetTimeline if self.reset and self.second else timed.Timeline
+        tags = kind(FIRST_MARKER, xid0, self.crossings, final_cycle, timed.Window())
         tags.initial_enable, tags.initial_interval = self.irq_enable, self.settings.stat_interval
         hard = self.reset_plan()["hard"] if self.reset else None
         tags.hard_resets = [hard] if hard else []
@@ -476,8 +483,7 @@ class TrackCase:
             raise ModelError("a swap without a second bank would make an unloaded bank active")
         window = timed.Window()
         window.follow(self.setup_ops())
-        self.timeline = timed.Timeline(FIRST_MARKER, xid0, self.crossings, final_cycle, window,
-                                       [self.bank_b, self.bank])
+        self.timeline = kind(FIRST_MARKER, xid0, self.crossings, final_cycle, window, [self.bank_b, self.bank])
         self.timeline.initial_enable = self.irq_enable
         self.timeline.initial_interval = self.settings.stat_interval
         self.timeline.hard_resets = tags.hard_resets

@@ -417,6 +417,10 @@ class Timeline:
         """Swaps that take place within the traffic."""
         return [s for s in self.swaps if s.disarmed_at is None and s.slot < self.slots]
 
+    def swap_done_events(self):
+        """SWAP_DONE event cycle of every swap that takes place within the traffic."""
+        return [s.marker + SWAP_DONE_EVENT for s in self.completed()]
+
     def cancelled(self):
         """A swap still armed when the final soft reset begins."""
         return any(s.disarmed_at is None and s.slot >= self.slots for s in self.swaps)

@@ -1,0 +1,154 @@
+"""Bank swaps that meet a soft reset or RELOCK in the traffic."""
+
+from . import spec, timed
+
+
+class ResetTimeline(timed.Timeline):
+    """Timeline of a case whose traffic holds a soft reset or RELOCK, made by timed CTRL writes.
+
+    A reset whose first cycle F is M + 1 of the swap slot or earlier disarms the swap and sets
+    SWAP_CANCELLED. A later one ends the drain in F, so SWAP_DONE moves to F + 1. While the
+    datapath is in reset an arm is refused and SWAP_CTRL.NOW swaps at once.
+    """
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        # (F, first cycle out of reset), the second None while the soft reset holds
+        self.resets = []
+        # Acceptance cycles of the NOW swaps
+        self.now_swaps = []
+
+    # Datapath reset
+
+    def in_reset(self, cycle):
+        return any(first <= cycle and (end is None or cycle < end) for first, end in self.resets)
+
+    def relock_marker(self, end):
+        """Marker cycle that locks the sequencer again, the first one from the end of the reset."""
+        slot = -(-(end - self.first_marker) // spec.SLOT_CYCLES)
+        return self.marker(slot)
+
+    def locked(self, cycle):
+        if cycle < self.first_marker:
+            return False
+        for first, end in self.resets:
+            if first <= cycle and (end is None or cycle < self.relock_marker(end)):
+                return False
+        return True
+
+    def start_reset(self, first):
+        self.resets.append((first, None))
+        for swap in self.swaps:
+            if swap.disarmed_at is not None or swap.armed_at >= first:
+                continue
+            if first <= swap.marker + 1:
+                swap.disarmed_at = first - 2
+                self.sticky |= spec.ERR_SWAP_CANCELLED
+            elif first <= swap.marker + timed.SWAP_DONE_EVENT - 1:
+                swap.drain_end = first
+
+    def end_reset(self, end):
+        first, _ = self.resets[-1]
+        self.resets[-1] = (first, end)
+
+    # Swaps
+
+    def drain_last(self, swap):
+        """Last acceptance cycle of an access that the drain refuses."""
+        end = getattr(swap, "drain_end", None)
+        last = swap.marker + timed.DRAIN_LAST
+        # An access is judged in A + 3, and the drain ends in F
+        return last if end is None else min(last, end - 3)
+
+    def draining(self, cycle, offset=timed.SWAP_JUDGED):
+        return any(s.disarmed_at is None and s.marker + offset <= cycle <= self.drain_last(s) for s in self.swaps)
+
+    def active(self, cycle, offset):
+        now = sum(1 for a in self.now_swaps if a < cycle)
+        return (1 + len(self.taken(cycle, offset)) + now) % 2
+
+    def swap_done_events(self):
+        events = []
+        for swap in self.completed():
+            end = getattr(swap, "drain_end", None)
+            events.append(swap.marker + timed.SWAP_DONE_EVENT if end is None else end + 1)
+        return events
+
+    def tags(self):
+        tags = []
+        for k in range(self.slots):
+            taken = sum(1 for s in self.completed() if s.slot <= k)
+            now = sum(1 for a in self.now_swaps if a < self.marker(k))
+            tags.append((1 + taken + now) % 2)
+        return tags
+
+    def end_state(self):
+        state = super().end_state()
+        active = (1 + len(self.completed()) + len(self.now_swaps)) % 2
+        state["active"] = active
+        state["bank"] = self.bank_at(active, self.final_cycle)
+        return state
+
+    # Accesses
+
+    def write(self, access):
+        a = access.accept
+        if access.register in timed.SETTINGS:
+            # Settings are no IRQ_STATUS clears
+            access.mask = 0xFFFFFFFF
+            access.respond = a + timed.RESPONSE_REGISTER_BLOCK
+            if access.register == "CTRL":
+                self.ctrl(a, access.data)
+            return
+        super().write(access)
+
+    def ctrl(self, a, data):
+        soft = bool(self.resets) and self.resets[-1][1] is None
+        if soft and not data & spec.CTRL_SOFT_RESET:
+            self.end_reset(a + 2)
+        elif not soft and data & spec.CTRL_SOFT_RESET:
+            self.start_reset(a + 2)
+        elif not soft and data & spec.CTRL_RELOCK:
+            self.start_reset(a + 2)
+            self.end_reset(a + 3)
+
+    def arm(self, access):
+        a = access.accept
+        data = access.data
+        arm, now = data & spec.SWAP_ARM, data & spec.SWAP_NOW
+        if now and not arm and self.in_reset(a + 3):
+            access.mask = 0xFFFFFFFF
+            access.respond = a + timed.RESPONSE_MODEL_STORE
+            self.now_swaps.append(a)
+            return
+        if arm and not now and not self.locked(a):
+            access.mask = 0xFFFFFFFF
+            self.refuse(access, timed.RESPONSE_MODEL_STORE)
+            return
+        if not arm or now:
+            super().arm(access)
+            return
+        access.mask = 0xFFFFFFFF
+        access.respond = a + timed.RESPONSE_MODEL_STORE
+        if any(s.live(a) and a <= self.drain_last(s) for s in self.swaps):
+            self.refuse(access, timed.RESPONSE_MODEL_STORE)
+            return
+        xid = data & 0xFFF
+        judged = self.slot_of(a + 1)
+        ahead = (xid - self.xid(judged)) % 4096
+        if not timed.AHEAD_MIN <= ahead <= timed.AHEAD_MAX:
+            self.refuse(access, timed.RESPONSE_MODEL_STORE)
+            return
+        slot = judged + ahead
+        self.swaps.append(timed.Swap(a, xid, slot, self.marker(slot)))
+
+    def read(self, access):
+        super().read(access)
+        if access.register != "STATUS" or access.resp != spec.OKAY:
+            return
+        # Bits 0 and 1 are sampled in A + 4
+        sample = access.accept + 4
+        value = access.data & ~(spec.STATUS_LOCKED | spec.STATUS_SOFT_RESET)
+        value |= int(self.locked(sample - 1)) * spec.STATUS_LOCKED
+        value |= int(self.in_reset(sample)) * spec.STATUS_SOFT_RESET
+        access.data = value
