@@ -66,8 +66,6 @@ class TrackCase:
         self.reset = case.get("reset")
         if self.reset and (case.get("faults") or case.get("markers")):
             raise ModelError("a reset case takes no lane fault or marker fault")
-        if self.reset and self.second and self.reset["kind"] == "hard":
-            raise ModelError("a hardware reset case takes no second bank")
 
     def stat_interval(self):
         if not self.case.get("statistics", True):
@@ -294,7 +292,7 @@ class TrackCase:
                                    ("LOCK_CFG", settings.lock_good | settings.lock_bad << 8),
                                    ("LANE_ENABLE", settings.lane_enable), ("ERROR_MASK", settings.error_mask),
                                    ("IRQ_ENABLE", self.irq_enable), ("STAT_INTERVAL", settings.stat_interval),
-                                   ("SWAP_CTRL", spec.SWAP_NOW), ("CTRL", 0)):
+                                   ("SWAP_CTRL", spec.SWAP_NOW if entry.get("now", True) else 0), ("CTRL", 0)):
                 access = timed.Access(at, "W", register, data, note=f"bring-up {register}")
                 access.in_soft_reset = True
                 accesses.append(access)

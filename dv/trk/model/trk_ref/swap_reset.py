@@ -8,7 +8,9 @@ class ResetTimeline(timed.Timeline):
 
     A reset whose first cycle F is M + 1 of the swap slot or earlier disarms the swap and sets
     SWAP_CANCELLED. A later one ends the drain in F, so SWAP_DONE moves to F + 1. While the
-    datapath is in reset an arm is refused and SWAP_CTRL.NOW swaps at once.
+    datapath is in reset an arm is refused and SWAP_CTRL.NOW swaps at once. A hardware reset
+    makes bank 0 active, disarms and ends every swap without SWAP_DONE, clears ERR_STICKY and
+    the model window, and leaves the datapath in soft reset until the bring-up clears it.
     """
 
     def __init__(self, *args, **kwargs):
@@ -17,6 +19,9 @@ class ResetTimeline(timed.Timeline):
         self.resets = []
         # Acceptance cycles of the NOW swaps
         self.now_swaps = []
+        # Hardware resets already applied, and the last one's first low cycle
+        self.applied = 0
+        self.hard_low = None
 
     # Datapath reset
 
@@ -51,6 +56,26 @@ class ResetTimeline(timed.Timeline):
         first, _ = self.resets[-1]
         self.resets[-1] = (first, end)
 
+    def catch_up(self, cycle):
+        """Apply the hardware resets that start before an access accepted in cycle."""
+        while self.applied < len(self.hard_resets) and self.hard_resets[self.applied][0] < cycle:
+            low, _ = self.hard_resets[self.applied]
+            self.applied += 1
+            for swap in self.swaps:
+                if swap.disarmed_at is None and low <= swap.marker + timed.SWAP_DONE_EVENT - 1:
+                    # Armed swaps vanish, and a drain ends with no SWAP_DONE that outlives the reset
+                    swap.disarmed_at = low - 1 if low <= swap.marker + 1 else None
+                    swap.drain_end = low
+                    swap.cut = True
+            self.hard_low = low
+            self.sticky = 0
+            self.window.address = 0
+            self.window.staged = {}
+            self.window.inject = 0
+            if self.resets and self.resets[-1][1] is None:
+                self.resets[-1] = (self.resets[-1][0], low)
+            self.resets.append((low, None))
+
     # Swaps
 
     def drain_last(self, swap):
@@ -64,6 +89,11 @@ class ResetTimeline(timed.Timeline):
         return any(s.disarmed_at is None and s.marker + offset <= cycle <= self.drain_last(s) for s in self.swaps)
 
     def active(self, cycle, offset):
+        if self.hard_low is not None and cycle > self.hard_low:
+            # Bank 0 from the hardware reset on
+            now = sum(1 for a in self.now_swaps if self.hard_low < a < cycle)
+            taken = [s for s in self.taken(cycle, offset) if s.armed_at > self.hard_low]
+            return (len(taken) + now) % 2
         now = sum(1 for a in self.now_swaps if a < cycle)
         return (1 + len(self.taken(cycle, offset)) + now) % 2
 
@@ -71,12 +101,17 @@ class ResetTimeline(timed.Timeline):
         events = []
         for swap in self.completed():
             end = getattr(swap, "drain_end", None)
+            if getattr(swap, "cut", False):
+                continue
             events.append(swap.marker + timed.SWAP_DONE_EVENT if end is None else end + 1)
         return events
 
     def tags(self):
         tags = []
         for k in range(self.slots):
+            if self.hard_low is not None and self.marker(k) > self.hard_low:
+                tags.append(self.active(self.marker(k), 0))
+                continue
             taken = sum(1 for s in self.completed() if s.slot <= k)
             now = sum(1 for a in self.now_swaps if a < self.marker(k))
             tags.append((1 + taken + now) % 2)
@@ -84,15 +119,20 @@ class ResetTimeline(timed.Timeline):
 
     def end_state(self):
         state = super().end_state()
-        active = (1 + len(self.completed()) + len(self.now_swaps)) % 2
+        active = self.active(self.final_cycle, 1)
         state["active"] = active
         state["bank"] = self.bank_at(active, self.final_cycle)
+        if self.hard_low is not None:
+            # SWAP_STATUS names no swap slot after a hardware reset until the next swap
+            done = [s for s in self.completed() if s.armed_at > self.hard_low]
+            state["last_swap"] = done[-1].xid if done else 0
         return state
 
     # Accesses
 
     def write(self, access):
         a = access.accept
+        self.catch_up(a)
         if access.register in timed.SETTINGS:
             # Settings are no IRQ_STATUS clears
             access.mask = 0xFFFFFFFF
@@ -143,7 +183,13 @@ class ResetTimeline(timed.Timeline):
         self.swaps.append(timed.Swap(a, xid, slot, self.marker(slot)))
 
     def read(self, access):
+        self.catch_up(access.accept)
         super().read(access)
+        after_hard = self.hard_low is not None and access.accept > self.hard_low
+        if access.register == "SWAP_STATUS" and access.resp == spec.OKAY and after_hard:
+            # The swap slot ID is reset with the rest of the bank state
+            shown = [s for s in self.taken(access.accept, timed.SWAP_SHOWN) if s.armed_at > self.hard_low]
+            access.data = access.data & 0xFFFF | (shown[-1].xid << 16 if shown else 0)
         if access.register != "STATUS" or access.resp != spec.OKAY:
             return
         # Bits 0 and 1 are sampled in A + 4
