@@ -365,6 +365,52 @@ def test_timeline():
           and line.bank_at(0, m + 200).items[spec.GENERATION] == 0x2222)
 
 
+def test_swap_reset():
+    """Swaps that meet a soft reset, RELOCK or hardware reset, with the swap slot 10 at M = 118."""
+    from . import swap_reset
+
+    items = {spec.GENERATION: 0x1111, spec.PATTERN_COUNT: 0, spec.MATCH_MIN: 0}
+    banks = [bank.Bank({**items, spec.GENERATION: 0x2222}), bank.Bank(items)]
+    m = 8 + 11 * 10
+
+    def run(*accesses, hard=()):
+        line = swap_reset.ResetTimeline(8, 0x100, 40, 2000, timed.Window(), banks)
+        line.hard_resets = list(hard)
+        line.run(list(accesses))
+        return line
+
+    def ctrl(cycle, data):
+        return timed.Access(cycle, "W", "CTRL", data)
+
+    def swap_ctrl(cycle, data):
+        return timed.Access(cycle, "W", "SWAP_CTRL", data)
+
+    arm = swap_ctrl(20, spec.SWAP_ARM | 0x10A)
+
+    # First reset cycle M + 1 cancels the swap, M + 2 ends its drain
+    last = run(arm, ctrl(m - 1, spec.CTRL_SOFT_RESET))
+    first = run(swap_ctrl(20, spec.SWAP_ARM | 0x10A), ctrl(m, spec.CTRL_SOFT_RESET))
+    check("soft reset cancels the swap", not last.completed() and last.sticky & spec.ERR_SWAP_CANCELLED)
+    check("soft reset ends the drain", len(first.completed()) == 1 and first.swap_done_events() == [m + 3]
+          and not first.sticky)
+    after = timed.Access(m + 63, "W", "MODEL_DATA", 0x33)
+    relock = run(swap_ctrl(20, spec.SWAP_ARM | 0x10A), ctrl(m + 60, spec.CTRL_RELOCK), after)
+    check("RELOCK ends the drain", relock.swap_done_events() == [m + 63] and after.resp == spec.OKAY)
+
+    # In soft reset an arm is refused and NOW swaps at once
+    refused = swap_ctrl(206, spec.SWAP_ARM | 0x120)
+    now = swap_ctrl(212, spec.SWAP_NOW)
+    line = run(ctrl(200, spec.CTRL_SOFT_RESET), refused, now, ctrl(220, 0))
+    check("arm and NOW in soft reset", refused.resp == spec.SLVERR and now.resp == spec.OKAY
+          and line.tags()[18:20] == [1, 0] and line.end_state()["active"] == 0)
+
+    # A hardware reset drops the armed swap and leaves bank 0 active
+    status = timed.Access(340, "R", "STATUS")
+    line = run(swap_ctrl(20, spec.SWAP_ARM | 0x11E), status, hard=[(300, 17)])
+    check("hardware reset and an armed swap", not line.completed() and not line.sticky
+          and status.data & (spec.STATUS_ARMED | spec.STATUS_BANK) == 0 and line.end_state()["active"] == 0)
+
+
 def test_case_files():
     """A small generated case, read back as the testbench reads it."""
     import importlib.util
@@ -421,6 +467,7 @@ def main():
     test_bank()
     test_crossing()
     test_timeline()
+    test_swap_reset()
     test_case_files()
     test_physics(report=True)
     passed = sum(results)
