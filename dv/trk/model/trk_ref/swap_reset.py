@@ -1,10 +1,10 @@
-"""Bank swaps that meet a soft reset or RELOCK in the traffic."""
+"""Bank swaps that meet a soft reset, RELOCK or hardware reset in the traffic."""
 
 from . import spec, timed
 
 
 class ResetTimeline(timed.Timeline):
-    """Timeline of a case whose traffic holds a soft reset or RELOCK, made by timed CTRL writes.
+    """Timeline of a case whose traffic holds a reset and a second bank.
 
     A reset whose first cycle F is M + 1 of the swap slot or earlier disarms the swap and sets
     SWAP_CANCELLED. A later one ends the drain in F, so SWAP_DONE moves to F + 1. While the
