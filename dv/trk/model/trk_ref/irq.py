@@ -177,6 +177,6 @@ def events(released, tail, losses, tail_losses, stream, first_marker, settings, 
 
 def host_events(timeline):
     """SWAP_DONE of every swap taken in the traffic and REFUSED of every refused timed access."""
-    found = [(s.marker + timed.SWAP_DONE_EVENT, spec.IRQ_SWAP_DONE) for s in timeline.completed()]
+    found = [(cycle, spec.IRQ_SWAP_DONE) for cycle in timeline.swap_done_events()]
     found += [(cycle, spec.IRQ_REFUSED) for cycle in timeline.refusals]
     return found
