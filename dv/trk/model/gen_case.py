@@ -126,6 +126,8 @@ class TrackCase:
         for entry in self.case.get("inject", []) if first else []:
             address = number(entry["address"]) if "address" in entry else spec.const_address(
                 0, entry["set"], entry.get("variant", 0), entry["column"])
+            if "fitter" in entry:
+                address = self.fitter_copy(items, address, entry["fitter"])
             width = spec.item_width(address)
             flips = [0, 0]
             for bit in entry["bits"]:
@@ -135,6 +137,17 @@ class TrackCase:
                     flips[1] |= 1 << (bit - width)
             inject[address] = tuple(flips)
         return Bank(items, inject)
+
+    @staticmethod
+    def fitter_copy(items, address, fitter):
+        """Address of one fitter's own copy of a loaded column. The copy is written clean with target
+        1 or 2 after the target-0 load, so only its own flips differ from the other fitter's copy."""
+        kind = spec.item_kind(address)
+        if not isinstance(kind, tuple) or kind[1] != 0 or address not in items or fitter not in (0, 1):
+            raise ModelError(f"an error in fitter {fitter} alone needs a loaded target-0 column, not {address:#06x}")
+        own = spec.const_address(1 + fitter, *kind[2:])
+        items[own] = items[address]
+        return own
 
     # Crossings
 
@@ -668,6 +681,11 @@ class TrackCase:
         first_set = min(s for s in range(spec.SETS) if spec.const_address(0, s, 0, 0) in bank.items)
         addresses += [spec.const_address(0, first_set, 0, 0), spec.const_address(2, first_set, 6, 6)]
         addresses += sorted(bank.inject)
+        # A fitter's own copy is read back through every target, so the other copy shows as well
+        for address in sorted(bank.inject):
+            kind = spec.item_kind(address)
+            if isinstance(kind, tuple) and kind[1]:
+                addresses += [spec.const_address(t, *kind[2:]) for t in range(spec.TARGETS) if t != kind[1]]
         for entry in self.case.get("readback", []):
             addresses.append(number(entry))
         return addresses

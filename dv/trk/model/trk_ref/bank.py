@@ -97,19 +97,21 @@ class BankView:
         self.generation = self.scalar[spec.GENERATION] & 0xFFFF
         self._columns = {}
 
-    def columns(self, set_index, variant):
-        """(seven columns of twelve values, usable, corrected) of a set and variant."""
-        key = (set_index, variant)
+    def columns(self, set_index, variant, fitter=None):
+        """(seven columns of twelve values, usable, corrected) of a set and variant as a fitter reads
+        them. Without a fitter both copies must hold the same codewords."""
+        key = (set_index, variant, fitter)
         if key not in self._columns:
+            fitters = range(spec.FITTERS) if fitter is None else [fitter]
             values, usable, corrected = [], True, False
             for c in range(spec.COLUMNS):
-                addresses = [self.bank.column_address(f, set_index, variant, c) for f in range(spec.FITTERS)]
+                addresses = [self.bank.column_address(f, set_index, variant, c) for f in fitters]
                 if None in addresses:
                     raise ModelError(f"set {set_index} variant {variant} column {c} is fitted but not loaded")
                 words = {self.bank.codeword(a) for a in addresses}
                 if len(words) != 1:
                     raise ModelError(f"set {set_index} variant {variant} column {c} differs between the "
-                                     "fitters, and the slot of a fitter is not defined")
+                                     "fitters, so the fitter of each slot must be given")
                 value, status = self.bank.decoded(addresses[0])
                 usable &= status != STATUS_UNCORRECTABLE
                 corrected |= status == STATUS_CORRECTED

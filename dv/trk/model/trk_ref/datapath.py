@@ -54,8 +54,9 @@ def process(words, view):
     result.causes |= causes
 
     fits = []
-    for slot in slots:
-        columns, usable, corrected = view.columns(slot.set, slot.variant)
+    # Fitter 0 takes the even slots and fitter 1 the odd ones
+    for index, slot in enumerate(slots):
+        columns, usable, corrected = view.columns(slot.set, slot.variant, index % spec.FITTERS)
         phi = [lists.lists[l][n][1] if n is not None else 0 for l, n in enumerate(slot.stubs)]
         z = [lists.lists[l][n][2] if n is not None else 0 for l, n in enumerate(slot.stubs)]
         outcome = core.fit(phi, z, columns, usable, corrected)
