@@ -9,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from trk_ref import block, core, irq, link, physics, scenarios, spec, swap, synthetic, timed  # noqa: E402
+from trk_ref import block, core, irq, link, physics, scenarios, soak, spec, swap, synthetic, timed  # noqa: E402
 from trk_ref.bank import Bank, ModelError  # noqa: E402
 from trk_ref.classifier import secded  # noqa: E402
 
@@ -744,14 +744,44 @@ class TrackCase:
         return meta
 
 
+SOAK_DRAWS = 8
+
+
+def soak_case(entry, name):
+    """The first draw of a soak seed that the generator can build. A draw whose outcome the model
+    does not define is logged and replaced by the next draw of the same seed."""
+    for attempt in range(SOAK_DRAWS):
+        drawn = soak.draw(entry["soak"], attempt, entry.get("short", False))
+        case = TrackCase(drawn, name)
+        try:
+            case.generate()
+            case.setup_ops()
+            case.final_ops()
+        except (ModelError, ValueError) as error:
+            print(f"{name}: draw {attempt} left out: {error}")
+            continue
+        case.drawn, case.draw = drawn, attempt
+        return case
+    raise ModelError(f"{name}: no draw of soak seed {entry['soak']} could be built")
+
+
 def main():
     if len(sys.argv) != 3:
         print(__doc__.strip())
         return 2
     path = pathlib.Path(sys.argv[1])
-    case = TrackCase(json.loads(path.read_text()), path.stem)
-    case.generate()
-    meta = case.write(pathlib.Path(sys.argv[2]))
+    entry = json.loads(path.read_text())
+    if "soak" in entry:
+        case = soak_case(entry, path.stem)
+    else:
+        case = TrackCase(entry, path.stem)
+        case.generate()
+    folder = pathlib.Path(sys.argv[2])
+    meta = case.write(folder)
+    if "soak" in entry:
+        (folder / "case.json").write_text(json.dumps(case.drawn, indent=2) + "\n")
+        with open(folder / "meta.txt", "a") as out:
+            out.write(f"draw {case.draw}\n")
     print(f"{case.name}: {meta['frames']} frames, {meta['tracks']} tracks, {meta['truncated']} truncated, "
           f"{meta['patterns']} patterns, {meta['cycles']} traffic cycles")
     return 0
