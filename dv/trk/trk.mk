@@ -89,6 +89,7 @@ trk-mutant-cases:
 # nothing is committed for it, and the target fails when any seed fails, known issues included.
 # The list is TRK_SEEDS because SEEDS is the classifier soak's seed count.
 TRK_SEEDS ?= $(shell seq 1 20)
+TRK_SEED_LIST = $(strip $(TRK_SEEDS))
 TRK_SOAK_DIR := $(BUILD)/trk_soak
 
 .PHONY: trk-soak
@@ -97,11 +98,11 @@ trk-soak:
 	@test -x $(TRK_TB)/Vtb_trk_top || $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory trk-tb-build
 	@rm -rf $(TRK_SOAK_DIR)
 	@mkdir -p $(TRK_SOAK_DIR)/seeds
-	@for seed in $(TRK_SEEDS); do echo "{\"soak\": $$seed}" > $(TRK_SOAK_DIR)/seeds/trk_soak_$$seed.json; done
+	@for seed in $(TRK_SEED_LIST); do echo "{\"soak\": $$seed}" > $(TRK_SOAK_DIR)/seeds/trk_soak_$$seed.json; done
 	-@JOBS=$(JOBS) TRK_SIMULATOR=$(TRK_TB)/Vtb_trk_top TRK_CASE_DIR=$(TRK_SOAK_DIR)/cases \
-	  dv/trk/tb/run_all.sh $(foreach seed,$(TRK_SEEDS),$(TRK_SOAK_DIR)/seeds/trk_soak_$(seed).json) 2>&1 | tee $(TRK_SOAK_DIR)/soak.log
+	  dv/trk/tb/run_all.sh $(foreach seed,$(TRK_SEED_LIST),$(TRK_SOAK_DIR)/seeds/trk_soak_$(seed).json) 2>&1 | tee $(TRK_SOAK_DIR)/soak.log
 	@failing=$$(sed -n 's/^case trk_soak_\([0-9]*\): FAIL.*/\1/p' $(TRK_SOAK_DIR)/soak.log | tr '\n' ' '); \
 	ran=$$(grep -c '^case trk_soak_[0-9]*: ' $(TRK_SOAK_DIR)/soak.log); \
-	if [ "$$ran" -ne $(words $(TRK_SEEDS)) ]; then echo "soak: $$ran results for $(words $(TRK_SEEDS)) seeds"; exit 1; fi; \
+	if [ "$$ran" -ne $(words $(TRK_SEED_LIST)) ]; then echo "soak: $$ran results for $(words $(TRK_SEED_LIST)) seeds"; exit 1; fi; \
 	if [ -n "$$failing" ]; then echo "soak: failing seeds $$failing(cases in $(TRK_SOAK_DIR)/cases)"; exit 1; fi; \
-	echo "soak: $(words $(TRK_SEEDS)) seeds passed"
+	echo "soak: $(words $(TRK_SEED_LIST)) seeds passed"

@@ -42,9 +42,8 @@ def draw(seed, attempt=0, short=False):
     case["lock_cfg"] = [good, bad]
     case["lockup"] = pick(["empty", "fill"])
 
-    # Kinds of trouble, drawn first because some exclude others
-    # Directed crossings check their own figure, which a swap, a reset or an error in a pattern or
-    # scalar item can move, so they come alone
+    # Kinds of trouble. Directed crossings check their own figure, which a swap, a reset or an error
+    # in a pattern or scalar item can move, so they come without those.
     directed = chance(0.3)
     swap = not directed and chance(0.3)
     reset = not directed and not swap and chance(0.2)
