@@ -9,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from trk_ref import block, core, irq, link, meet, physics, scenarios, spec, swap, swap_reset, synthetic, timed  # noqa: E402
+from trk_ref import block, core, irq, link, meet, physics, scenarios, soak, spec, swap, swap_reset, synthetic, timed  # noqa: E402
 from trk_ref.bank import Bank, ModelError  # noqa: E402
 from trk_ref.classifier import secded  # noqa: E402
 
@@ -133,6 +133,8 @@ class TrackCase:
         for entry in self.case.get("inject", []) if first else []:
             address = number(entry["address"]) if "address" in entry else spec.const_address(
                 0, entry["set"], entry.get("variant", 0), entry["column"])
+            if "fitter" in entry:
+                address = self.fitter_copy(items, address, entry["fitter"])
             width = spec.item_width(address)
             flips = [0, 0]
             for bit in entry["bits"]:
@@ -142,6 +144,17 @@ class TrackCase:
                     flips[1] |= 1 << (bit - width)
             inject[address] = tuple(flips)
         return Bank(items, inject)
+
+    @staticmethod
+    def fitter_copy(items, address, fitter):
+        """Address of one fitter's own copy of a loaded column. The copy is written clean with target
+        1 or 2 after the target-0 load, so only its own flips differ from the other fitter's copy."""
+        kind = spec.item_kind(address)
+        if not isinstance(kind, tuple) or kind[1] != 0 or address not in items or fitter not in (0, 1):
+            raise ModelError(f"an error in fitter {fitter} alone needs a loaded target-0 column, not {address:#06x}")
+        own = spec.const_address(1 + fitter, *kind[2:])
+        items[own] = items[address]
+        return own
 
     # Crossings
 
@@ -749,6 +762,11 @@ class TrackCase:
         first_set = min(s for s in range(spec.SETS) if spec.const_address(0, s, 0, 0) in bank.items)
         addresses += [spec.const_address(0, first_set, 0, 0), spec.const_address(2, first_set, 6, 6)]
         addresses += sorted(bank.inject)
+        # A fitter's own copy is read back through every target, so the other copy shows as well
+        for address in sorted(bank.inject):
+            kind = spec.item_kind(address)
+            if isinstance(kind, tuple) and kind[1]:
+                addresses += [spec.const_address(t, *kind[2:]) for t in range(spec.TARGETS) if t != kind[1]]
         for entry in self.case.get("readback", []):
             addresses.append(number(entry))
         return addresses
@@ -807,14 +825,44 @@ class TrackCase:
         return meta
 
 
+SOAK_DRAWS = 8
+
+
+def soak_case(entry, name):
+    """The first draw of a soak seed that the generator can build. A draw whose outcome the model
+    does not define is logged and replaced by the next draw of the same seed."""
+    for attempt in range(SOAK_DRAWS):
+        drawn = soak.draw(entry["soak"], attempt, entry.get("short", False))
+        case = TrackCase(drawn, name)
+        try:
+            case.generate()
+            case.setup_ops()
+            case.final_ops()
+        except (ModelError, ValueError) as error:
+            print(f"{name}: draw {attempt} left out: {error}")
+            continue
+        case.drawn, case.draw = drawn, attempt
+        return case
+    raise ModelError(f"{name}: no draw of soak seed {entry['soak']} could be built")
+
+
 def main():
     if len(sys.argv) != 3:
         print(__doc__.strip())
         return 2
     path = pathlib.Path(sys.argv[1])
-    case = TrackCase(json.loads(path.read_text()), path.stem)
-    case.generate()
-    meta = case.write(pathlib.Path(sys.argv[2]))
+    entry = json.loads(path.read_text())
+    if "soak" in entry:
+        case = soak_case(entry, path.stem)
+    else:
+        case = TrackCase(entry, path.stem)
+        case.generate()
+    folder = pathlib.Path(sys.argv[2])
+    meta = case.write(folder)
+    if "soak" in entry:
+        (folder / "case.json").write_text(json.dumps(case.drawn, indent=2) + "\n")
+        with open(folder / "meta.txt", "a") as out:
+            out.write(f"draw {case.draw}\n")
     print(f"{case.name}: {meta['frames']} frames, {meta['tracks']} tracks, {meta['truncated']} truncated, "
           f"{meta['patterns']} patterns, {meta['cycles']} traffic cycles")
     return 0
