@@ -76,5 +76,5 @@ class Counters:
 
 
 def check_no_reset(case):
-    if case.reset and any(a.register in timed.COUNTERS for a in case.accesses):
+    if case.reset and any(a.register in timed.COUNTERS and a.fixed is None for a in case.accesses):
         raise ModelError("timed counter accesses are not modelled in a case with a reset")
