@@ -642,6 +642,8 @@ class TrackCase:
             for kind in (spec.KIND_CRC, spec.KIND_LENGTH, spec.KIND_XID):
                 value = summary["lane_counts"].get((lane, kind), 0)
                 ops.append(Op("R", spec.LANE_ERR(lane, kind), min(value, 0xFFFF)))
+        if self.case.get("final_writes"):
+            ops += self.final_writes(end["sticky"])
         last_swap = end["last_swap"] << 16
         ops += [Op("R", spec.SWAP_STATUS, (spec.SWAP_STATUS_BANK if end["active"] else 0) | last_swap),
                 Op("W", spec.SWAP_CTRL, spec.SWAP_NOW),
@@ -657,6 +659,24 @@ class TrackCase:
                     Op("R", spec.MODEL_ADDR, hole),
                     Op("R", spec.ERR_STICKY, end["sticky"] | spec.ERR_REFUSED),
                     Op("R", spec.IRQ_STATUS, irq_status | 1 << spec.IRQ_REFUSED, irq_mask | 1 << spec.IRQ_REFUSED)]
+        return ops
+
+    def final_writes(self, sticky):
+        """Settings out of range, refused in soft reset with their values kept, and a write that
+        clears the lane error counters of the first and last lane and the frame counters."""
+        settings = self.settings
+        ops = [Op("W", spec.RX_OFFSET, spec.RX_MIN - 1, resp=spec.SLVERR),
+               Op("R", spec.RX_OFFSET, settings.rx_offset),
+               Op("W", spec.LATENCY, spec.L_MIN - 1, resp=spec.SLVERR),
+               Op("W", spec.LATENCY, spec.L_MAX + 1, resp=spec.SLVERR),
+               Op("R", spec.LATENCY, settings.latency),
+               Op("R", spec.ERR_STICKY, sticky | spec.ERR_REFUSED)]
+        counters = [spec.LANE_ERR(lane, kind) for lane in (0, spec.NUM_LANES - 1)
+                    for kind in (spec.KIND_CRC, spec.KIND_LENGTH, spec.KIND_XID)]
+        counters += [spec.TRUNC_COUNT(cause) for cause in range(6)]
+        counters += [spec.DEFAULT_COUNT, spec.DROP_LAYER, spec.DROP_RANGE]
+        for address in counters:
+            ops += [Op("W", address, 0xFFFFFFFF), Op("R", address, 0)]
         return ops
 
     def readback_addresses(self):
