@@ -34,30 +34,38 @@ run_one() {
     top-* | trk-mutant-cases) options=(COVERAGE= TB_OPT=-O0) ;;
     *) options=() ;;
   esac
+  started=$(date +%s)
   timeout 3600 make -C "$copy" BUILD=build "${options[@]}" "$test" > "$log" 2>&1
   status=$?
+
+  # Row time, split at the last write of the build log
+  finished=$(date +%s)
+  built=$(find "$copy/build" -maxdepth 2 -name '*build.log' -printf '%T@\n' 2> /dev/null | sort -n | tail -1)
+  times="in $((finished - started)) s"
+  [ -n "$built" ] && times="$times, build $((${built%.*} - started)) s"
   rm -rf "$copy"/build/{unit_*,tb,tb_casc,trk_unit_*,trk_mutant_*}
 
   # A failure report, a fired cycle watchdog or a failed proof kills. A build error,
   # a wall-clock time-out or an undecided proof is no kill but an error.
   if [ $status -eq 124 ]; then
-    echo "$id: ERROR wall-clock time-out ($unit, $test)"
+    echo "$id: ERROR wall-clock time-out ($unit, $test) $times"
   elif grep -qs '(build)' "$copy"/build/results/*.log; then
-    echo "$id: ERROR build failed ($unit, $test)"
+    echo "$id: ERROR build failed ($unit, $test) $times"
   elif grep -qsE '^formal: (.* not found|no proof named .*)$' "$copy"/build/results/formal_*.log; then
-    echo "$id: ERROR proof not run ($unit, $test)"
+    echo "$id: ERROR proof not run ($unit, $test) $times"
   elif grep -qsE '^[a-z_]+ FAIL [0-9]+s$' "$copy"/build/results/formal_*.log; then
-    echo "$id: killed ($unit, $test)"
+    echo "$id: killed ($unit, $test) $times"
   elif grep -qsE '^[a-z_]+ (UNKNOWN|ERROR|TIMEOUT) ' "$copy"/build/results/formal_*.log; then
-    echo "$id: ERROR proof undecided or in error ($unit, $test)"
+    echo "$id: ERROR proof undecided or in error ($unit, $test) $times"
   elif grep -qsE '[1-9][0-9]* failed|: FAIL|watchdog|Assertion failed|%Error|%Fatal' "$copy"/build/results/*.log; then
-    echo "$id: killed ($unit, $test)"
+    failing=$(grep -hoP '^case \K\w+(?=: FAIL)' "$copy"/build/results/trk_mutant.log 2> /dev/null | tr '\n' ' ')
+    echo "$id: killed ($unit, $test) $times${failing:+, failing ${failing% }}"
   elif ! ls "$copy"/build/results/*.log > /dev/null 2>&1; then
-    echo "$id: ERROR no result ($unit, $test)"
+    echo "$id: ERROR no result ($unit, $test) $times"
   elif grep -qP "^$id\t" dv/mutants/waived.tsv 2>/dev/null; then
-    echo "$id: waived ($unit): $(grep -P "^$id\t" dv/mutants/waived.tsv | cut -f2)"
+    echo "$id: waived ($unit, $times): $(grep -P "^$id\t" dv/mutants/waived.tsv | cut -f2)"
   else
-    echo "$id: SURVIVED ($unit, $test): $old -> $new"
+    echo "$id: SURVIVED ($unit, $test): $old -> $new, $times"
   fi
 }
 
@@ -71,10 +79,10 @@ rank() {
   awk -F'\t' 'NR == FNR { ci[$1] = 1; next }
     /^M/ && ci[$2] {
       rank = 4
-      if ($8 ~ /^top-/) rank = 0
+      if ($8 ~ /^top-/ || $8 == "trk-mutant-cases") rank = 0
       else if ($8 == "unit-tree") rank = 1
       else if ($8 ~ /^unit-(sort|xform|play)$/) rank = 2
-      else if ($8 ~ /^unit-/) rank = 3
+      else if ($8 ~ /^(trk-)?unit-/) rank = 3
       print rank "\t" $1
     }' dv/mutants/ci_units.txt "$table" | sort -k1,1n -s | cut -f2
 }

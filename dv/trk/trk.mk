@@ -66,7 +66,9 @@ trk-case-%:
 # the one or two files its fault changes and finds the rest in the compiler cache, which
 # dv/mutants/run.sh fills with an unmutated build before the rows start.
 TRK_MUTANT_TB := $(BUILD)/trk_mutant_tb
-TRK_MUTANT_CASES := trk_dup_off trk_lane_enable
+# trk_final_writes alone kills every top-level track row. The rows run side by side, so
+# the cases of one row run one at a time.
+TRK_MUTANT_CASES := trk_final_writes
 
 .PHONY: trk-mutant-build trk-mutant-cases
 
@@ -81,6 +83,6 @@ trk-mutant-cases:
 	@mkdir -p $(BUILD)/results
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory trk-mutant-build \
 	  || { echo "trk_top: 0 passed, 1 failed (build)" > $(BUILD)/results/trk_mutant.log; exit 0; }
-	JOBS=$(JOBS) TRK_SIMULATOR=$(TRK_MUTANT_TB)/Vtb_trk_top TRK_CASE_DIR=$(BUILD)/trk_mutant_cases \
+	JOBS=1 TRK_SIMULATOR=$(TRK_MUTANT_TB)/Vtb_trk_top TRK_CASE_DIR=$(BUILD)/trk_mutant_cases \
 	  dv/trk/tb/run_all.sh $(TRK_MUTANT_CASES:%=dv/tests/cases/trk/%.json) 2>&1 | tee $(BUILD)/results/trk_mutant.log; true
 	@echo "trk_top: $$(tail -1 $(BUILD)/results/trk_mutant.log)" >> $(BUILD)/results/trk_mutant.log
