@@ -491,12 +491,25 @@ No known issue corrupts data or stops the block, and each entry says why.
   bound checkers rather than by a port comparison, and the proof rows M56 and
   M57 have no top-level figure. This column measures the tests, and the
   faults it lists are planted in copies, not in the RTL that ships.
-- The track trigger's 30 mutant rows (M58 to M87) are in the table but not
-  in `make mutants`, because a top-level track row rebuilds the track
-  testbench and ran 7 to 8 minutes a row. A first run outside CI found M63
-  (a range check of `RX_OFFSET` in the track register block) caught by no
-  case, and the rows that need a top-level case have no top column yet.
-  This is a gap in the test measurement, not a known fault in the RTL.
+- The track trigger's mutant rows (M58 to M87) run in `make mutants` for
+  seven of its eight units. The rows of the matcher and the combination
+  builder run their unit benches, and the 17 rows outside the unit benches
+  run `make trk-mutant-cases`, which builds the track testbench at `-O0`
+  without coverage and runs the one case `trk_final_writes`. That case kills
+  all 17, which gives their `top` column. In a run of all 30 rows with
+  `dv/mutants/run.sh` at `MUTANT_JOBS=2`, 29 were killed. A case row took 31
+  to 41 s (about 9 s of it the case), except M73 and M74 at 135 and 131 s,
+  whose builds took about 95 s longer than the others for a reason not yet
+  traced. In an earlier run with the unit objects already in the compiler
+  cache, as `make test` leaves them, a unit row took 10 to 70 s. The
+  unmutated build that fills the cache took 83 s at `-j2`, and the 30 rows
+  637 s with the unit objects not yet cached. Rows of the fitter
+  (`trk/fit`) are not in `make mutants` yet, because M86 survives the fitter
+  bench. The fault turns a residual index negative. Verilator builds it
+  without a warning and every fitter check passes, which fits an index
+  wrapped into the eight residuals (a permutation leaves the chi-square sum
+  unchanged), while slang refuses the line as an index out of bounds. This
+  is a gap in the test measurement, not a known fault in the RTL.
 - The track trigger has no coverage figure, formal proof, soak, layout or
   gate-level run yet, and its matcher and fitter were synthesized in parts
   (Implementation, Track trigger). The track cases check `irq_o` and the
