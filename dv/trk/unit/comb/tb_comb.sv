@@ -4,6 +4,7 @@ module tb_comb;
 
   localparam string UNIT = "trk_comb";
   localparam string FOLDER = "build/trk_unit_comb";
+  localparam bit JUNK_INPUTS = 1'b1;
 
   typedef struct {
     longint unsigned due;
@@ -27,10 +28,7 @@ module tb_comb;
       .slots    (slots)
   );
 
-  expect_t pending[$];
-  longint unsigned next_issue = 0;
-  int unsigned gap = ashl_pkg::SLOT_CYCLES;
-  bit hold_inputs = 1'b1;
+  `include "tb_trk_unit_score.svh"
 
   // Stub lists of the four copies, the answer of the read port
   stub_entry_t [NUM_LAYERS-1:0][LIST_DEPTH-1:0] list_entry[NUM_COPIES];
@@ -127,7 +125,7 @@ module tb_comb;
     return 1'b1;
   endfunction
 
-  task automatic compare_slots(expect_t e);
+  task automatic compare_result(expect_t e);
     string what;
     what = "";
     if (slots.ctx != e.ctx) what = {"ctx ", ctx_text(slots.ctx), ", expected ", ctx_text(e.ctx)};
@@ -142,20 +140,7 @@ module tb_comb;
 
   // Slot scoreboard
   always @(negedge clk) begin
-    if (started) begin
-      while (pending.size() != 0 && pending[0].due < cycle) begin
-        check(1'b0, $sformatf("crossing %0d: no slots in cycle %0d", pending[0].number, pending[0].due));
-        void'(pending.pop_front());
-      end
-      if (slots.valid) begin
-        if (pending.size() != 0 && pending[0].due == cycle) begin
-          compare_slots(pending.pop_front());
-          progress = cycle;
-        end else begin
-          check(1'b0, $sformatf("slots of xid %03x with no crossing due", slots.ctx.xid));
-        end
-      end
-    end
+    if (started) score_result(slots.valid, slots.ctx.xid, "slots");
   end
 
   task automatic do_crossing();
@@ -213,10 +198,7 @@ module tb_comb;
       end
     end
 
-    while (cycle < next_issue) begin
-      @(negedge clk);
-      quiet();
-    end
+    wait_until(next_issue);
     strobe_cycle = cycle;
     roads.valid = 1'b1;
     roads.ctx = ctx;
@@ -226,25 +208,26 @@ module tb_comb;
     copy_busy_until[ctx.copy] = cycle + 64'(LAT_COMB);
     copy_busy[ctx.copy] = 1'b1;
     e.due = cycle + 64'(LAT_COMB);
-    e.number = crossing_number++;
-    pending.push_back(e);
-    next_issue = cycle + 64'(gap);
-    gap = ashl_pkg::SLOT_CYCLES;
+    queue_crossing(e);
   endtask
 
   task automatic do_reset();
     int unsigned cycles;
     void'($fscanf(fd, "%d", cycles));
-    while (pending.size() != 0 && pending[$].due > cycle) void'(pending.pop_back());
+    drop_late_results();
     hold_reset(cycles, 1'b1);
-    quiet();
-    next_issue = cycle + 1;
+  endtask
+
+  task automatic run_command(string kind, output bit known);
+    known = 1'b1;
+    case (kind)
+      "X": do_crossing();
+      "D", "H": do_reset();
+      default: known = 1'b0;
+    endcase
   endtask
 
   initial begin
-    string kind;
-    int unsigned value;
-
     open_vectors();
     roads.ctx = junk_ctx();
     for (int r = 0; r < NUM_ROADS; r++) roads.road[r] = junk_road();
@@ -253,48 +236,9 @@ module tb_comb;
     lists.hits = '0;
     quiet();
 
-    while ($fscanf(fd, "%s", kind) == 1) begin
-      if (kind == "#") begin
-        read_section();
-        continue;
-      end
-      if (kind == "E") begin
-        read_end();
-        break;
-      end
-      if (kind == "G") begin
-        void'($fscanf(fd, "%d", gap));
-        continue;
-      end
-      if (kind == "J") begin
-        void'($fscanf(fd, "%d", value));
-        hold_inputs = value == 0;
-        continue;
-      end
-      @(negedge clk);
-      quiet();
-      progress = cycle;
-      if (kind == "X") do_crossing();
-      else if (kind == "D" || kind == "H") do_reset();
-      else if (kind == "I") begin
-        void'($fscanf(fd, "%d", value));
-        repeat (value - 1) begin
-          @(negedge clk);
-          quiet();
-        end
-      end else begin
-        check(1'b0, {"unknown vector command ", kind});
-        break;
-      end
-    end
-    $fclose(fd);
-    if (!vectors_ended) check(1'b0, "vector file ends early");
+    run_vectors();
 
-    section = "drain";
-    repeat (LAT_COMB + 4) begin
-      @(negedge clk);
-      quiet();
-    end
+    drain(LAT_COMB + 4);
     check(pending.size() == 0, $sformatf("%0d slot sets never came", pending.size()));
     finish_run();
   end

@@ -100,6 +100,33 @@
     return trk_ctx_t'({$urandom, $urandom, $urandom});
   endfunction
 
+  // Crossings in flight and their spacing
+  expect_t pending[$];
+  longint unsigned next_issue = 0;
+  int unsigned gap = ashl_pkg::SLOT_CYCLES;
+  bit hold_inputs = 1'b1;
+
+  task automatic next_cycle();
+    @(negedge clk);
+    quiet();
+  endtask
+
+  task automatic wait_until(longint unsigned due);
+    while (cycle < due) next_cycle();
+  endtask
+
+  task automatic queue_crossing(expect_t e);
+    e.number = crossing_number++;
+    pending.push_back(e);
+    next_issue = cycle + 64'(gap);
+    gap = ashl_pkg::SLOT_CYCLES;
+  endtask
+
+  // A result due after the first cycle of a reset never comes
+  task automatic drop_late_results();
+    while (pending.size() != 0 && pending[$].due > cycle) void'(pending.pop_back());
+  endtask
+
   // Reset for a number of cycles, the first one counted in the current cycle
   task automatic hold_reset(int unsigned cycles, bit hardware);
     dp_rst_n = 1'b0;
@@ -109,4 +136,52 @@
     rst_n = 1'b1;
     started = 1'b1;
     progress = cycle;
+    quiet();
+    next_issue = cycle + 1;
+  endtask
+
+  // Settings take no cycle, and every other command starts on a new one. J
+  // is refused by a unit whose inputs stay held.
+  task automatic run_vectors();
+    string kind;
+    int unsigned value;
+    bit known;
+    while ($fscanf(fd, "%s", kind) == 1) begin
+      if (kind == "#") begin
+        read_section();
+        continue;
+      end
+      if (kind == "E") begin
+        read_end();
+        break;
+      end
+      if (kind == "G") begin
+        void'($fscanf(fd, "%d", gap));
+        continue;
+      end
+      if (kind == "J" && JUNK_INPUTS) begin
+        void'($fscanf(fd, "%d", value));
+        hold_inputs = value == 0;
+        continue;
+      end
+      next_cycle();
+      progress = cycle;
+      if (kind == "I") begin
+        void'($fscanf(fd, "%d", value));
+        repeat (value - 1) next_cycle();
+      end else begin
+        run_command(kind, known);
+        if (!known) begin
+          check(1'b0, {"unknown vector command ", kind});
+          break;
+        end
+      end
+    end
+    $fclose(fd);
+    if (!vectors_ended) check(1'b0, "vector file ends early");
+  endtask
+
+  task automatic drain(int unsigned cycles);
+    section = "drain";
+    repeat (cycles) next_cycle();
   endtask

@@ -4,6 +4,7 @@ module tb_fit;
 
   localparam string UNIT = "trk_fit";
   localparam string FOLDER = "build/trk_unit_fit";
+  localparam bit JUNK_INPUTS = 1'b1;
   localparam int unsigned FIRST_BEAT = LAT_FIT - FIT_BEATS + 1;
 
   typedef struct {
@@ -14,12 +15,6 @@ module tb_fit;
     fit_t [NUM_SLOTS-1:0] result;
     string what;
   } expect_t;
-
-  typedef struct {
-    longint unsigned due;
-    logic [LOAD_DATA_W-1:0] data;
-    logic [LOAD_CHECK_W-1:0] check;
-  } read_t;
 
   `include "tb_trk_unit.svh"
 
@@ -36,25 +31,20 @@ module tb_fit;
       .fits     (fits)
   );
 
-  expect_t pending[$];
-  read_t reads[$];
-  longint unsigned busy_until[2] = '{0, 0};
-  longint unsigned ready_at[2] = '{0, 0};
-  longint unsigned next_issue = 0;
-  int unsigned gap = ashl_pkg::SLOT_CYCLES;
-  bit hold_inputs = 1'b1;
+  logic [LOAD_DATA_W-1:0] read_data;
+  logic [LOAD_CHECK_W-1:0] read_check;
+
+  assign read_data  = load.rdata_fit;
+  assign read_check = load.rcheck_fit;
+
+  `include "tb_trk_unit_load.svh"
 
   function automatic slot_t junk_slot();
     return slot_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
   endfunction
 
   task automatic quiet();
-    load.request.wr_valid = 1'b0;
-    load.request.rd_valid = 1'b0;
-    load.request.bank = 1'($urandom);
-    load.request.addr = 16'($urandom);
-    load.request.wdata = {6{$urandom}};
-    load.request.wcheck = LOAD_CHECK_W'($urandom);
+    quiet_load();
     slots.valid = 1'b0;
   endtask
 
@@ -128,60 +118,6 @@ module tb_fit;
     end
   end
 
-  // Read-back checker
-  always @(negedge clk) begin
-    if (started && rst_n) begin
-      if (reads.size() != 0 && reads[0].due == cycle) begin
-        read_t r;
-        r = reads.pop_front();
-        check(load.rdata_fit == r.data && load.rcheck_fit == r.check,
-              $sformatf("read-back %h %h, expected %h %h", load.rdata_fit, load.rcheck_fit, r.data,
-                        r.check));
-        progress = cycle;
-      end else if (load.rdata_fit != '0 || load.rcheck_fit != '0) begin
-        check(1'b0, $sformatf("read-back data %h %h with no read due", load.rdata_fit,
-                              load.rcheck_fit));
-      end
-    end
-  end
-
-  task automatic wait_bank(int unsigned bank, bit loaded);
-    while (cycle <= busy_until[bank] || (loaded && cycle < ready_at[bank])) begin
-      @(negedge clk);
-      quiet();
-    end
-  endtask
-
-  task automatic do_write();
-    int unsigned bank;
-    logic [ashl_pkg::ITEM_ADDR_W-1:0] addr;
-    logic [LOAD_DATA_W-1:0] data;
-    logic [LOAD_CHECK_W-1:0] check_bits;
-    void'($fscanf(fd, "%h %h %h %h", bank, addr, data, check_bits));
-    wait_bank(bank, 1'b0);
-    load.request.wr_valid = 1'b1;
-    load.request.bank = bank[0];
-    load.request.addr = addr;
-    load.request.wdata = data;
-    load.request.wcheck = check_bits;
-    ready_at[bank] = cycle + 64'(LOAD_WR_LAT + 1);
-  endtask
-
-  task automatic do_read();
-    int unsigned bank;
-    logic [ashl_pkg::ITEM_ADDR_W-1:0] addr;
-    read_t r;
-    void'($fscanf(fd, "%h %h %h %h", bank, addr, r.data, r.check));
-    wait_bank(bank, 1'b1);
-    load.request.rd_valid = 1'b1;
-    load.request.bank = bank[0];
-    load.request.addr = addr;
-    r.due = cycle + 64'(LOAD_RD_LAT);
-    reads.push_back(r);
-    // A read-back is a load too, so no crossing of its bank starts before it has returned
-    if (ready_at[bank] <= r.due) ready_at[bank] = r.due + 1;
-  endtask
-
   task automatic do_crossing();
     expect_t e;
     int unsigned bank;
@@ -228,92 +164,52 @@ module tb_fit;
       e.result[s].chi2 = CHI2_W'(result[5]);
     end
 
-    while (cycle < next_issue || cycle < ready_at[bank]) begin
-      @(negedge clk);
-      quiet();
-    end
+    wait_until(next_issue);
+    wait_until(ready_at[bank]);
     strobe_cycle = cycle;
     slots.valid = 1'b1;
     slots.ctx = ctx;
     slots.slot = slot;
     e.due = cycle + 64'(FIRST_BEAT);
     e.beats = FIT_BEATS;
-    e.number = crossing_number++;
     e.what = "";
-    pending.push_back(e);
+    queue_crossing(e);
     busy_until[bank] = cycle + 64'(LAT_FIT);
-    next_issue = cycle + 64'(gap);
-    gap = ashl_pkg::SLOT_CYCLES;
   endtask
 
   // Beats due after the first cycle of a reset never come, so a crossing can be cut short
   task automatic do_reset(bit hardware);
     int unsigned cycles;
     void'($fscanf(fd, "%d", cycles));
-    while (pending.size() != 0 && pending[$].due > cycle) void'(pending.pop_back());
+    drop_late_results();
     foreach (pending[i]) begin
       if (pending[i].due + 64'(pending[i].beats) > cycle + 1) pending[i].beats = int'(cycle - pending[i].due) + 1;
     end
     if (hardware) reads.delete();
     hold_reset(cycles, hardware);
-    quiet();
-    next_issue = cycle + 1;
+  endtask
+
+  task automatic run_command(string kind, output bit known);
+    known = 1'b1;
+    case (kind)
+      "W": do_write();
+      "R": do_read();
+      "X": do_crossing();
+      "D": do_reset(1'b0);
+      "H": do_reset(1'b1);
+      default: known = 1'b0;
+    endcase
   endtask
 
   initial begin
-    string kind;
-    int unsigned value;
-
     open_vectors();
     slots.ctx = junk_ctx();
     for (int s = 0; s < NUM_SLOTS; s++) slots.slot[s] = junk_slot();
     quiet();
 
-    while ($fscanf(fd, "%s", kind) == 1) begin
-      if (kind == "#") begin
-        read_section();
-        continue;
-      end
-      if (kind == "E") begin
-        read_end();
-        break;
-      end
-      if (kind == "G") begin
-        void'($fscanf(fd, "%d", gap));
-        continue;
-      end
-      if (kind == "J") begin
-        void'($fscanf(fd, "%d", value));
-        hold_inputs = value == 0;
-        continue;
-      end
-      @(negedge clk);
-      quiet();
-      progress = cycle;
-      if (kind == "W") do_write();
-      else if (kind == "R") do_read();
-      else if (kind == "X") do_crossing();
-      else if (kind == "D") do_reset(1'b0);
-      else if (kind == "H") do_reset(1'b1);
-      else if (kind == "I") begin
-        void'($fscanf(fd, "%d", value));
-        repeat (value - 1) begin
-          @(negedge clk);
-          quiet();
-        end
-      end else begin
-        check(1'b0, {"unknown vector command ", kind});
-        break;
-      end
-    end
-    $fclose(fd);
-    if (!vectors_ended) check(1'b0, "vector file ends early");
+    run_vectors();
 
-    section = "drain";
-    repeat (LAT_FIT + LOAD_RD_LAT + 4) begin
-      @(negedge clk);
-      quiet();
-    end
+    drain(LAT_FIT + LOAD_RD_LAT + 4);
     check(pending.size() == 0, $sformatf("%0d crossings never left the fitters", pending.size()));
     check(reads.size() == 0, $sformatf("%0d reads never returned", reads.size()));
     finish_run();

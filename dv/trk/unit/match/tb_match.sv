@@ -4,6 +4,7 @@ module tb_match;
 
   localparam string UNIT = "trk_match";
   localparam string FOLDER = "build/trk_unit_match";
+  localparam bit JUNK_INPUTS = 1'b0;
 
   typedef struct {
     longint unsigned due;
@@ -12,12 +13,6 @@ module tb_match;
     int unsigned count;
     road_t [NUM_ROADS-1:0] road;
   } expect_t;
-
-  typedef struct {
-    longint unsigned due;
-    logic [LOAD_DATA_W-1:0] data;
-    logic [LOAD_CHECK_W-1:0] check;
-  } read_t;
 
   `include "tb_trk_unit.svh"
 
@@ -36,21 +31,17 @@ module tb_match;
       .roads    (roads)
   );
 
-  expect_t pending[$];
-  read_t reads[$];
-  longint unsigned busy_until[2] = '{0, 0};
-  longint unsigned ready_at[2] = '{0, 0};
-  longint unsigned next_issue = 0;
-  int unsigned gap = ashl_pkg::SLOT_CYCLES;
+  logic [LOAD_DATA_W-1:0] read_data;
+  logic [LOAD_CHECK_W-1:0] read_check;
 
-  // Idle cycles carry junk on the load bus
+  assign read_data  = load.rdata_match;
+  assign read_check = load.rcheck_match;
+
+  `include "tb_trk_unit_load.svh"
+  `include "tb_trk_unit_score.svh"
+
   task automatic quiet();
-    load.request.wr_valid = 1'b0;
-    load.request.rd_valid = 1'b0;
-    load.request.bank = 1'($urandom);
-    load.request.addr = 16'($urandom);
-    load.request.wdata = {6{$urandom}};
-    load.request.wcheck = LOAD_CHECK_W'($urandom);
+    quiet_load();
     hits.valid = 1'b0;
   endtask
 
@@ -59,7 +50,7 @@ module tb_match;
                      road.pattern, road.word.set, road.word.dc, road.word.ss, road.hits);
   endfunction
 
-  task automatic compare_roads(expect_t e);
+  task automatic compare_result(expect_t e);
     string what;
     what = "";
     if (roads.ctx != e.ctx) what = {"ctx ", ctx_text(roads.ctx), ", expected ", ctx_text(e.ctx)};
@@ -74,76 +65,8 @@ module tb_match;
 
   // Road list scoreboard
   always @(negedge clk) begin
-    if (started) begin
-      while (pending.size() != 0 && pending[0].due < cycle) begin
-        check(1'b0, $sformatf("crossing %0d: no road list in cycle %0d", pending[0].number,
-                              pending[0].due));
-        void'(pending.pop_front());
-      end
-      if (roads.valid) begin
-        if (pending.size() != 0 && pending[0].due == cycle) begin
-          compare_roads(pending.pop_front());
-          progress = cycle;
-        end else begin
-          check(1'b0, $sformatf("road list of xid %03x with no crossing due", roads.ctx.xid));
-        end
-      end
-    end
+    if (started) score_result(roads.valid, roads.ctx.xid, "road list");
   end
-
-  // Read-back checker
-  always @(negedge clk) begin
-    if (started && rst_n) begin
-      if (reads.size() != 0 && reads[0].due == cycle) begin
-        read_t r;
-        r = reads.pop_front();
-        check(load.rdata_match == r.data && load.rcheck_match == r.check,
-              $sformatf("read-back %h %h, expected %h %h", load.rdata_match, load.rcheck_match,
-                        r.data, r.check));
-        progress = cycle;
-      end else if (load.rdata_match != '0 || load.rcheck_match != '0) begin
-        check(1'b0, $sformatf("read-back data %h %h with no read due", load.rdata_match,
-                              load.rcheck_match));
-      end
-    end
-  end
-
-  task automatic wait_bank(int unsigned bank, bit loaded);
-    while (cycle <= busy_until[bank] || (loaded && cycle < ready_at[bank])) begin
-      @(negedge clk);
-      quiet();
-    end
-  endtask
-
-  task automatic do_write();
-    int unsigned bank;
-    logic [ashl_pkg::ITEM_ADDR_W-1:0] addr;
-    logic [LOAD_DATA_W-1:0] data;
-    logic [LOAD_CHECK_W-1:0] check_bits;
-    void'($fscanf(fd, "%h %h %h %h", bank, addr, data, check_bits));
-    wait_bank(bank, 1'b0);
-    load.request.wr_valid = 1'b1;
-    load.request.bank = bank[0];
-    load.request.addr = addr;
-    load.request.wdata = data;
-    load.request.wcheck = check_bits;
-    ready_at[bank] = cycle + 64'(LOAD_WR_LAT + 1);
-  endtask
-
-  task automatic do_read();
-    int unsigned bank;
-    logic [ashl_pkg::ITEM_ADDR_W-1:0] addr;
-    read_t r;
-    void'($fscanf(fd, "%h %h %h %h", bank, addr, r.data, r.check));
-    wait_bank(bank, 1'b1);
-    load.request.rd_valid = 1'b1;
-    load.request.bank = bank[0];
-    load.request.addr = addr;
-    r.due = cycle + 64'(LOAD_RD_LAT);
-    reads.push_back(r);
-    // A read-back is a load too, so no crossing of its bank starts before it has returned
-    if (ready_at[bank] <= r.due) ready_at[bank] = r.due + 1;
-  endtask
 
   // Scalars of a bank, the fields the matcher does not read left as junk
   task automatic do_scalars();
@@ -189,36 +112,38 @@ module tb_match;
       e.road[i].word = pattern_t'(word);
       e.road[i].hits = NUM_LAYERS'(mask);
     end
-    while (cycle < next_issue || cycle < ready_at[bank]) begin
-      @(negedge clk);
-      quiet();
-    end
+    wait_until(next_issue);
+    wait_until(ready_at[bank]);
     hits.valid = 1'b1;
     hits.ctx = ctx;
     for (int l = 0; l < NUM_LAYERS; l++) hits.hits[l] = map[l];
     e.due = cycle + 64'(LAT_MATCH);
-    e.number = crossing_number++;
-    pending.push_back(e);
+    queue_crossing(e);
     busy_until[bank] = e.due;
-    next_issue = cycle + 64'(gap);
-    gap = ashl_pkg::SLOT_CYCLES;
   endtask
 
-  // A result due after the first cycle of a reset never comes
   task automatic do_reset(bit hardware);
     int unsigned cycles;
     void'($fscanf(fd, "%d", cycles));
-    while (pending.size() != 0 && pending[$].due > cycle) void'(pending.pop_back());
+    drop_late_results();
     if (hardware) reads.delete();
     hold_reset(cycles, hardware);
-    quiet();
-    next_issue = cycle + 1;
+  endtask
+
+  task automatic run_command(string kind, output bit known);
+    known = 1'b1;
+    case (kind)
+      "W": do_write();
+      "R": do_read();
+      "S": do_scalars();
+      "X": do_crossing();
+      "D": do_reset(1'b0);
+      "H": do_reset(1'b1);
+      default: known = 1'b0;
+    endcase
   endtask
 
   initial begin
-    string kind;
-    int unsigned cycles;
-
     open_vectors();
     quiet();
     hits.ctx = junk_ctx();
@@ -226,47 +151,9 @@ module tb_match;
     items.scalars = '0;
     items.err = '0;
 
-    while ($fscanf(fd, "%s", kind) == 1) begin
-      if (kind == "#") begin
-        read_section();
-        continue;
-      end
-      if (kind == "E") begin
-        read_end();
-        break;
-      end
-      if (kind == "G") begin
-        void'($fscanf(fd, "%d", gap));
-        continue;
-      end
-      @(negedge clk);
-      quiet();
-      progress = cycle;
-      if (kind == "W") do_write();
-      else if (kind == "R") do_read();
-      else if (kind == "S") do_scalars();
-      else if (kind == "X") do_crossing();
-      else if (kind == "D") do_reset(1'b0);
-      else if (kind == "H") do_reset(1'b1);
-      else if (kind == "I") begin
-        void'($fscanf(fd, "%d", cycles));
-        repeat (cycles - 1) begin
-          @(negedge clk);
-          quiet();
-        end
-      end else begin
-        check(1'b0, {"unknown vector command ", kind});
-        break;
-      end
-    end
-    $fclose(fd);
-    if (!vectors_ended) check(1'b0, "vector file ends early");
+    run_vectors();
 
-    section = "drain";
-    repeat (LAT_MATCH + LOAD_RD_LAT + 4) begin
-      @(negedge clk);
-      quiet();
-    end
+    drain(LAT_MATCH + LOAD_RD_LAT + 4);
     check(pending.size() == 0, $sformatf("%0d road lists never came", pending.size()));
     check(reads.size() == 0, $sformatf("%0d reads never returned", reads.size()));
     finish_run();
