@@ -1,3 +1,4 @@
+rtl/trk/sva/ashl_trk_beat_chk.sv
 rtl/trk/sva/ashl_trk_comb_chk.sv
 rtl/trk/sva/ashl_trk_fit_chk.sv
 rtl/trk/sva/ashl_trk_fit_unit_chk.sv

@@ -50,19 +50,16 @@ module ashl_trk_sel_chk
   assign ran_all = &run_q;
 
   // Beat framing from the fitters
-  a_sof_beat :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
-      fits_valid_i && fits_sof_i |-> fits_beat_i == '0);
-
-  a_eof_beat :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
-      fits_valid_i && fits_eof_i |-> fits_beat_i == ashl_pkg::WORD_IDX_W'(FIT_BEATS - 1));
-
-  a_beats_contiguous :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
-      fits_valid_i && !fits_eof_i |=> fits_valid_i && fits_beat_i == $past(
-      fits_beat_i
-  ) + 1'b1);
+  ashl_trk_beat_chk #(
+      .BEATS(FIT_BEATS)
+  ) u_beat_chk (
+      .clk_i    (clk_i),
+      .dp_rst_ni(dp_rst_ni),
+      .valid_i  (fits_valid_i),
+      .sof_i    (fits_sof_i),
+      .eof_i    (fits_eof_i),
+      .beat_i   (fits_beat_i)
+  );
 
   // The cut is read in the bank of each beat, so the bank holds over the crossing
   a_bank_stable :

@@ -23,8 +23,6 @@ module ashl_trk_stub_chk
 );
 
   localparam int unsigned WholeCycles = ashl_pkg::FRAME_WORDS + LAT_STUB;
-  localparam logic [ashl_pkg::WORD_IDX_W-1:0] LastWord =
-      ashl_pkg::WORD_IDX_W'(ashl_pkg::FRAME_WORDS - 1);
 
   // Hit maps as the lists of a copy give them
   function automatic logic maps_match(logic [NUM_LAYERS-1:0][NUM_SS-1:0] hits,
@@ -69,19 +67,16 @@ module ashl_trk_stub_chk
   assign ran_whole = &run_q;
 
   // Beat framing from the receiver
-  a_sof_word :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
-      link_valid_i && link_sof_i |-> link_word_i == '0);
-
-  a_eof_word :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
-      link_valid_i && link_eof_i |-> link_word_i == LastWord);
-
-  a_beats_contiguous :
-  assert property (@(posedge clk_i) disable iff (!dp_rst_ni)
-      link_valid_i && !link_eof_i |=> link_valid_i && link_word_i == $past(
-      link_word_i
-  ) + 1'b1);
+  ashl_trk_beat_chk #(
+      .BEATS(ashl_pkg::FRAME_WORDS)
+  ) u_beat_chk (
+      .clk_i    (clk_i),
+      .dp_rst_ni(dp_rst_ni),
+      .valid_i  (link_valid_i),
+      .sof_i    (link_sof_i),
+      .eof_i    (link_eof_i),
+      .beat_i   (link_word_i)
+  );
 
   // Output timing
   a_hits_after_eof :
