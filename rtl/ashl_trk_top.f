@@ -24,6 +24,7 @@ rtl/trk/model/ashl_trk_model.sv
 rtl/trk/stub/ashl_trk_stub_list.sv
 rtl/trk/stub/ashl_trk_stub.sv
 rtl/trk/match/ashl_trk_match_lane.sv
+rtl/trk/match/ashl_trk_match_compress.sv
 rtl/trk/match/ashl_trk_match_group.sv
 rtl/trk/match/ashl_trk_match_roads.sv
 rtl/trk/match/ashl_trk_match.sv

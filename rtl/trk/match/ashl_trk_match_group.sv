@@ -177,48 +177,40 @@ module ashl_trk_match_group
   assign look_dbe_o   = look_dbe_q;
 
   // Pack
-  // Each matching lane moves down by the number of misses below it, one shift
-  // bit per level from the lowest. Lanes keep their order, so no two meet.
+  // Each matching lane moves down by the number of misses below it.
   typedef struct packed {
-    logic                  valid;
-    logic [LaneW-1:0]      shift;
     logic [LaneW-1:0]      lane;
     pattern_t              word;
     logic [NUM_LAYERS-1:0] hits;
   } packed_lane_t;
 
-  function automatic packed_lane_t [LANES-1:0] pack_level(packed_lane_t [LANES-1:0] lanes,
-                                                          int unsigned k);
-    packed_lane_t [LANES-1:0] moved;
-    for (int unsigned j = 0; j < LANES; j++) begin
-      if (lanes[j].valid && !lanes[j].shift[k]) begin
-        moved[j] = lanes[j];
-      end else if (j + (1 << k) < LANES && lanes[j+(1<<k)].valid && lanes[j+(1<<k)].shift[k]) begin
-        moved[j] = lanes[j+(1<<k)];
-      end else begin
-        moved[j] = '0;
-      end
-    end
-    return moved;
-  endfunction
-
+  logic [LANES-1:0][LaneW-1:0] packing_shift;
   packed_lane_t [LANES-1:0] packing;
+  logic [LANES-1:0] packed_valid;
+  packed_lane_t [LANES-1:0] packed_lane;
 
   always_comb begin
     logic [LaneW-1:0] misses;
     misses = '0;
     for (int unsigned j = 0; j < LANES; j++) begin
-      packing[j].valid = look_match_o[j];
-      packing[j].shift = misses;
+      packing_shift[j] = misses;
       packing[j].lane = LaneW'(j);
       packing[j].word = look_word[j];
       packing[j].hits = look_hits[j];
       misses = misses + LaneW'(!look_match_o[j]);
     end
-    for (int unsigned k = 0; k < LaneW; k++) begin
-      packing = pack_level(packing, k);
-    end
   end
+
+  ashl_trk_match_compress #(
+      .ENTRIES(LANES),
+      .DATA_W ($bits(packed_lane_t))
+  ) u_pack (
+      .valid_i(look_match_o),
+      .shift_i(packing_shift),
+      .data_i (packing),
+      .valid_o(packed_valid),
+      .data_o (packed_lane)
+  );
 
   logic [LANES-1:0] pack_valid_q;
   logic [LANES-1:0][LaneW-1:0] pack_lane_q;
@@ -227,10 +219,10 @@ module ashl_trk_match_group
 
   always_ff @(posedge clk_i) begin
     for (int unsigned j = 0; j < LANES; j++) begin
-      pack_valid_q[j] <= packing[j].valid;
-      pack_lane_q[j]  <= packing[j].lane;
-      pack_word_q[j]  <= packing[j].word;
-      pack_hits_q[j]  <= packing[j].hits;
+      pack_valid_q[j] <= packed_valid[j];
+      pack_lane_q[j]  <= packed_lane[j].lane;
+      pack_word_q[j]  <= packed_lane[j].word;
+      pack_hits_q[j]  <= packed_lane[j].hits;
     end
   end
 

@@ -108,49 +108,42 @@ module ashl_trk_match_roads
   end
 
   // Compress
-  // A match moves down by the misses below it, one shift bit per level from the
-  // lowest. Matches keep their order, so no two meet, and only the lowest
+  // A match moves down by the misses below its group, and only the lowest
   // NUM_ROADS positions are kept at the end.
   typedef struct packed {
-    logic                  valid;
-    logic [PositionW-1:0]  shift;
     logic [PositionW-1:0]  lane;
     pattern_t              word;
     logic [NUM_LAYERS-1:0] hits;
   } element_t;
 
-  function automatic element_t [Positions-1:0] compress_level(element_t [Positions-1:0] element,
-                                                              int unsigned k);
-    element_t [Positions-1:0] moved;
-    for (int unsigned q = 0; q < Positions; q++) begin
-      if (element[q].valid && !element[q].shift[k]) begin
-        moved[q] = element[q];
-      end else if (q + (1 << k) < Positions && element[q+(1<<k)].valid
-                   && element[q+(1<<k)].shift[k]) begin
-        moved[q] = element[q+(1<<k)];
-      end else begin
-        moved[q] = '0;
-      end
-    end
-    return moved;
-  endfunction
-
+  logic [Positions-1:0] squeeze_valid;
+  logic [Positions-1:0][PositionW-1:0] squeeze_shift;
   element_t [Positions-1:0] squeeze;
+  logic [Positions-1:0] squeezed_valid;
+  element_t [Positions-1:0] squeezed;
 
   always_comb begin
     for (int unsigned g = 0; g < GROUPS; g++) begin
       for (int unsigned j = 0; j < LANES; j++) begin
-        squeeze[g*LANES+j].valid = pack_valid_i[g][j];
-        squeeze[g*LANES+j].shift = count_skip_q[g];
+        squeeze_valid[g*LANES+j] = pack_valid_i[g][j];
+        squeeze_shift[g*LANES+j] = count_skip_q[g];
         squeeze[g*LANES+j].lane  = PositionW'(g * LANES) | PositionW'(pack_lane_i[g][j]);
         squeeze[g*LANES+j].word  = pack_word_i[g][j];
         squeeze[g*LANES+j].hits  = pack_hits_i[g][j];
       end
     end
-    for (int unsigned k = 0; k < PositionW; k++) begin
-      squeeze = compress_level(squeeze, k);
-    end
   end
+
+  ashl_trk_match_compress #(
+      .ENTRIES(Positions),
+      .DATA_W ($bits(element_t))
+  ) u_compress (
+      .valid_i(squeeze_valid),
+      .shift_i(squeeze_shift),
+      .data_i (squeeze),
+      .valid_o(squeezed_valid),
+      .data_o (squeezed)
+  );
 
   // Running count of the crossing's matches
   logic [ROAD_COUNT_W-1:0] count_run;
@@ -180,6 +173,7 @@ module ashl_trk_match_roads
   logic [ROAD_COUNT_W-1:0] squeeze_run_q;
   logic [ROAD_COUNT_W-1:0] squeeze_fill_q;
   logic squeeze_over_q;
+  logic [NUM_ROADS-1:0] squeeze_entry_valid_q;
   element_t [NUM_ROADS-1:0] squeeze_entry_q;
 
   always_ff @(posedge clk_i) begin
@@ -193,7 +187,8 @@ module ashl_trk_match_roads
       squeeze_fill_q  <= count_fill;
       squeeze_over_q  <= count_over;
       for (int unsigned r = 0; r < NUM_ROADS; r++) begin
-        squeeze_entry_q[r] <= squeeze[r];
+        squeeze_entry_valid_q[r] <= squeezed_valid[r];
+        squeeze_entry_q[r]       <= squeezed[r];
       end
     end
   end
@@ -203,11 +198,11 @@ module ashl_trk_match_roads
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_ROADS; r++) begin
-      slide[r].valid = squeeze_entry_q[r].valid;
+      slide[r].valid = squeeze_entry_valid_q[r];
       slide[r].pattern = {squeeze_beat_q, squeeze_entry_q[r].lane};
       slide[r].word = squeeze_entry_q[r].word;
       slide[r].hits = squeeze_entry_q[r].hits;
-      if (!squeeze_entry_q[r].valid) slide[r] = '0;
+      if (!squeeze_entry_valid_q[r]) slide[r] = '0;
     end
     for (int unsigned k = 0; k < SlideLevels; k++) begin
       if (squeeze_run_q[k]) slide = slide << ((1 << k) * $bits(road_t));

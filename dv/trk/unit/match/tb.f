@@ -8,6 +8,7 @@ rtl/trk/common/ashl_trk_road_if.sv
 rtl/common/ashl_secded_enc.sv
 rtl/common/ashl_secded_dec.sv
 rtl/trk/match/ashl_trk_match_lane.sv
+rtl/trk/match/ashl_trk_match_compress.sv
 rtl/trk/match/ashl_trk_match_group.sv
 rtl/trk/match/ashl_trk_match_roads.sv
 rtl/trk/match/ashl_trk_match.sv
