@@ -379,7 +379,11 @@ timing runs by ``make synth-trk-units``.
        ``GENERATION`` at ``T0 + 57``. The drain is 11 slots.
      - ``trk_swap`` (every banked item different in the two banks),
        ``trk_swap_drain_edges`` (shadow writes accepted in ``M + 118`` and
-       ``M + 119``), ``trk_swap_arm_refusals``
+       ``M + 119``), ``trk_meet_model_write`` (shadow writes accepted in
+       ``M + 117`` to ``M + 120`` and in ``M - 4`` to ``M - 1`` of the swap
+       slot), ``trk_swap_arm_refusals``, ``trk_meet_arm``, the
+       ``trk_swap_reset_*`` cases (swaps that meet a soft reset, ``RELOCK`` or
+       a hardware reset)
    * - The chi-square was to be exact in float64, but the datapath squares
        saturated integer residuals. A residual of 2.5 LSB squared to 9, not
        6.25, and one of 40,000 saturated, so both could not hold.

@@ -408,7 +408,7 @@ class Timeline:
             if name in STATISTICS:
                 access.respond = a + RESPONSE_STATISTICS
                 access.respond_any = True
-            elif name in REGISTER_BLOCK or name in COUNTERS:
+            elif name in REGISTER_BLOCK or name in COUNTERS or name in FIXED_ONLY:
                 access.respond = a + RESPONSE_REGISTER_BLOCK
             else:
                 access.respond = a + RESPONSE_MODEL_STORE
