@@ -9,7 +9,8 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from trk_ref import block, core, irq, link, meet, physics, scenarios, spec, swap, synthetic, timed  # noqa: E402
+from trk_ref import block, core, default_frame, irq, link, meet, physics, scenarios, spec, swap  # noqa: E402
+from trk_ref import synthetic, timed  # noqa: E402
 from trk_ref.bank import Bank, ModelError  # noqa: E402
 from trk_ref.classifier import secded  # noqa: E402
 
@@ -253,6 +254,7 @@ class TrackCase:
         self.cuts = []
         if self.reset:
             self.run_reset()
+        self.injections = default_frame.apply(self.released, self.case.get("default_inject", []), self.latency)
         self.follow_interrupts()
         for k, (draw, crossing) in enumerate(zip(draws, self.released)):
             if draw.check:
@@ -425,6 +427,7 @@ class TrackCase:
             "sbe": summary["counts"]["sbe"] + sum(1 for t in released_tail if t.sbe),
             "dbe": summary["counts"]["dbe"] + sum(1 for t in released_tail if t.ecc),
             "marker": sum(1 for cycle, source in found if source == spec.IRQ_MARKER_ERROR and counted(cycle)),
+            "default": sum(1 for c in self.released if c.flags >> spec.FLAG_DEFAULT & 1 and counted(c.cycle)),
             "lanes": lane_counts}
         meet.check_no_reset(self)
         self.counters = meet.Counters(self.released, tail, self.stream, FIRST_MARKER, timeline.counter_clears,
@@ -702,7 +705,7 @@ class TrackCase:
         final = self.final_counts
         ops += [Op("R", spec.SBE_COUNT, min(final["sbe"], 0xFFFF)),
                 Op("R", spec.DBE_COUNT, min(final["dbe"], 0xFFFF)),
-                Op("R", spec.DEFAULT_COUNT, 0),
+                Op("R", spec.DEFAULT_COUNT, min(final["default"], 0xFFFF)),
                 Op("R", spec.MARKER_ERRORS, min(final["marker"], 0xFFFF))]
         for cause in range(6):
             ops.append(Op("R", spec.TRUNC_COUNT(cause), min(summary["trunc"][cause], 0xFFFF)))
@@ -788,6 +791,10 @@ class TrackCase:
         with open(folder / "timed.txt", "w") as out:
             out.writelines(access.line() + "\n" for access in sorted(self.accesses, key=lambda a: a.cycle))
         meta["timed"] = len(self.accesses)
+        if "default_inject" in self.case:
+            with open(folder / "default.txt", "w") as out:
+                out.writelines(injection.line() + "\n" for injection in self.injections)
+            meta["default_inject"] = len(self.injections)
         meta["swap_slots"] = ",".join(str(s.slot) for s in self.timeline.completed()) or "-"
         with open(folder / "meta.txt", "w") as out:
             out.writelines(f"{key} {value}\n" for key, value in meta.items())

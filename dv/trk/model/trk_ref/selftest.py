@@ -5,7 +5,7 @@ import time
 
 import numpy as np
 
-from . import bank, core, datapath, irq, meet, physics, spec, synthetic, timed
+from . import bank, block, core, datapath, default_frame, irq, meet, physics, spec, synthetic, timed
 from .classifier import crc, secded
 
 results = []
@@ -301,6 +301,23 @@ def test_crossing():
           (qpt, tracks.qpt[0], phi0, tracks.phi0[0], cot, tracks.cot[0], z0, tracks.z0[0]))
 
 
+def test_default_frame():
+    """A spoiled result leaves an empty frame with the crossing's own ID and DEFAULT alone."""
+    from types import SimpleNamespace
+    lists = SimpleNamespace(drop_layer=0, drop_range=0, valid=12)
+    result = SimpleNamespace(sbe=False, ecc=False, causes=set(), lists=lists, stats=[12, 0, 2, 2])
+    crossing = block.Released(5, 0x123, 300, 1 << spec.FLAG_LOCK, result, None, 2)
+    injections = default_frame.apply([crossing], [{"slot": 5, "kind": "wrong_id"}], 80)
+    check("default injection line", injections[0].line() == "220 123 wrong_id 0e3", injections[0].line())
+    frame = crossing.frame
+    control = [[w >> 48 & 0xFFF for w in frame[lane][:10]] for lane in range(2)]
+    check("default frame fields", all(c == [0x123, 0x200] + [0] * 8 for c in control)
+          and all(w & ((1 << 48) - 1) == 0 for lane in frame for w in lane)
+          and [w >> 60 for w in frame[1][:10]] == [1] * 10, control)
+    check("default frame statistics", irq.crossing_stats(crossing) == [0] * 6 + [1], irq.crossing_stats(crossing))
+    check("default frame keeps the figures", crossing.result.lists.valid == 12)
+
+
 def test_timeline():
     """Swap rules against the bank swap tables, with the drain of 11 slots. The swap slot is slot 10,
     marker cycle M = 118, and the first marker is in cycle 8."""
@@ -474,6 +491,7 @@ def main():
     test_fit_chain()
     test_bank()
     test_crossing()
+    test_default_frame()
     test_timeline()
     test_meet()
     test_case_files()
