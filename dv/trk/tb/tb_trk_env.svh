@@ -8,6 +8,7 @@ class tb_trk_env extends tb_run #(virtual tb_trk_if);
   tb_trk_host host;
   tb_trk_timed timed;
   tb_trk_irq irq;
+  tb_trk_inject inject;
 
   function new(virtual tb_trk_if vif, string dir);
     this.vif = vif;
@@ -17,11 +18,12 @@ class tb_trk_env extends tb_run #(virtual tb_trk_if);
     host = new(vif);
     timed = new(vif, cs);
     irq = new(vif, cs);
+    inject = new(dir);
     driver.idle();
   endfunction
 
   virtual function bit load();
-    if (!cs.load()) return 0;
+    if (!cs.load() || !inject.load(cs)) return 0;
     report_info($sformatf(
                 "case %s: R %0d L %0d, %0d traffic cycles, %0d frames expected, %0d setup and %0d final operations",
                 case_name,
@@ -79,6 +81,7 @@ class tb_trk_env extends tb_run #(virtual tb_trk_if);
       report_error("run ended before every timed access was answered");
     sink.final_checks();
     irq.final_checks(sink.start);
+    inject.final_checks();
     finish_case();
   endfunction
 endclass

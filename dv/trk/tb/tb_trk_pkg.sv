@@ -32,6 +32,7 @@ package tb_trk_pkg;
   `include "tb_trk_host.svh"
   `include "tb_trk_timed.svh"
   `include "tb_trk_irq.svh"
+  `include "tb_trk_inject.svh"
   `include "tb_trk_env.svh"
 
   /* verilator lint_on WIDTHEXPAND */

@@ -44,10 +44,15 @@ module tb_trk_top;
 
   tb_trk_env env;
 
+  `include "tb_trk_inject_force.svh"
+
   initial begin
     bus.rst_ni = 1'b0;
     env = new(bus, open_case());
     if (!env.load()) finish_case();
+    fork
+      inject_defaults(env.inject, env.sink, env.cs.latency);
+    join_none
     env.run_case(bus);
   end
 
