@@ -12,9 +12,8 @@ RESPONSE_REGISTER_BLOCK = 2
 RESPONSE_MODEL_STORE = 5
 RESPONSE_MODEL_WRITE = 10
 RESPONSE_MODEL_READ = 12
-# The statistics registers answer in A + 2 or later, as the design chooses, and the next access
-# waits for this bound
-RESPONSE_STATISTICS = 12
+# The statistics registers are the register block's and answer in A + 2
+RESPONSE_STATISTICS = 2
 
 # Swap and drain bounds, in acceptance cycles relative to M
 DISARM_LAST = -3
@@ -276,7 +275,7 @@ class Timeline:
             return
         if name == "STAT_INTERVAL":
             access.respond = a + RESPONSE_STATISTICS
-            access.respond_any = True
+            access.respond_any = False
             self.stat_writes.append((a, access.data))
             return
         if name == "SWAP_CTRL":
@@ -407,7 +406,7 @@ class Timeline:
             value = access.fixed
             if name in STATISTICS:
                 access.respond = a + RESPONSE_STATISTICS
-                access.respond_any = True
+                access.respond_any = False
             elif name in REGISTER_BLOCK or name in COUNTERS or name in FIXED_ONLY:
                 access.respond = a + RESPONSE_REGISTER_BLOCK
             else:
@@ -431,7 +430,7 @@ class Timeline:
             value = self.path_value(name, a + 1)
         elif name in STATISTICS:
             access.respond = a + RESPONSE_STATISTICS
-            access.respond_any = True
+            access.respond_any = False
             if name == "STAT_INTERVAL":
                 value = self.interval_at(a + 1)
         elif name == "STATUS":

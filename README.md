@@ -491,37 +491,41 @@ No known issue corrupts data or stops the block, and each entry says why.
   bound checkers rather than by a port comparison, and the proof rows M56 and
   M57 have no top-level figure. This column measures the tests, and the
   faults it lists are planted in copies, not in the RTL that ships.
-- The track trigger's mutant rows (M58 to M87) run in `make mutants` for
-  seven of its eight units. The rows of the matcher and the combination
-  builder run their unit benches, and the 17 rows outside the unit benches
-  run `make trk-mutant-cases`, which builds the track testbench at `-O0`
-  without coverage and runs the one case `trk_final_writes`. That case kills
-  all 17, which gives their `top` column. In a run of all 30 rows with
-  `dv/mutants/run.sh` at `MUTANT_JOBS=2`, 29 were killed. A case row took 31
-  to 41 s (about 9 s of it the case), except M73 and M74 at 135 and 131 s,
-  whose builds took about 95 s longer than the others for a reason not yet
-  traced. In an earlier run with the unit objects already in the compiler
-  cache, as `make test` leaves them, a unit row took 10 to 70 s. The
-  unmutated build that fills the cache took 83 s at `-j2`, and the 30 rows
-  637 s with the unit objects not yet cached. Rows of the fitter
-  (`trk/fit`) are not in `make mutants` yet, because M86 survives the fitter
-  bench. The fault turns a residual index negative. Verilator builds it
-  without a warning and every fitter check passes, which fits an index
-  wrapped into the eight residuals (a permutation leaves the chi-square sum
-  unchanged), while slang refuses the line as an index out of bounds. This
-  is a gap in the test measurement, not a known fault in the RTL.
-- The track trigger has no coverage figure, formal proof, soak, layout or
+- The track trigger's mutant rows run in `make mutants`. The rows of the
+  matcher, the combination builder and the fitter run their unit benches,
+  and the 17 rows outside them run `make trk-mutant-cases`, which builds the
+  track testbench at `-O0` without coverage and runs the one case
+  `trk_final_writes`. M86 left the table because slang, the front end of
+  `make lint` and `make elab`, refuses its out-of-bounds residual index,
+  while Verilator builds it and wraps the index into a permutation of the
+  residuals that leaves the chi-square unchanged. M88 was drawn for the
+  fitter in its place. A case row rebuilds the track testbench, which takes
+  30 to 40 s at two jobs, and M73 and M74 take about 130 s because their
+  file lands in one very large generated function.
+- The track trigger has no coverage figure, formal proof, layout or
   gate-level run yet, and its matcher and fitter were synthesized in parts
-  (Implementation, Track trigger). The track cases check `irq_o` and the
-  interrupt status only where the final reads name them, resets and
-  `RELOCK` under traffic are not yet among the cases, and no case places
-  two requests that meet on one resource. These are gaps in verification.
-- A track case can inject a constant-column error into the copy of both
-  fitters only, so a column error in one fitter alone is exercised by the
-  fitter's unit testbench and not at the top. The final reads of the track
-  cases leave out `MARKER_ERRORS`, the timing lane counters and, where a
-  pattern or scalar item carries an error, `SBE_COUNT` and `DBE_COUNT`,
-  because the frames sent after the traffic change them.
+  (Implementation, Track trigger). The synthesis figures of the lane group
+  and the road list come from the RTL before their compress network moved
+  into the shared module `ashl_trk_match_compress`. The lane group is proved
+  equal to the RTL before the move by a Yosys equivalence check, and the
+  compress module equal to the old road-list network by a miter in ABC, but
+  the equivalence check of the whole road list was stopped unfinished. These
+  are gaps in verification and implementation figures.
+- A default frame cannot be caused from the ports, because every stage has a
+  fixed latency and the sequencer gives every crossing its ID. The
+  `trk_default_*` cases reach it by a testbench `force` on the output
+  controller's buffer write (`dv/trk/tb/tb_trk_inject_force.svh`), and
+  they place only results that are missing or carry an ID behind their own.
+  A result forced to an ID ahead of its own is held and later released under
+  that ID, as an item below says. The specification does not say whether a
+  crossing sent as a default frame keeps its other counts (`SBE_COUNT`,
+  `TRUNC_COUNT`, the drop counters), so those cases inject only into
+  crossings that have none.
+- Track cases with a reset take no lane or marker faults, the
+  `trk_meet_hard_*` cases place a hardware reset against scalar and pattern
+  writes but not against a constant column, and the track soak never draws
+  directed crossings together with a swap, a reset or an ECC error. These
+  limit the tests, not the design.
 - A road's combination count is a power of two, so the track case for one
   past the limit of 4 combinations has 8.
 - The track output controller matches a buffered result to its slot by
