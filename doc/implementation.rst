@@ -1702,6 +1702,14 @@ network, the whole matcher is estimated at about 268,000 flip-flops and 2.1
 million cells. That figure is an estimate, because the matcher's top (the
 frozen maps, the four fan-out copies and the load registers) was not run.
 
+The lane group and the road list network were synthesized before their
+shared compress network moved into one module, ``ashl_trk_match_compress``.
+The lane group after the move was proved equal to the one synthesized by a
+Yosys equivalence check (``equiv_simple`` and ``equiv_induct``), and the
+compress module equal to the road list's old network by a miter in ABC. The
+equivalence check of the whole road list was stopped before it finished, and
+neither part has been synthesized again since the move.
+
 Most of the stub former's cells are the one-hot write select into the lists.
 A compress-and-rotate placement would probably save 40,000 to 50,000 cells
 and has not been tried. The combination builder's size comes from its 3,072

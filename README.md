@@ -293,8 +293,9 @@ times of a fresh clone, the result files and the job settings.
 | `make formal` | the SymbiYosys proofs of `dv/formal`, failing unless every proof passes |
 | `make formal-lat` | the latency controller's three proof tasks alone |
 | `make mutants` | every deliberate test bug of `dv/mutants/mutants.tsv`, applied to a copy and run against its test |
-| `make trk-tests` | the track trigger's model self-test, its three unit testbenches (`make trk-unit-match`, `trk-unit-comb`, `trk-unit-fit`) and its 50 top-level cases (`make trk-case-NAME` runs one), all run by `make test` |
+| `make trk-tests` | the track trigger's model self-test, its three unit testbenches (`make trk-unit-match`, `trk-unit-comb`, `trk-unit-fit`) and its 89 top-level cases, three of them short soak seeds (`make trk-case-NAME` runs one), all run by `make test` |
 | `make trk-tb-build` | the track trigger's top-level testbench |
+| `make trk-mutant-cases` | the track testbench at `-O0` without coverage and the case `trk_final_writes`, the test of the track mutant rows outside the unit benches, run by `make mutants` |
 
 The targets below are outside CI. Their times and memory were seen on an
 8-core machine with 24 GB, usually shared with other runs.
@@ -302,6 +303,7 @@ The targets below are outside CI. Their times and memory were seen on an
 | target | what it does | needs | time and memory |
 |---|---|---|---|
 | `make soak` | random cases from `SEEDS` seeds (200) from `SEED0` (1), one in four on the cascade testbench | both testbenches (built if missing) | 7 min 1 s for 200 seeds at `JOBS=8` alone, 8 min 35 s at `JOBS=6` beside a two-core run |
+| `make trk-soak` | random track cases from the seeds of `TRK_SEEDS` (1 to 20), failing on any failing seed | the track testbench (built if missing) | see Measured results |
 | `make synth-trk-units` | synthesis and timing of the track trigger's units and unit parts alone | `FLOW_HOME` | 2 to 16 minutes of yosys a unit, the combination builder the longest |
 | `make synth-units` | synthesis, timing and a timing model of every unit alone | `FLOW_HOME` | about 107 minutes of yosys in all, 0.2 to 29 minutes a unit (the broadcast, 3.4 GB), and a few minutes of timing a unit |
 | `make synth` | timing of a top (`TOP=ashl_bdt_top` by default, or `TOP=ashl_bdt_cascade_top`) stitched from the unit netlists | `FLOW_HOME`, and the unit runs of `make synth-units`, which it makes first where they are missing or stale | about 50 minutes for `ashl_bdt_top` from a clean clone with `SYNTH_JOBS=4`, estimated from a 42-minute run at 3.5 GB before the fast corner models were added, and a few minutes more for the cascade top |
@@ -331,7 +333,7 @@ The targets below are outside CI. Their times and memory were seen on an
 | `smoke` with unit netlists in the top | pass | pass, 50 of 50 decisions at exactly `T0 + 80`, with the decision unit netlist, with the decision unit, latency controller, model store and register block netlists together, and with the broadcast netlist. The other unit netlists were not built into the top | `make gate` | met for the default groups |
 | tree unit testbench with the engine netlist | every check passes | pass with six engine netlists in the array, 858 checks passed and 0 failed. Builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` | met with 6 of 24 engines |
 | cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats | `make gate` | met |
-| mutants | every one killed, at most two waived | 52 rows (27 control, 25 data), two of them planted for the latency controller proof. 47 are killed, 3 proved equivalent (`make mutant-equiv`) and 2 waived | `make mutants` | met |
+| mutants | every one killed, at most two waived | 82 rows: the classifier's 52 (27 control, 25 data, two of them planted for the latency controller proof) and the track trigger's 30 (15 control, 15 data). 77 are killed, 3 proved equivalent (`make mutant-equiv`) and 2 waived, in the clean-clone run of commit b25a691 | `make mutants` | met |
 | mutants, top-level column | measured outside CI | the 47 drawn rows that are not proved equivalent, measured again after the two refused-read cases joined the case order. 44 are killed by a top-level case and 3 are equivalent. No case catches the waived M13 and M48, or M29. Eleven rows now fail first in a case that joined the order after they were last measured. The proof rows M56 and M57 are not run at the top level, and the two retimed-access cases joined the order after this run | `dv/mutants/top.sh` | met for the 50 drawn rows |
 | CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 22.5 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit 8052e45 (`make lint` and `make elab` 3.0, `make test` 13.5, `make coverage` 0.06, `make formal` 0.8, `make mutants` 5.1), 142 CPU-min in all. Held to cores 0 and 1 it took 76 minutes, measured in two parts: the stages up to `make formal` in a clean-clone run at commit 4353bf6 (4.9, 46.2, 0.06 and 0.8 minutes), and `make mutants` again at commit 8052e45 (24.3 minutes, beside a soak on the other six cores) after the first run's mutant stage stalled on a monitor testbench wait that has since been bounded | `.ci/run` (`make ci`) | met |
 
@@ -341,12 +343,16 @@ testbenches of `make test` on this repository's RTL.
 | figure | target | measured | measured by | result |
 |---|---|---|---|---|
 | track `L_MIN` | at most 80 | 59, word 0 of every frame at exactly `T0 + 59` | `make trk-tests` (`trk_latency_59`) | met |
-| track frame time | `T0 + L` for every crossing | exact in every frame of the 50 cases, at `L` 59 to 65, 67 to 69, 80 and 176 | `make trk-tests` | met, one `L` from every residue modulo 11 |
+| track frame time | `T0 + L` for every crossing | exact in every frame of the 89 cases, at `L` 59 to 70, 72, 74 to 76, 78, 80 and 176 | `make trk-tests` | met, one `L` from every residue modulo 11 |
 | any lane's last word to word 0 of the track frame | at most 88 | 67 at `L = 59` with 8 cycles of skew (`trk_skew_lmin`, `trk_latency_59`), 88 at `L = 80` | `make trk-tests` | met |
 | track throughput | one frame per crossing at 100% occupancy | every crossing of the 320-crossing `trk_occupancy` case has its frame | `make trk-tests` | met |
-| track frames | bit-exact with the model | bit-exact in all 50 cases, and every fit of every case also equals the float64 evaluation | `make trk-tests` | met |
+| track frames | bit-exact with the model | bit-exact in all 89 cases, and every fit of every case also equals the float64 evaluation | `make trk-tests` | met |
 | fitter, matcher and combination builder alone | bit-exact with the model | 874, 1,506 and 600 checks, none failed | `make trk-unit-fit`, `trk-unit-match`, `trk-unit-comb` | met |
-| track unit timing at WC, 2273 ps | no negative setup slack | least +645.9 ps (the road list network, at its input port), per unit in Implementation, Track trigger | `make synth-trk-units` | met for every unit part run |
+| track unit timing at WC, 2273 ps | no negative setup slack | least +645.9 ps (the road list network, at its input port), per unit in Implementation, Track trigger | `make trk-soak` | random track cases from the seeds of `TRK_SEEDS` (1 to 20), failing on any failing seed | the track testbench (built if missing) | see Measured results |
+| track soak | every seed passes | seeds 1 to 100 passed at commit b25a691, every frame bit-exact at `T0 + L`, the default 20 in 1 min 11 s and seeds 21 to 100 in 6 min 48 s at `JOBS=6` on six cores | `make trk-soak` | met |
+| track `irq_o` | as the model predicts | exact in every cycle of every track case up to its final register operations | `make trk-tests` | met |
+| track trigger's share of `.ci/run` | about 6 minutes on 8 cores | 13.0 min alone on six cores (2 to 7) from a fresh clone with an empty compiler cache at commit b25a691: lint 0.25, its tests 6.4 and its 30 mutant rows 6.3 | the track targets of `make lint`, `make test` and `make mutants` | not met |
+| `make synth-trk-units` | met for every unit part run |
 
 ### Synthesis
 
