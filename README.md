@@ -335,7 +335,7 @@ The targets below are outside CI. Their times and memory were seen on an
 | cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats | `make gate` | met |
 | mutants | every one killed, at most two waived | 82 rows: the classifier's 52 (27 control, 25 data, two of them planted for the latency controller proof) and the track trigger's 30 (15 control, 15 data). 77 are killed, 3 proved equivalent (`make mutant-equiv`) and 2 waived, in the clean-clone run of commit b25a691 | `make mutants` | met |
 | mutants, top-level column | measured outside CI | the 47 drawn rows that are not proved equivalent, measured again after the two refused-read cases joined the case order. 44 are killed by a top-level case and 3 are equivalent. No case catches the waived M13 and M48, or M29. Eleven rows now fail first in a case that joined the order after they were last measured. The proof rows M56 and M57 are not run at the top level, and the two retimed-access cases joined the order after this run | `dv/mutants/top.sh` | met for the 50 drawn rows |
-| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | 22.5 min on 8 cores with nothing else running, on a clean clone with an empty HOME at commit 8052e45 (`make lint` and `make elab` 3.0, `make test` 13.5, `make coverage` 0.06, `make formal` 0.8, `make mutants` 5.1), 142 CPU-min in all. Held to cores 0 and 1 it took 76 minutes, measured in two parts: the stages up to `make formal` in a clean-clone run at commit 4353bf6 (4.9, 46.2, 0.06 and 0.8 minutes), and `make mutants` again at commit 8052e45 (24.3 minutes, beside a soak on the other six cores) after the first run's mutant stage stalled on a monitor testbench wait that has since been bounded | `.ci/run` (`make ci`) | met |
+| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | Two clean-clone runs with an empty HOME at commit b25a691, side by side. Held to cores 0 and 1 it took 65.2 min (`make lint` and `make elab` 3.7, `make test` 38.7, `make coverage` 0.05, `make formal` 0.5, `make mutants` 22.2). Held to the other six cores it took 24.8 min (2.7, 13.9, 0.03, 0.4 and 7.7), 117 CPU-min in all. No run on all eight cores was made with the track trigger's tests and mutant rows in CI | `.ci/run` (`make ci`) | met |
 
 The track trigger's figures below come from the track cases and unit
 testbenches of `make test` on this repository's RTL.
@@ -544,9 +544,15 @@ No known issue corrupts data or stops the block, and each entry says why.
   the RTL before the move. The layout and stitched-top figures above come
   from the RTL before that change, and so does the coverage figure, whose
   line counts will move.
-- The CI time was not measured again with the track trigger on 2 cores.
-  Its share on 8 cores was about 2 minutes of lint and elaboration and 3
-  minutes of tests beside the classifier's.
+- The track trigger's share of `.ci/run` is 13.0 minutes alone on six
+  cores from an empty compiler cache, above the 6 minutes or so that the
+  project sets for it, after two attempts to cut it (one short killing case
+  for the mutant rows, and mutant builds at `-O0` without coverage that
+  find unchanged objects in the compiler cache). About 4 minutes of it is
+  the build of the track testbench, with coverage instrumentation that the
+  track figures do not use, and most of the rest is one testbench build per
+  mutant row. The whole run stays well inside the CI
+  limit, at 65.2 minutes on two cores (Measured results).
 
 ## Documents and source tree
 
