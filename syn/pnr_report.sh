@@ -84,7 +84,8 @@ cells=$( (grep -E '^ +[0-9]+ +[0-9.E+]+ cells$' "$reports/synth_stat.txt" || tru
 [ -n "$cells" ] || fail "no cell count in $reports/synth_stat.txt"
 
 verdict=met
-awk -v a="$wc_setup" -v b="$bc_hold" 'BEGIN { exit !(a < 0 || b < 0) }' && verdict=missed
+awk -v a="$wc_setup" -v b="$bc_hold" -v c="$bc_setup" -v d="$wc_hold" \
+  'BEGIN { exit !(a < 0 || b < 0 || c < 0 || d < 0) }' && verdict=missed
 [ "$unrouted" = 0 ] && [ "$drc" = 0 ] || verdict=missed
 
 {
