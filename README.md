@@ -348,11 +348,10 @@ testbenches of `make test` on this repository's RTL.
 | track throughput | one frame per crossing at 100% occupancy | every crossing of the 320-crossing `trk_occupancy` case has its frame | `make trk-tests` | met |
 | track frames | bit-exact with the model | bit-exact in all 89 cases, and every fit of every case also equals the float64 evaluation | `make trk-tests` | met |
 | fitter, matcher and combination builder alone | bit-exact with the model | 874, 1,506 and 600 checks, none failed | `make trk-unit-fit`, `trk-unit-match`, `trk-unit-comb` | met |
-| track unit timing at WC, 2273 ps | no negative setup slack | least +645.9 ps (the road list network, at its input port), per unit in Implementation, Track trigger | `make trk-soak` | random track cases from the seeds of `TRK_SEEDS` (1 to 20), failing on any failing seed | the track testbench (built if missing) | see Measured results |
+| track unit timing at WC, 2273 ps | no negative setup slack | least +645.9 ps (the road list network, at its input port), per unit in Implementation, Track trigger | `make synth-trk-units` | met for every unit part run |
 | track soak | every seed passes | seeds 1 to 100 passed at commit b25a691, every frame bit-exact at `T0 + L`, the default 20 in 1 min 11 s and seeds 21 to 100 in 6 min 48 s at `JOBS=6` on six cores | `make trk-soak` | met |
 | track `irq_o` | as the model predicts | exact in every cycle of every track case up to its final register operations | `make trk-tests` | met |
 | track trigger's share of `.ci/run` | about 6 minutes on 8 cores | 13.0 min alone on six cores (2 to 7) from a fresh clone with an empty compiler cache at commit b25a691: lint 0.25, its tests 6.4 and its 30 mutant rows 6.3 | the track targets of `make lint`, `make test` and `make mutants` | not met |
-| `make synth-trk-units` | met for every unit part run |
 
 ### Synthesis
 
