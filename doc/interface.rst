@@ -178,11 +178,13 @@ Link frames
 -----------
 
 Each lane carries one frame of 11 words per crossing, word 0 first, one word
-per cycle with ``link_valid_i`` high. ``link_sof_i`` is high with word 0
-only. At full occupancy the frames of consecutive crossings follow each other
-with no gap. Lanes ``4t`` to ``4t+3`` carry objects of type ``t`` (0 to 3).
-Word ``w`` of lane ``4t+k`` holds object slot ``s = 4w + k`` of type ``t``,
-so each type has 44 slots.
+per cycle with ``link_valid_i`` high. ``link_sof_i`` is high with word 0 only.
+The receiver ignores ``link_sof_i`` while ``link_valid_i`` is low, and it
+ignores a word with ``link_valid_i`` high outside any frame. At full occupancy
+the frames of consecutive crossings follow each other with no gap. Lanes
+``4t`` to ``4t+3`` carry objects of type ``t`` (0 to 3). Word ``w`` of lane
+``4t+k`` holds object slot ``s = 4w + k`` of type ``t``, so each type has 44
+slots.
 
 Word layout
 ~~~~~~~~~~~
@@ -989,12 +991,12 @@ starts, and 15 slots (165 cycles) in the cascade top, whose pipeline is
 longer by up to 19 cycles. Then ``SWAP_STATUS.DRAINING`` clears and the
 ``SWAP_DONE`` interrupt source is set.
 
-A write to ``MODEL_DATA`` while a swap is armed or draining is refused
-(SLVERR), writes nothing, does not increment the address, disarms an armed
-swap, and sets ``ERR_STICKY.SHADOW_WRITE``. So a partly loaded bank never
-becomes active. A read of ``MODEL_DATA`` judged in the swap cycle or during
-the drain is refused as well (without the other effects), because the pipeline
-reads the bank it would reach.
+A write to ``MODEL_DATA`` while a swap is armed or draining, whatever its item
+address, is refused (SLVERR), writes nothing, does not increment the address,
+disarms an armed swap, and sets ``ERR_STICKY.SHADOW_WRITE``. So a partly
+loaded bank never becomes active. A read of ``MODEL_DATA`` judged in the swap
+cycle or during the drain is refused as well (without the other effects),
+because the pipeline reads the bank it would reach.
 
 The model store judges a ``MODEL_DATA`` write or read and a ``SWAP_CTRL``
 write in cycle ``A + 3`` (see `AXI4-Lite behaviour`_). The swap itself takes
@@ -1293,10 +1295,12 @@ Registers
 
 All registers are 32 bits at 4-byte aligned addresses. Unlisted bits read as
 zero and are ignored on write. An access to an unlisted address is refused
-(SLVERR, read data 0). A write with ``s_axi_wstrb`` other than ``0xF`` is
-refused. A refused access changes nothing unless stated, and sets
-``ERR_STICKY.REFUSED`` and the ``REFUSED`` interrupt source. A refused read
-returns zero.
+(SLVERR, read data 0) and answered in ``A + 2``, or in ``A + 3`` when the
+address is aligned and lies in the monitor range ``0x0300`` to ``0x05FF``, the
+cascade top's rate register addresses included. A write with ``s_axi_wstrb``
+other than ``0xF`` is refused. A refused access changes nothing unless stated,
+and sets ``ERR_STICKY.REFUSED`` and the ``REFUSED`` interrupt source. A
+refused read returns zero.
 
 .. list-table::
    :header-rows: 1
@@ -1422,8 +1426,9 @@ returns zero.
      - ``SWAP_CTRL``
      - RW
      - 0
-     - 11:0 ``XID``, 30 ``ARM``, 31 ``NOW``, and a read returns the armed
-       ``XID`` in 11:0
+     - 11:0 ``XID``, 30 ``ARM``, 31 ``NOW``. A read returns the ``XID`` of
+       the last accepted arm in 11:0 and zero in 31:12. That ``XID`` is kept
+       after the swap, a disarm or a cancel, and is 0 after a hardware reset.
    * - ``0x005C``
      - ``SWAP_STATUS``
      - RO
@@ -1870,12 +1875,15 @@ that gives the special cases.
 
 A write with a strobe other than ``0xF`` is refused by the register block in
 ``A + 1`` whatever its address, and answered in ``A + 2``. A write to a
-read-only register is ignored and answered OKAY, and a read of
-``MENU_COMMIT`` or ``PB_DATA_HI`` returns 0. A read that waits for a write
-counts its cycles from its new ``A``. For example, when both are presented to
-the idle slave in cycle ``A`` and ``s_axi_bready`` is high, the write response
-is taken in ``A + 2`` and a read of a register of the register block samples
-at the end of ``A + 3``, so it sees the write.
+read-only register is ignored and answered OKAY. The register block answers
+such a write in ``A + 2``, a write to ``STATUS`` included, and the model store
+answers one to ``MODEL_RDATA_HI``, ``SWAP_STATUS`` or ``GEN_ACTIVE`` in
+``A + 5`` like any other access to them. A read of ``MENU_COMMIT`` or
+``PB_DATA_HI`` returns 0. A read that waits for a write counts its cycles from
+its new ``A``. For example, when both are presented to the idle slave in cycle
+``A`` and ``s_axi_bready`` is high, the write response is taken in ``A + 2``
+and a read of a register of the register block samples at the end of
+``A + 3``, so it sees the write.
 
 ``STATUS`` bit 0 is set from ``M + 1`` of the marker that locks the
 sequencer, the cycle in which ``SEQ_LOCKED`` is raised, so a ``STATUS`` read
@@ -1889,7 +1897,8 @@ Resets
 Hardware reset
 ~~~~~~~~~~~~~~
 
-``rst_ni`` low resets everything except the model banks. While it is low,
+``rst_ni`` low resets everything except the model banks. ``rst_ni`` may be
+low for a single cycle. While it is low,
 ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` are low, no
 response is driven, ``dec_valid_o``, ``mon_valid_o``, ``mon_sop_o``,
 ``casc_out_valid_o`` and ``irq_o`` are low, and the link, marker and cascade
