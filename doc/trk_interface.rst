@@ -421,7 +421,10 @@ Flags
 A crossing with a flag in ``ERROR_MASK`` (reset value ``0x0F``: ``LINK``,
 ``LOCK``, ``MARKER`` and ``ECC``) is sent with its flags, its generation and
 bank, a track count of 0 and every track slot zero. ``TRUNC`` never empties a
-frame unless software sets it in the mask.
+frame unless software sets it in the mask. ``ERROR_MASK`` is sampled as the
+frame is formed, in cycle ``T0 + L - 1``, so a write accepted by
+``T0 + L - 3`` applies to that crossing and one accepted later applies from
+the next crossing on, as for the classifier's ``DEFAULT_DECISION``.
 
 Default frame
 ~~~~~~~~~~~~~
@@ -647,8 +650,13 @@ range. The AXI4-Lite handshake and its timing are those of the classifier
 (Ashland-BDT interface specification, AXI4-Lite behaviour). Every register of
 the register block, the statistics registers included, is judged, performed or
 sampled in ``A + 1`` and answered in ``A + 2``, and the model window and swap
-registers are judged in ``A + 3`` as in the classifier. Registers shared
-with the receiver keep the classifier's offsets and layouts.
+registers are judged in ``A + 3`` as in the classifier. The track trigger has
+no monitor range, so an access to any unlisted address is answered in
+``A + 2``. A write to ``STATUS`` or another read-only register of the register
+block is answered in ``A + 2``, and a write to a read-only model window
+register (``MODEL_RDATA_HI``, ``MODEL_RDATA_EXT``, ``MODEL_RCHECK``,
+``SWAP_STATUS`` or ``GEN_ACTIVE``) in ``A + 5``. Registers shared with the
+receiver keep the classifier's offsets and layouts.
 
 .. list-table::
    :header-rows: 1
