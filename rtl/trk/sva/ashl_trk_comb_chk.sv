@@ -77,6 +77,8 @@ module ashl_trk_comb_chk
 
   a_read_copy :
   assert property (@(posedge clk_i) disable iff (!dp_rst_ni) $past(
+      dp_rst_ni
+  ) && $past(
       roads_valid_i
   ) |-> rd_copy_i == $past(
       roads_copy_i
