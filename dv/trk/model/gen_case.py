@@ -71,9 +71,13 @@ class TrackCase:
         self.timeline = None
         self.accesses = []
         self.irq_enable = number(case.get("irq_enable", spec.IRQ_ALL))
-        self.reset = case.get("reset")
+        # One reset entry or a list of them, taken in cycle order
+        entries = case.get("reset") or []
+        self.reset = sorted(entries if isinstance(entries, list) else [entries], key=self.reset_cycle)
         if self.reset and (case.get("faults") or case.get("markers")):
             raise ModelError("a reset case takes no lane fault or marker fault")
+        if len(self.reset) > 1 and self.second:
+            raise ModelError("several resets with a second bank are not modelled")
 
     def stat_interval(self):
         if not self.case.get("statistics", True):
@@ -281,25 +285,46 @@ class TrackCase:
 
     # Resets in the traffic
 
-    def relock_slot(self):
-        unlock = self.reset_plan()["unlock"]
+    @staticmethod
+    def reset_cycle(entry):
+        if "cycle" in entry:
+            return entry["cycle"]
+        return FIRST_MARKER + spec.SLOT_CYCLES * entry["slot"] + entry.get("phase", 0)
+
+    def relock_slot(self, plan):
+        unlock = plan["unlock"]
         return next((k for k in range(self.crossings) if FIRST_MARKER + spec.SLOT_CYCLES * k >= unlock), None)
 
     def xid_jump(self, slot):
-        """The markers from the one that locks again after the reset may carry crossing IDs that do not
-        follow those before it."""
-        if not self.reset or not self.reset.get("xid_jump"):
-            return 0
-        relock = self.relock_slot()
-        return number(self.reset["xid_jump"]) if relock is not None and slot >= relock else 0
+        """The markers from the one that locks again after a reset may carry crossing IDs that do not
+        follow those before it. The jumps of several resets add up."""
+        jump = 0
+        for entry, plan in zip(self.reset, self.reset_plans()):
+            if not entry.get("xid_jump"):
+                continue
+            relock = self.relock_slot(plan)
+            if relock is not None and slot >= relock:
+                jump += number(entry["xid_jump"])
+        return jump
 
-    def reset_plan(self):
+    def reset_plans(self):
+        """Plan of every reset, and a check that each one finds the sequencer locked again by the
+        reset before it."""
+        plans = []
+        for entry in self.reset:
+            plan = self.reset_plan(entry)
+            if plans:
+                relock = self.relock_slot(plans[-1])
+                if relock is None or plan["first"] <= FIRST_MARKER + spec.SLOT_CYCLES * relock:
+                    raise ModelError(f"the reset in {plan['first']} comes before the sequencer locks again")
+            plans.append(plan)
+        return plans
+
+    def reset_plan(self, entry):
         """First cycle F of the reset, the first cycle U whose marker locks the sequencer again, the
         host accesses that make the reset and the hardware reset as (cycle, cycles low)."""
-        entry = self.reset
         kind = entry["kind"]
-        cycle = entry["cycle"] if "cycle" in entry else \
-            FIRST_MARKER + spec.SLOT_CYCLES * entry["slot"] + entry.get("phase", 0)
+        cycle = self.reset_cycle(entry)
         hold = entry.get("hold", 0)
         accesses = []
         hard = None
@@ -313,8 +338,8 @@ class TrackCase:
                          timed.Access(cycle + hold, "W", "CTRL", 0, note="soft reset cleared")]
             first, unlock = cycle + 2, cycle + hold + 2
         elif kind == "hard":
-            if not 11 <= hold <= 32:
-                raise ModelError("rst_ni is held low for 11 to 32 cycles")
+            if not 1 <= hold <= 32:
+                raise ModelError("rst_ni is held low for 1 to 32 cycles")
             hard = (cycle, hold)
             first = cycle
             settings = self.settings
@@ -351,36 +376,46 @@ class TrackCase:
         return {"kind": kind, "first": first, "unlock": unlock, "accesses": accesses, "hard": hard}
 
     def run_reset(self):
-        """Frames, counts and events with the reset: what is due by F stays, the frame due in F or
+        """Frames, counts and events with the resets: what is due by F stays, the frame due in F or
         before is cut after its word of F, and the sequencer locks again at the first marker from U on
-        with every lane unlocked."""
-        plan = self.reset_plan()
-        first = plan["first"]
-        before = self.released
-        kept = [c for c in before if c.cycle <= first]
-        self.cuts = [(c.cycle, first - c.cycle + 1) for c in kept if first - c.cycle + 1 < spec.FRAME_WORDS]
-        relock = self.relock_slot()
-        if relock is None or self.crossings - relock < self.settings.lock_good + 2:
-            raise ModelError("too few crossings after the reset for the lanes to lock")
-        marker = FIRST_MARKER + spec.SLOT_CYCLES * relock
-        banks = self.crossing_banks[relock:] if self.second else None
-        after, summary = block.run(self.stream[relock:], self.bank, self.settings, marker, banks,
-                                   self.final_bank if self.second else None)
-        for crossing in after:
-            crossing.slot += relock
+        with every lane unlocked. Each reset cuts the run that the one before it started."""
+        plans = self.reset_plans()
+        released = []
+        run, start = self.released, 0
+        run_losses = self.losses
         losses = [False] * self.crossings
-        for k in range(relock):
-            t0 = FIRST_MARKER + spec.SLOT_CYCLES * k + self.rx + 10
-            losses[k] = self.losses[k] and t0 + 3 <= first
-        for k, lost in enumerate(summary["losses"]):
-            losses[relock + k] = lost
-        counted = after if plan["kind"] == "hard" else kept + after
+        self.lock_markers = [FIRST_MARKER]
+        for plan in plans:
+            first = plan["first"]
+            kept = [c for c in run if c.cycle <= first]
+            released += kept
+            self.cuts += [(c.cycle, first - c.cycle + 1) for c in kept if first - c.cycle + 1 < spec.FRAME_WORDS]
+            relock = self.relock_slot(plan)
+            if relock is None or self.crossings - relock < self.settings.lock_good + 2:
+                raise ModelError("too few crossings after the reset for the lanes to lock")
+            for k in range(start, relock):
+                t0 = FIRST_MARKER + spec.SLOT_CYCLES * k + self.rx + 10
+                losses[k] = run_losses[k - start] and t0 + 3 <= first
+            marker = FIRST_MARKER + spec.SLOT_CYCLES * relock
+            banks = self.crossing_banks[relock:] if self.second else None
+            run, summary = block.run(self.stream[relock:], self.bank, self.settings, marker, banks,
+                                     self.final_bank if self.second else None)
+            for crossing in run:
+                crossing.slot += relock
+            run_losses, start = summary["losses"], relock
+            self.lock_markers.append(marker)
+        for k, lost in enumerate(run_losses):
+            losses[start + k] = lost
+        released += run
+
+        # A hardware reset clears the counters, so only what is released after the last one counts
+        hard = [plan["first"] for plan in plans if plan["kind"] == "hard"]
+        counted = [c for c in released if not hard or c.cycle > hard[-1]]
         self.summary = block.summarize(counted, [summary["final_view"]], self.settings, summary["lane_counts"],
                                        losses, summary["lock_state"])
-        self.released = kept + after
+        self.released = released
         self.losses = losses
-        self.lock_markers = [FIRST_MARKER, marker]
-        self.reset_info = plan
+        self.reset_info = plans
 
     def follow_interrupts(self):
         """Interrupts, statistics intervals and counters through the traffic and the slots after it up
@@ -396,19 +431,21 @@ class TrackCase:
         released_tail = [t for t in tail if t.cycle <= first]
         timeline = self.timeline
         writes = list(timeline.stat_writes)
-        cleared = None
+        clears = []
         resets = []
-        if self.reset and self.reset_info["hard"]:
-            # rst_ni low stops counting until the bring-up writes STAT_INTERVAL again
-            cleared = self.reset_info["first"]
-            writes.append((cleared - 1, 0))
-            resets = [self.reset_info["hard"]]
-        elif self.reset:
-            # The crossing released in the first cycle of a soft reset opens the new interval
-            writes.append((self.reset_info["first"] - 2, None))
+        for plan in self.reset_info if self.reset else []:
+            if plan["hard"]:
+                # rst_ni low stops counting until the bring-up writes STAT_INTERVAL again
+                clears.append(plan["first"])
+                writes.append((plan["first"] - 1, 0))
+                resets.append(plan["hard"])
+            else:
+                # The crossing released in the first cycle of a soft reset opens the new interval
+                writes.append((plan["first"] - 2, None))
+        cleared = clears[-1] if clears else None
         writes.append((first - 2, None))
         self.intervals = irq.Intervals(list(self.released) + released_tail, settings.stat_interval, writes,
-                                       cleared)
+                                       clears)
         found += [(cycle, spec.IRQ_STAT_DONE) for cycle, _ in self.intervals.ends]
         found += irq.host_events(timeline)
         # Events after the first cycle of the final soft reset never happen
@@ -515,8 +552,8 @@ class TrackCase:
             access.note = f"timed access {n} ({entry.get('note', 'no note')})"
             access.expect = entry.get("expect")
             accesses.append(access)
-        if self.reset:
-            accesses += self.reset_plan()["accesses"]
+        for plan in self.reset_plans():
+            accesses += plan["accesses"]
         # The soft reset that stops the slots after the traffic is timed, so their frames, events and
         # counts are known
         accesses.append(timed.Access(self.final_cycle(), "W", "CTRL", spec.CTRL_SOFT_RESET,
@@ -567,8 +604,7 @@ class TrackCase:
         kind = swap_reset.ResetTimeline if self.reset and self.second else timed.Timeline
         tags = kind(FIRST_MARKER, xid0, self.crossings, final_cycle, timed.Window())
         tags.initial_enable, tags.initial_interval = self.irq_enable, self.settings.stat_interval
-        hard = self.reset_plan()["hard"] if self.reset else None
-        tags.hard_resets = [hard] if hard else []
+        tags.hard_resets = [plan["hard"] for plan in self.reset_plans() if plan["hard"]]
         tags.run(self.timed_accesses(xid0))
         swaps = tags.completed()
         if self.second:
@@ -825,10 +861,10 @@ class TrackCase:
             out.writelines(f"{cycle} {shown}\n" for cycle, shown in self.cuts)
         meta["cuts"] = len(self.cuts)
         if self.reset:
-            hard = self.reset_info["hard"]
+            hard = [plan["hard"] for plan in self.reset_info if plan["hard"]]
             with open(folder / "resets.txt", "w") as out:
-                out.writelines([f"{hard[0]} {hard[1]}\n"] if hard else [])
-            meta["resets"] = 1 if hard else 0
+                out.writelines(f"{low} {length}\n" for low, length in hard)
+            meta["resets"] = len(hard)
         tags = self.timeline.tags()
         with open(folder / "timed.txt", "w") as out:
             out.writelines(access.line() + "\n" for access in sorted(self.accesses, key=lambda a: a.cycle))

@@ -58,10 +58,10 @@ class Intervals:
     crossings released from A + 2, and the crossing released in A + 1 still counts in the old one.
     A value of None is a soft reset that begins in A + 2."""
 
-    def __init__(self, crossings, interval, writes, cleared=None):
+    def __init__(self, crossings, interval, writes, cleared=()):
         self.ends = []
-        # A hardware reset in cycle cleared drops every earlier end from STAT_STATUS and the snapshots
-        self.cleared = cleared
+        # A hardware reset in a cycle of cleared drops every earlier end from STAT_STATUS and the snapshots
+        self.cleared = sorted(cleared)
         writes = sorted(writes, key=lambda write: write[0])
         live = [0] * spec.STATISTICS
         counted = 0
@@ -85,8 +85,8 @@ class Intervals:
 
     def read(self, sample):
         """STAT_STATUS and the snapshots as sampled at the end of cycle sample."""
-        done = [snapshot for cycle, snapshot in self.ends
-                if cycle < sample and (self.cleared is None or sample <= self.cleared or cycle > self.cleared)]
+        last = max((low for low in self.cleared if low < sample), default=None)
+        done = [snapshot for cycle, snapshot in self.ends if cycle < sample and (last is None or cycle > last)]
         return len(done) & 0xFFFF, done[-1] if done else [0] * spec.STATISTICS
 
     def boundary(self, cycle):

@@ -525,6 +525,12 @@ def test_meet():
     check("model writes cut by a hardware reset", kept == [(True, False), (True, True), (True, False), (True, True)],
           kept)
 
+    # Statistics intervals of two crossings each, with hardware resets in cycles 150 and 300
+    crossings = [irq.Tail(k, 100 + 11 * k, 0, False, False) for k in range(40)]
+    intervals = irq.Intervals(crossings, 2, [], [300, 150])
+    counts = [intervals.read(sample)[0] for sample in (150, 151, 200, 301, 330)]
+    check("statistics reads across two hardware resets", counts == [2, 0, 3, 0, 1], counts)
+
 
 def main():
     test_crc()
