@@ -14,6 +14,9 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
   int playback_count;
   tb_reset_note held_reset;
 
+  // First cycle with rst_ni high after the latest hardware reset
+  longint reset_rise = -1;
+
   function new(virtual tb_bdt_if vif, tb_case cs, tb_cover coverage, tb_trigger_sink sink,
                std::mailbox#(longint) reset_events);
     super.new(vif);
@@ -33,6 +36,17 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
     hold_reset(cycles);
   endtask
 
+  // The ready signals are low in the first cycle after rst_ni rises, so an access presented then
+  // must be accepted in the next cycle
+  local function void check_after_reset(tb_axi_op op);
+    string message;
+    if (op.presented != reset_rise) return;
+    message = $sformatf("%s: presented in the first cycle after rst_ni rose (%0d), accepted in %0d",
+                        where(op), op.presented, op.accepted);
+    if (op.accepted == op.presented + 1) report_info(message);
+    else report_error(message);
+  endfunction
+
   local task do_write(tb_axi_op op);
     int delay = prompt_next ? 0 : $urandom_range(3, 0);
     longint effect_cycle;
@@ -40,6 +54,7 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
     bit okay;
 
     write(op, delay, taken, effect_cycle);
+    check_after_reset(op);
     if (taken && vif.s_axi_bresp != RESP_OKAY)
       coverage.sample_refusal(1, op.addr, op.data, soft_reset);
     okay = taken && vif.s_axi_bresp == RESP_OKAY;
@@ -170,6 +185,7 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
     op.presented = now_cycle;
     op.accepted  = now_cycle;
     hard_reset(op.cycles);
+    reset_rise = now_cycle;
     coverage.note_reset(RESET_HARD, op.accepted, now_cycle);
     soft_reset = 1;
     held_reset = null;
@@ -181,6 +197,7 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
     bit answered;
 
     read(op, delay, answered);
+    check_after_reset(op);
     if (answered && vif.s_axi_rresp != RESP_OKAY)
       coverage.sample_refusal(0, op.addr, '0, soft_reset);
     end_access();
