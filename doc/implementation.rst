@@ -751,8 +751,8 @@ from ``report_design_area`` and power from ``report_power`` at WC. The script
 stops with an error when a figure cannot be read.
 
 A piece meets sign-off when every net is routed, the router reports no
-violation, the worst setup slack at WC is not negative and the worst hold
-slack at BC is not negative.
+violation, and none of the four worst slacks (setup and hold, each at WC and
+at BC) is negative.
 
 Pieces
 ~~~~~~

@@ -83,8 +83,14 @@ Ashland-BDT interface specification.
 There is one clock domain, every output comes from a flop, and resets are
 synchronous. The block has no reset synchronizer, so `rst_ni` must come from
 one in the `clk_i` domain. The testbenches hold it low for 10 cycles at the
-start of a case and for 11 to 32 cycles under traffic, and shorter resets
-have not been run.
+start of a case, and under traffic either for 11 to 32 cycles or for a single
+cycle. The one-cycle resets fall in every phase of the 11-cycle slot, with the
+spy buffer frozen as well (`hard_reset_one_cycle_phases`,
+`spy_frozen_reset_one_cycle` and their `casc_` counterparts, and
+`trk_reset_hard_one_cycle`), and so do the one-cycle datapath resets of
+`RELOCK` (`relock_every_phase`, `casc_relock_phases`,
+`trk_relock_every_phase`). Resets of 2 to 10 cycles under traffic have not
+been run.
 
 The RTL instantiates two ASAP7 RAM macros, `fakeram7_128x64` and
 `fakeram_256x64`, through `ashl_ram_sp`. Their simulation models in
@@ -283,7 +289,7 @@ times of a fresh clone, the result files and the job settings.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the three tops, with and without the checkers, and on every synthesis shell and layout slice |
 | `make elab` | Yosys elaboration of the three tops, failing on a latch, a loop, or an undriven or multiply driven net |
-| `make test` | model self-test, 11 unit testbenches, 148 top-level cases (105 on the standalone testbench, 43 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
+| `make test` | model self-test, 11 unit testbenches, 154 top-level cases (108 on the standalone testbench, 46 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
 | `make unit-NAME`, `make unit-tests` | one unit testbench (NAME is one of `secded rx sort feat tree xform lat regs casc mon play`), or all eleven |
 | `make model-selftest` | the reference model's own checks |
 | `make tb-build`, `make tb-casc-build` | the standalone and cascade testbenches |
@@ -293,7 +299,7 @@ times of a fresh clone, the result files and the job settings.
 | `make formal` | the SymbiYosys proofs of `dv/formal`, failing unless every proof passes |
 | `make formal-lat` | the latency controller's three proof tasks alone |
 | `make mutants` | every deliberate test bug of `dv/mutants/mutants.tsv`, applied to a copy and run against its test |
-| `make trk-tests` | the track trigger's model self-test, its three unit testbenches (`make trk-unit-match`, `trk-unit-comb`, `trk-unit-fit`) and its 89 top-level cases, three of them short soak seeds (`make trk-case-NAME` runs one), all run by `make test` |
+| `make trk-tests` | the track trigger's model self-test, its three unit testbenches (`make trk-unit-match`, `trk-unit-comb`, `trk-unit-fit`) and its 92 top-level cases, three of them short soak seeds (`make trk-case-NAME` runs one), all run by `make test` |
 | `make trk-tb-build` | the track trigger's top-level testbench |
 | `make trk-mutant-cases` | the track testbench at `-O0` without coverage and the case `trk_final_writes`, the test of the track mutant rows outside the unit benches, run by `make mutants` |
 
