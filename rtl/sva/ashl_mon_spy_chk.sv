@@ -121,7 +121,7 @@ module ashl_mon_spy_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) frozen_i && !ctrl_cmd_i |=> state_i == Frozen);
 
   a_frozen_stays :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) && $past(
       state_i
   ) == Frozen && !$past(
       ctrl_cmd_i
