@@ -80,7 +80,7 @@ module ashl_mon_spy_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_i <= 5'(SPY_RECORDS));
 
   a_count_steps :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_i != $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) && count_i != $past(
       count_i
   ) |-> count_i == $past(
       count_i
@@ -111,7 +111,7 @@ module ashl_mon_spy_chk
   ));
 
   a_idle_left_by_arm :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) && $past(
       state_i
   ) == Idle && !$past(
       arm_i
@@ -155,7 +155,7 @@ module ashl_mon_spy_chk
   ));
 
   a_soft_reset_stops :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) && $past(
       soft_reset_start_i
   ) |-> state_i == Idle || state_i == Frozen);
 

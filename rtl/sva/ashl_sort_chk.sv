@@ -74,7 +74,9 @@ module ashl_sort_chk
 
   // Read-back timing
   a_read_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni, LOAD_RD_LAT
+  ) && !$past(
       load_rd_valid_i, LOAD_RD_LAT
   ) |-> load_rdata_i == '0 && load_rcheck_i == '0);
 
