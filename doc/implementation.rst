@@ -418,7 +418,8 @@ store shells equal in both builds, on every output and every register, from
 the first reset cycle on. ABC maps the regrouped logic a little differently,
 so the store synthesized again has 2,048 cells, 287 um2 and +1039.4 ps
 standalone, and 2,037 cells, 289 um2 and +1044.8 ps in the cascade build. The
-model store rows below and its layout are of the store before the change.
+model store rows below are of the store before the change, and its layout
+(Layout, Results) is of the store after it.
 
 The register block changed after that pass too. Its AXI4-Lite front end, the
 WC counters, the W1C status bits with the interrupt enable and line, the lane
@@ -436,7 +437,8 @@ every register. Synthesized again, the block has 11,524 cells, 1,556 um2
 and +1371.9 ps standalone, and 9,868 cells, 1,399 um2 and +1449.2 ps in the
 cascade build. The old RTL synthesized in the same way gives 11,253 cells,
 1,531 um2 and +1333.0 ps, and 9,871 cells, 1,399 um2 and +1370.7 ps. The
-register block rows below and its layout are of the block before the change.
+register block rows below are of the block before the change, and its
+layout (Layout, Results) is of the block after it.
 
 .. list-table::
    :header-rows: 1
@@ -822,9 +824,9 @@ the broadcast's fan-out to 24 engines). Those are top-level paths.
 Results
 ~~~~~~~
 
-The table holds every run that reached the end of the flow, with the
-figures of ``syn/pnr_report.sh``. Slack is in ps, and the cell count is the
-synthesized count before buffering.
+The table holds the latest run of each piece that reached the end of the
+flow, with the figures of ``syn/pnr_report.sh``. Slack is in ps, and the cell
+count is the synthesized count before buffering.
 
 .. list-table::
    :header-rows: 1
@@ -835,60 +837,74 @@ synthesized count before buffering.
      - utilization
      - WC setup
      - BC hold
+     - BC setup
+     - WC hold
      - DRC
      - routed nets
      - measured by
    * - ``ashl_model_syn``
-     - 2,030
+     - 2,046
      - 0
      - 45%
-     - +924.8
-     - +20.1
+     - +896.9
+     - +21.6
+     - +1140.0
+     - +46.6
      - 0
-     - 2,629 of 2,629
-     - ``make pnr`` (``syn/pnr.sh``), second run
+     - 2,636 of 2,636
+     - ``make pnr`` at commit 4cf1eb4
    * - ``ashl_dec_syn``
      - 6,503
      - 0
      - 45%
      - +718.3
      - +17.2
+     - +1287.7
+     - +45.6
      - 0
      - 7,831 of 7,831
-     - ``make pnr`` (``syn/pnr.sh``), third run, after the shell fix
+     - ``make pnr`` at commit 4cf1eb4
    * - ``ashl_rx_slice``
-     - 4,860
+     - 4,864
      - 0
      - 43%
-     - +852.2
-     - +17.3
+     - +838.5
+     - +17.7
+     - +1352.5
+     - +41.6
      - 0
-     - 4,977 of 4,977
-     - ``make pnr`` (``syn/pnr.sh``), third run
+     - 5,003 of 5,003
+     - ``make pnr`` at commit 4cf1eb4
    * - ``ashl_regs_syn``
-     - 11,165
+     - 11,305
      - 0
      - 43%
-     - +1081.2
-     - +17.6
+     - +1112.6
+     - +20.0
+     - +1466.7
+     - +43.6
      - 0
-     - 11,772 of 11,772
-     - ``make pnr`` (``syn/pnr.sh``), second run
+     - 11,964 of 11,964
+     - ``make pnr`` at commit 4cf1eb4
    * - ``ashl_score_syn``
      - 12,669
      - 0
      - 45%
-     - +800.5
-     - +20.8
+     - +824.2
+     - +20.7
+     - +1338.5
+     - +43.1
      - 0
-     - 16,823 of 16,823
-     - ``make pnr`` (``syn/pnr.sh``), second run
+     - 16,821 of 16,821
+     - ``make pnr`` at commit 4cf1eb4
    * - ``ashl_lat_syn``
      - 18,282
      - 0
      - 41%
      - +481.7
      - +20.0
+     - not measured
+     - not measured
      - 0
      - 17,624 of 17,624
      - ``make pnr`` (``syn/pnr.sh``), second run
@@ -898,6 +914,8 @@ synthesized count before buffering.
      - 44%
      - +757.4
      - +18.3
+     - not measured
+     - not measured
      - 0
      - 23,768 of 23,768
      - ``make pnr`` (``syn/pnr.sh``), second run
@@ -907,6 +925,8 @@ synthesized count before buffering.
      - 41%
      - +424.6
      - +17.6
+     - not measured
+     - not measured
      - 0
      - 54,506 of 54,506
      - ``make pnr`` (``syn/pnr.sh``), fourth run
@@ -916,6 +936,8 @@ synthesized count before buffering.
      - 46%
      - +625.9
      - +17.7
+     - not measured
+     - not measured
      - 0
      - 17,814 of 17,814
      - ``make pnr`` (``syn/pnr.sh``), first run
@@ -925,6 +947,8 @@ synthesized count before buffering.
      - 42%
      - +611.3
      - +21.1
+     - not measured
+     - not measured
      - 0
      - 22,854 of 22,854
      - ``make pnr`` (``syn/pnr.sh``), second run
@@ -934,6 +958,8 @@ synthesized count before buffering.
      - 41%
      - +251.5
      - +23.8
+     - not measured
+     - not measured
      - 0
      - 34,600 of 34,600
      - ``make pnr`` (``syn/pnr.sh``), second run
@@ -943,6 +969,8 @@ synthesized count before buffering.
      - 40%
      - +303.8
      - +25.2
+     - not measured
+     - not measured
      - 0
      - 30,931 of 30,931
      - ``make pnr`` (``syn/pnr.sh``), third run
@@ -952,9 +980,24 @@ synthesized count before buffering.
      - 42%
      - +159.4
      - +15.8
+     - not measured
+     - not measured
      - 0
      - 42,621 of 42,621
      - ``make pnr`` (``syn/pnr.sh``), second run
+
+The rows measured at commit 4cf1eb4 were laid out again once the sign-off
+rule took all four slacks. Their synthesized RTL is that of the release,
+because the later commits change only bound checkers, tests and documents, so
+these rows are also the first layout of the model store and register block
+after their move into shared modules. Each was the only layout on the machine
+with eight threads (``NUM_CORES=8``), with testbench builds and short cases
+beside it at low priority, and each took 4 to 14 minutes from synthesis to the
+final report. In every one of them the least hold slack is at BC and the least
+setup slack at WC, and WC hold and BC setup keep at least +41.6 ps and
++1140.0 ps. The other rows come from earlier runs of older RTL, whose reports
+kept WC setup and BC hold only. The paragraphs below describe those earlier
+runs.
 
 The model store meets sign-off. In its first run the die was 28.9 um square
 at the default utilization, and its 521 pins filled almost half of the pin
@@ -967,15 +1010,16 @@ lock through two more flops (``locked_delay_q``). It was the only layout on
 the machine and took 7 minutes, with four detailed-route iterations (579, 26,
 19 and 0 violations), 2 hold buffers, a 3.0 GB peak and 0.31 mW at WC. Its
 worst setup path runs from the ``bank_seq_locked_i`` input into that delay
-register, and the table gives its figures.
+register, and it ended at +924.8 ps WC setup and +20.1 ps BC hold with
+2,030 cells.
 
 The decision unit meets sign-off as well. Its second run stopped in detailed
 routing when the process that started it ended, and was resumed from the
 global route database, and ended at +707.7 ps WC setup and +3.3 ps BC hold
 with 6,352 cells. That run predated the fix of its shell, which now brings out
 the candidate bits. The third run, of the fixed shell and the only layout on
-the machine, took 12 minutes with 411 hold buffers and 1.1 mW at WC, and its
-figures are those of the table. The worst setup path runs from the score input
+the machine, took 12 minutes with 411 hold buffers and 1.1 mW at WC, and
+ended at +718.3 ps WC setup and +17.2 ps BC hold. The worst setup path runs from the score input
 into the first stage register of the decision unit.
 
 The receiver slice and both score accumulator builds ran side by side, three
@@ -1613,8 +1657,9 @@ built into the cascade testbench.
 Not run yet
 -----------
 
-Layout sign-off exists for all thirteen pieces (see Results above), not for
-the whole block. The floorplan of the 24 engine copies with the broadcast in
+Layout exists for the thirteen pieces (see Results above), not for the
+whole block, and the pieces whose BC setup and WC hold are not measured are
+not signed off under the rule of Sign-off figures. The floorplan of the 24 engine copies with the broadcast in
 three channels is planned (see Engine as a hard block) but has not been
 tried, so the paths between units, with their wires and their hold repair,
 are timed only in the stitched tops after synthesis.

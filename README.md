@@ -384,26 +384,31 @@ not fit one layout run on a 24 GB machine. Small units go whole, the tree
 engine goes whole as the hard block it will be at the top, and each larger
 unit goes as one slice of its repeated part (Implementation, Layout,
 Pieces). A piece meets sign-off with every net routed, no router violation,
-and no negative setup slack at WC or hold slack at BC at 2273 ps. All
-thirteen pieces meet it, each with every net routed and no router violation.
-Implementation, Layout, Results, gives the net counts and how the RTL that
-ships differs from the RTL of each run.
+and no negative setup or hold slack at WC or at BC, at 2273 ps.
 
-| piece | cells | WC setup slack (ps) | BC hold slack (ps) | measured by |
-|---|---|---|---|---|
-| model store, whole | 2,030 | +924.8 | +20.1 | `make pnr` |
-| decision unit, whole | 6,503 | +718.3 | +17.2 | `make pnr` |
-| receiver slice (sequencer and one lane) | 4,860 | +852.2 | +17.3 | `make pnr` |
-| register block, whole | 11,165 | +1081.2 | +17.6 | `make pnr` |
-| score accumulator, standalone, whole | 12,669 | +800.5 | +20.8 | `make pnr` |
-| latency controller, whole | 18,282 | +481.7 | +20.0 | `make pnr` |
-| score accumulator, cascade, with the cascade score path | 19,813 | +757.4 | +18.3 | `make pnr` |
-| tree engine, whole, with its 12 macros (the hard block placed 24 times) | 53,530 | +424.6 | +17.6 | `make pnr` |
-| broadcast slice (entry register and the filter of one engine) | 14,828 | +625.9 | +17.7 | `make pnr` |
-| feature former slice (two feature units with their items) | 20,447 | +611.3 | +21.1 | `make pnr` |
-| transform slice (one class lane with its divider) | 35,107 | +251.5 | +23.8 | `make pnr` |
-| sorter type (the sorter of one object type) | 32,373 | +303.8 | +25.2 | `make pnr` |
-| monitor, whole, with its 24 RAM macros | 33,859 | +159.4 | +15.8 | `make pnr` |
+The first five pieces below were laid out at commit 4cf1eb4, whose
+synthesized RTL is that of the release, and meet sign-off. The other eight
+keep the figures of earlier runs of older RTL, which routed every net with
+no router violation and met WC setup and BC hold, but whose BC setup and WC
+hold were not kept. Those eight are not signed off until they are laid out
+again. Implementation, Layout, Results, gives the net counts and how the RTL
+that ships differs from the RTL of each run.
+
+| piece | cells | WC setup (ps) | BC hold (ps) | BC setup (ps) | WC hold (ps) | measured by |
+|---|---|---|---|---|---|---|
+| model store, whole | 2,046 | +896.9 | +21.6 | +1140.0 | +46.6 | `make pnr` at 4cf1eb4 |
+| decision unit, whole | 6,503 | +718.3 | +17.2 | +1287.7 | +45.6 | `make pnr` at 4cf1eb4 |
+| receiver slice (sequencer and one lane) | 4,864 | +838.5 | +17.7 | +1352.5 | +41.6 | `make pnr` at 4cf1eb4 |
+| register block, whole | 11,305 | +1112.6 | +20.0 | +1466.7 | +43.6 | `make pnr` at 4cf1eb4 |
+| score accumulator, standalone, whole | 12,669 | +824.2 | +20.7 | +1338.5 | +43.1 | `make pnr` at 4cf1eb4 |
+| latency controller, whole | 18,282 | +481.7 | +20.0 | not measured | not measured | `make pnr`, earlier RTL |
+| score accumulator, cascade, with the cascade score path | 19,813 | +757.4 | +18.3 | not measured | not measured | `make pnr`, earlier RTL |
+| tree engine, whole, with its 12 macros (the hard block placed 24 times) | 53,530 | +424.6 | +17.6 | not measured | not measured | `make pnr`, earlier RTL |
+| broadcast slice (entry register and the filter of one engine) | 14,828 | +625.9 | +17.7 | not measured | not measured | `make pnr`, earlier RTL |
+| feature former slice (two feature units with their items) | 20,447 | +611.3 | +21.1 | not measured | not measured | `make pnr`, earlier RTL |
+| transform slice (one class lane with its divider) | 35,107 | +251.5 | +23.8 | not measured | not measured | `make pnr`, earlier RTL |
+| sorter type (the sorter of one object type) | 32,373 | +303.8 | +25.2 | not measured | not measured | `make pnr`, earlier RTL |
+| monitor, whole, with its 24 RAM macros | 33,859 | +159.4 | +15.8 | not measured | not measured | `make pnr`, earlier RTL |
 
 ## Known issues
 
@@ -414,6 +419,15 @@ No known issue corrupts data or stops the block, and each entry says why.
   run yet). The engine run peaked at 23.6 GB, so only a unit testbench fits
   beside it on a 24 GB machine. This is unfinished physical design and does
   not change the RTL's behaviour.
+- The pieces marked "earlier RTL" under Layout have no BC setup or WC hold
+  figure, because the runs that kept their other figures predate the
+  sign-off rule that takes all four slacks, so they are not signed off.
+  Laying out all thirteen pieces takes about eleven hours on this machine,
+  the tree engine alone three and a half at 23.6 GB, and the remaining runs
+  can be made one piece at a time with `syn/pnr.sh` (Implementation,
+  Layout). In every piece laid out again, WC hold and BC setup had more
+  slack than BC hold and WC setup. This is an open sign-off step, not a
+  known timing failure.
 - Before any hold repair, the stitched tops of `make synth` miss hold at BC
   by -1.5 ps at 512 endpoints between units (the feature former into the spy
   buffer RAMs) and by -7.9 ps at the 12 bits of `marker_xid_i`
