@@ -551,6 +551,12 @@ No known issue corrupts data or stops the block, and each entry says why.
   writes but not against a constant column, and the track soak never draws
   directed crossings together with a swap, a reset or an ECC error. These
   limit the tests, not the design.
+- One-cycle resets meet every phase of the slot, but none falls inside a
+  model read-back, because the case generators keep timed operations clear
+  of `MODEL_DATA` reads. The soaks draw hardware resets of 16 to 32 cycles
+  (classifier) and 11 to 32 cycles (track) only, and the track model refuses
+  a case with several resets and a second bank. These limit the tests, not
+  the design.
 - A road's combination count is a power of two, so the track case for one
   past the limit of 4 combinations has 8.
 - The track output controller matches a buffered result to its slot by
