@@ -332,8 +332,8 @@ The targets below are outside CI. Their times and memory were seen on an
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case and of both chips of every cascade case | `make test` | met |
 | RTL line and branch coverage | at least 90% each | 99.4% of lines (2302 of 2316), 97.9% of branches (703 of 718), merged over the 11 unit benches and 148 top-level cases | `make coverage` | met |
 | functional cover points | every bin hit or listed | 378 of 383 bins hit, the 5 `MISSING` bins listed as misses with their reason | `make coverage` | met |
-| formal proofs | every proof decided | 12 proofs pass in 47 s in the 8-core CI pass of commit 8052e45, ten of them full and two the latency controller's 24-step bounded check and cover task. The latency controller is proved at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs | `make formal` | met, the latency controller at reduced size only |
-| random soak | every seed passes | all 200 seeds (150 standalone, 50 cascade), 35,063 crossings, 12 redraws, all passed, in 8 min 35 s at `JOBS=6` on six cores beside a two-core run, on commit 8052e45 (the RTL and testbench that ship). The longest seed took 55 s (seed 91, cascade) | `make soak` | met |
+| formal proofs | every proof decided | 12 proofs pass in 22 s on commit 0e77fc2, ten of them full and two the latency controller's 24-step bounded check and cover task. The latency controller is proved at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs | `make formal` | met, the latency controller at reduced size only |
+| random soak | every seed passes | all 200 seeds (150 standalone, 50 cascade), 35,063 crossings, 12 redraws, all passed, in 4 min 39 s at `JOBS=6` on six cores beside a two-core run, on commit 0e77fc2, whose RTL and testbench are those that ship. The longest seed took 33 s (seed 91, cascade) | `make soak` | met |
 | soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed, in 16 s from the first generation to the last result, all six at once (`JOBS=8`) in the 8-core CI pass on commit 8052e45. Seeds 3, 36 and 39 draw extra frame starts | `make soak-ci` (in `make test`) | met |
 | control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for all 16 unit netlists, the cascade builds among them | `make gate` | met |
 | `smoke` with unit netlists in the top | pass | pass, 50 of 50 decisions at exactly `T0 + 80`, with the decision unit netlist, with the decision unit, latency controller, model store and register block netlists together, and with the broadcast netlist. The other unit netlists were not built into the top | `make gate` | met for the default groups |
@@ -355,7 +355,7 @@ testbenches of `make test` on this repository's RTL.
 | track frames | bit-exact with the model | bit-exact in all 89 cases, and every fit of every case also equals the float64 evaluation | `make trk-tests` | met |
 | fitter, matcher and combination builder alone | bit-exact with the model | 874, 1,506 and 600 checks, none failed | `make trk-unit-fit`, `trk-unit-match`, `trk-unit-comb` | met |
 | track unit timing at WC, 2273 ps | no negative setup slack | least +645.9 ps (the road list network, at its input port), per unit in Implementation, Track trigger | `make synth-trk-units` | met for every unit part run |
-| track soak | every seed passes | seeds 1 to 100 passed at commit b25a691, every frame bit-exact at `T0 + L`, the default 20 in 1 min 11 s and seeds 21 to 100 in 6 min 48 s at `JOBS=6` on six cores | `make trk-soak` | met |
+| track soak | every seed passes | seeds 1 to 100 passed on commit 0e77fc2, every frame bit-exact at `T0 + L`, in 5 min 42 s at `JOBS=6` on six cores beside a two-core run | `make trk-soak` | met |
 | track `irq_o` | as the model predicts | exact in every cycle of every track case up to its final register operations | `make trk-tests` | met |
 | track trigger's share of `.ci/run` | about 6 minutes on 8 cores | 13.0 min alone on six cores (2 to 7) from a fresh clone with an empty compiler cache at commit b25a691: lint 0.25, its tests 6.4 and its 30 mutant rows 6.3 | the track targets of `make lint`, `make test` and `make mutants` | not met |
 
