@@ -330,11 +330,11 @@ The targets below are outside CI. Their times and memory were seen on an
 | order-4 logistic error over \|x\| < 8 | within 2^-10 | 1.53e-4 (0.156 of 2^-10), constant outside the range | `make test` (`unit-xform`, model self-test) | met |
 | scores and trigger bits | bit-exact with the model | bit-exact in every passing case, the 528-tree pair sums included | `make test` (`casc_pair_random`, `casc_pair_trained`) | met |
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case and of both chips of every cascade case | `make test` | met |
-| RTL line and branch coverage | at least 90% each | 99.4% of lines (2302 of 2316), 97.9% of branches (703 of 718), merged over the 11 unit benches and 148 top-level cases | `make coverage` | met |
+| RTL line and branch coverage | at least 90% each | 99.4% of lines (2281 of 2294), 98.1% of branches (710 of 724), merged over the 11 unit benches and 154 top-level cases on commit 0e77fc2 | `make coverage` | met |
 | functional cover points | every bin hit or listed | 378 of 383 bins hit, the 5 `MISSING` bins listed as misses with their reason | `make coverage` | met |
 | formal proofs | every proof decided | 12 proofs pass in 22 s on commit 0e77fc2, ten of them full and two the latency controller's 24-step bounded check and cover task. The latency controller is proved at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs | `make formal` | met, the latency controller at reduced size only |
 | random soak | every seed passes | all 200 seeds (150 standalone, 50 cascade), 35,063 crossings, 12 redraws, all passed, in 4 min 39 s at `JOBS=6` on six cores beside a two-core run, on commit 0e77fc2, whose RTL and testbench are those that ship. The longest seed took 33 s (seed 91, cascade) | `make soak` | met |
-| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed, in 16 s from the first generation to the last result, all six at once (`JOBS=8`) in the 8-core CI pass on commit 8052e45. Seeds 3, 36 and 39 draw extra frame starts | `make soak-ci` (in `make test`) | met |
+| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed, in 22 s from the first generation to the last result at `JOBS=2`, in the two-core CI run on commit 0e77fc2. Seeds 3, 36 and 39 draw extra frame starts | `make soak-ci` (in `make test`) | met |
 | control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for all 16 unit netlists, the cascade builds among them | `make gate` | met |
 | `smoke` with unit netlists in the top | pass | pass, 50 of 50 decisions at exactly `T0 + 80`, with the decision unit netlist, with the decision unit, latency controller, model store and register block netlists together, and with the broadcast netlist. The other unit netlists were not built into the top | `make gate` | met for the default groups |
 | tree unit testbench with the engine netlist | every check passes | pass with six engine netlists in the array, 858 checks passed and 0 failed. Builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` | met with 6 of 24 engines |
@@ -349,10 +349,10 @@ testbenches of `make test` on this repository's RTL.
 | figure | target | measured | measured by | result |
 |---|---|---|---|---|
 | track `L_MIN` | at most 80 | 59, word 0 of every frame at exactly `T0 + 59` | `make trk-tests` (`trk_latency_59`) | met |
-| track frame time | `T0 + L` for every crossing | exact in every frame of the 89 cases, at `L` 59 to 70, 72, 74 to 76, 78, 80 and 176 | `make trk-tests` | met, one `L` from every residue modulo 11 |
+| track frame time | `T0 + L` for every crossing | exact in every frame of the 92 cases, at `L` 59 to 70, 72, 74 to 76, 78, 80 and 176 | `make trk-tests` | met, one `L` from every residue modulo 11 |
 | any lane's last word to word 0 of the track frame | at most 88 | 67 at `L = 59` with 8 cycles of skew (`trk_skew_lmin`, `trk_latency_59`), 88 at `L = 80` | `make trk-tests` | met |
 | track throughput | one frame per crossing at 100% occupancy | every crossing of the 320-crossing `trk_occupancy` case has its frame | `make trk-tests` | met |
-| track frames | bit-exact with the model | bit-exact in all 89 cases, and every fit of every case also equals the float64 evaluation | `make trk-tests` | met |
+| track frames | bit-exact with the model | bit-exact in all 92 cases, and every fit of every case also equals the float64 evaluation | `make trk-tests` | met |
 | fitter, matcher and combination builder alone | bit-exact with the model | 874, 1,506 and 600 checks, none failed | `make trk-unit-fit`, `trk-unit-match`, `trk-unit-comb` | met |
 | track unit timing at WC, 2273 ps | no negative setup slack | least +645.9 ps (the road list network, at its input port), per unit in Implementation, Track trigger | `make synth-trk-units` | met for every unit part run |
 | track soak | every seed passes | seeds 1 to 100 passed on commit 0e77fc2, every frame bit-exact at `T0 + L`, in 5 min 42 s at `JOBS=6` on six cores beside a two-core run | `make trk-soak` | met |
@@ -566,9 +566,9 @@ No known issue corrupts data or stops the block, and each entry says why.
 - The classifier's model store and register block were re-synthesized after
   their logic moved into shared modules, and their cell counts and slack
   moved by a few percent (Implementation), although both are proved equal to
-  the RTL before the move. The layout and stitched-top figures above come
-  from the RTL before that change, and so does the coverage figure, whose
-  line counts will move.
+  the RTL before the move. The stitched-top figures above and the layout
+  figures of the pieces marked "earlier RTL" come from the RTL before that
+  change.
 - The track trigger's share of `.ci/run` is 13.0 minutes alone on six
   cores from an empty compiler cache, above the 6 minutes or so that the
   project sets for it, after two attempts to cut it (one short killing case
