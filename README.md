@@ -439,12 +439,6 @@ No known issue corrupts data or stops the block, and each entry says why.
   transform and monitor netlists have had the reset check only
   (Implementation, Gate-level checks). This is a gap in gate-level
   verification, not a known fault in a netlist.
-- The 2-core CI time was measured in two parts on two commits, not in one
-  run. The first run's `make mutants` stalled on M37, whose fault stops
-  `RATE_DONE` while the monitor testbench's new wrap check waited for it
-  with no cycle limit. The wait is now bounded and M37 is killed, and the
-  mutant stage was timed again on its own. This concerns the test flow
-  only.
 - The model does not know the cycle of an untimed access, so the case
   generator refuses one whose possible cycles span a change of outcome. The
   `meet_` and `casc_meet_` cases place each meeting of host requests,
