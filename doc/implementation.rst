@@ -903,22 +903,22 @@ count is the synthesized count before buffering.
      - 41%
      - +481.7
      - +20.0
-     - not measured
-     - not measured
+     - +1441.8
+     - +55.0
      - 0
      - 17,624 of 17,624
-     - ``make pnr`` (``syn/pnr.sh``), second run
+     - ``make pnr`` at commit 4cf1eb4
    * - ``ashl_score_casc_syn``
      - 19,813
      - 0
      - 44%
-     - +757.4
-     - +18.3
-     - not measured
-     - not measured
+     - +684.1
+     - +20.3
+     - +1270.0
+     - +48.0
      - 0
-     - 23,768 of 23,768
-     - ``make pnr`` (``syn/pnr.sh``), second run
+     - 23,849 of 23,849
+     - ``make pnr`` at commit 4cf1eb4
    * - ``ashl_tree_engine``
      - 53,530
      - 12
@@ -936,33 +936,33 @@ count is the synthesized count before buffering.
      - 46%
      - +625.9
      - +17.7
-     - not measured
-     - not measured
+     - +1251.5
+     - +39.3
      - 0
      - 17,814 of 17,814
-     - ``make pnr`` (``syn/pnr.sh``), first run
+     - ``make pnr`` at commit 4cf1eb4
    * - ``ashl_feat_slice``
      - 20,447
      - 0
      - 42%
      - +611.3
      - +21.1
-     - not measured
-     - not measured
+     - +1251.0
+     - +49.5
      - 0
      - 22,854 of 22,854
-     - ``make pnr`` (``syn/pnr.sh``), second run
+     - ``make pnr`` at commit 4cf1eb4
    * - ``ashl_xform_slice``
      - 35,107
      - 0
      - 41%
      - +251.5
      - +23.8
-     - not measured
-     - not measured
+     - +1094.7
+     - +53.4
      - 0
      - 34,600 of 34,600
-     - ``make pnr`` (``syn/pnr.sh``), second run
+     - ``make pnr`` at commit 4cf1eb4
    * - ``ashl_sort_type``
      - 32,373
      - 0
@@ -986,18 +986,20 @@ count is the synthesized count before buffering.
      - 42,621 of 42,621
      - ``make pnr`` (``syn/pnr.sh``), second run
 
-The rows measured at commit 4cf1eb4 were laid out again once the sign-off
-rule took all four slacks. Their synthesized RTL is that of the release,
-because the later commits change only bound checkers, tests and documents, so
-these rows are also the first layout of the model store and register block
-after their move into shared modules. Each was the only layout on the machine
-with eight threads (``NUM_CORES=8``), with testbench builds and short cases
-beside it at low priority, and each took 4 to 14 minutes from synthesis to the
+The rows measured at commit 4cf1eb4 were laid out again once the sign-off rule
+took all four slacks. Their synthesized RTL is that of the release, because
+the later commits change only bound checkers, tests and documents, so these
+rows are also the first layout of the model store and register block after
+their move into shared modules. Each was the only layout on the machine with
+eight threads (``NUM_CORES=8``), with at most testbench builds and short cases
+beside it at low priority, and each took 4 to 16 minutes from synthesis to the
 final report. In every one of them the least hold slack is at BC and the least
-setup slack at WC, and WC hold and BC setup keep at least +41.6 ps and
-+1140.0 ps. The other rows come from earlier runs of older RTL, whose reports
-kept WC setup and BC hold only. The paragraphs below describe those earlier
-runs.
+setup slack at WC, and WC hold and BC setup keep at least +39.3 ps and +1094.7
+ps. The other rows come from earlier runs of older RTL, whose reports kept WC
+setup and BC hold only. The cascade score accumulator ends at +684.1 ps of WC
+setup against +757.4 ps in its earlier run, and the other pieces laid out
+again are within 35 ps of their earlier WC setup and BC hold. The paragraphs
+below describe the earlier runs.
 
 The model store meets sign-off. In its first run the die was 28.9 um square
 at the default utilization, and its 521 pins filled almost half of the pin
@@ -1018,9 +1020,9 @@ routing when the process that started it ended, and was resumed from the
 global route database, and ended at +707.7 ps WC setup and +3.3 ps BC hold
 with 6,352 cells. That run predated the fix of its shell, which now brings out
 the candidate bits. The third run, of the fixed shell and the only layout on
-the machine, took 12 minutes with 411 hold buffers and 1.1 mW at WC, and
-ended at +718.3 ps WC setup and +17.2 ps BC hold. The worst setup path runs from the score input
-into the first stage register of the decision unit.
+the machine, took 12 minutes with 411 hold buffers and 1.1 mW at WC, and ended
+at +718.3 ps WC setup and +17.2 ps BC hold. The worst setup path runs from the
+score input into the first stage register of the decision unit.
 
 The receiver slice and both score accumulator builds ran side by side, three
 or four at a time with the first runs of the register block and latency
@@ -1149,23 +1151,23 @@ Runs that did not reach the end of the flow:
        and once so that a CI run had the machine. The third, the only layout
        on the machine, passed clock tree synthesis and global routing and was
        stopped in the second detailed-route pass (steps below). The fourth
-       reached the end of the flow and meets sign-off (table above).
+       reached the end of the flow and met WC setup and BC hold.
    * - ``ashl_xform_slice``
      - 35,107
      - The first run was killed by the kernel in detailed routing (out of
        memory, 7.3 GB peak) while a CI run and four other layouts shared the
        machine. It had reached 20% of the first pass with no violations. The
-       second reached the end of the flow and meets sign-off.
+       second reached the end of the flow and met WC setup and BC hold.
    * - ``ashl_feat_slice``
      - 20,447
      - The first run was stopped in detailed routing (first optimization
        pass, 2,810 violations at 70%) when the layout runs were stopped. The
-       second reached the end of the flow and meets sign-off.
+       second reached the end of the flow and met WC setup and BC hold.
    * - ``ashl_mon_syn``
      - 33,252
      - The first run was stopped in its first minutes to leave memory for the
        CI run. The second, from the current RTL (33,859 cells after
-       synthesis), reached the end of the flow and meets sign-off.
+       synthesis), reached the end of the flow and met WC setup and BC hold.
    * - ``ashl_sort_type``
      - 32,373
      - The first run was stopped in its first minutes when the layout runs
@@ -1174,7 +1176,7 @@ Runs that did not reach the end of the flow:
        minutes into the first detailed-route pass (60%, 9,013 violations) so
        that a CI run could have the machine. Its global placement took 6.8
        minutes against 2.4 for the transform slice. The third reached the end
-       of the flow and meets sign-off.
+       of the flow and met WC setup and BC hold.
 
 The first engine run (committed configuration, started at 19:00) stopped in
 clock tree synthesis. With the inputs at the ideal clock edge, 3,179
@@ -1657,12 +1659,12 @@ built into the cascade testbench.
 Not run yet
 -----------
 
-Layout exists for the thirteen pieces (see Results above), not for the
-whole block, and the pieces whose BC setup and WC hold are not measured are
-not signed off under the rule of Sign-off figures. The floorplan of the 24 engine copies with the broadcast in
-three channels is planned (see Engine as a hard block) but has not been
-tried, so the paths between units, with their wires and their hold repair,
-are timed only in the stitched tops after synthesis.
+Layout exists for the thirteen pieces (see Results above), not for the whole
+block, and the pieces whose BC setup and WC hold are not measured are not
+signed off under the rule of Sign-off figures. The floorplan of the 24 engine
+copies with the broadcast in three channels is planned (see Engine as a hard
+block) but has not been tried, so the paths between units, with their wires
+and their hold repair, are timed only in the stitched tops after synthesis.
 
 The stitched tops are timed with a model of each unit's ports, so a path is
 never followed through a unit. Paths inside units come from the unit runs
@@ -1774,5 +1776,6 @@ counters and interrupt state of the register blocks) were factored out of
 the classifier's units. Each classifier unit was proved equal to its former
 RTL with Yosys equivalence (``equiv_make``, ``equiv_simple`` and
 ``equiv_induct``): both tops with the receiver, the model store and the
-register block in both builds. The classifier's figures above come from the
-RTL before that change.
+register block in both builds. The classifier's synthesis figures above come
+from the RTL before that change, and the layout rows measured at commit
+4cf1eb4 from the RTL after it.

@@ -386,11 +386,11 @@ unit goes as one slice of its repeated part (Implementation, Layout,
 Pieces). A piece meets sign-off with every net routed, no router violation,
 and no negative setup or hold slack at WC or at BC, at 2273 ps.
 
-The first five pieces below were laid out at commit 4cf1eb4, whose
-synthesized RTL is that of the release, and meet sign-off. The other eight
+The first ten pieces below were laid out at commit 4cf1eb4, whose
+synthesized RTL is that of the release, and meet sign-off. The other three
 keep the figures of earlier runs of older RTL, which routed every net with
 no router violation and met WC setup and BC hold, but whose BC setup and WC
-hold were not kept. Those eight are not signed off until they are laid out
+hold were not kept. Those three are not signed off until they are laid out
 again. Implementation, Layout, Results, gives the net counts and how the RTL
 that ships differs from the RTL of each run.
 
@@ -401,12 +401,12 @@ that ships differs from the RTL of each run.
 | receiver slice (sequencer and one lane) | 4,864 | +838.5 | +17.7 | +1352.5 | +41.6 | `make pnr` at 4cf1eb4 |
 | register block, whole | 11,305 | +1112.6 | +20.0 | +1466.7 | +43.6 | `make pnr` at 4cf1eb4 |
 | score accumulator, standalone, whole | 12,669 | +824.2 | +20.7 | +1338.5 | +43.1 | `make pnr` at 4cf1eb4 |
-| latency controller, whole | 18,282 | +481.7 | +20.0 | not measured | not measured | `make pnr`, earlier RTL |
-| score accumulator, cascade, with the cascade score path | 19,813 | +757.4 | +18.3 | not measured | not measured | `make pnr`, earlier RTL |
+| latency controller, whole | 18,282 | +481.7 | +20.0 | +1441.8 | +55.0 | `make pnr` at 4cf1eb4 |
+| score accumulator, cascade, with the cascade score path | 19,813 | +684.1 | +20.3 | +1270.0 | +48.0 | `make pnr` at 4cf1eb4 |
+| broadcast slice (entry register and the filter of one engine) | 14,828 | +625.9 | +17.7 | +1251.5 | +39.3 | `make pnr` at 4cf1eb4 |
+| feature former slice (two feature units with their items) | 20,447 | +611.3 | +21.1 | +1251.0 | +49.5 | `make pnr` at 4cf1eb4 |
+| transform slice (one class lane with its divider) | 35,107 | +251.5 | +23.8 | +1094.7 | +53.4 | `make pnr` at 4cf1eb4 |
 | tree engine, whole, with its 12 macros (the hard block placed 24 times) | 53,530 | +424.6 | +17.6 | not measured | not measured | `make pnr`, earlier RTL |
-| broadcast slice (entry register and the filter of one engine) | 14,828 | +625.9 | +17.7 | not measured | not measured | `make pnr`, earlier RTL |
-| feature former slice (two feature units with their items) | 20,447 | +611.3 | +21.1 | not measured | not measured | `make pnr`, earlier RTL |
-| transform slice (one class lane with its divider) | 35,107 | +251.5 | +23.8 | not measured | not measured | `make pnr`, earlier RTL |
 | sorter type (the sorter of one object type) | 32,373 | +303.8 | +25.2 | not measured | not measured | `make pnr`, earlier RTL |
 | monitor, whole, with its 24 RAM macros | 33,859 | +159.4 | +15.8 | not measured | not measured | `make pnr`, earlier RTL |
 
@@ -419,15 +419,14 @@ No known issue corrupts data or stops the block, and each entry says why.
   run yet). The engine run peaked at 23.6 GB, so only a unit testbench fits
   beside it on a 24 GB machine. This is unfinished physical design and does
   not change the RTL's behaviour.
-- The pieces marked "earlier RTL" under Layout have no BC setup or WC hold
-  figure, because the runs that kept their other figures predate the
-  sign-off rule that takes all four slacks, so they are not signed off.
-  Laying out all thirteen pieces takes about eleven hours on this machine,
-  the tree engine alone three and a half at 23.6 GB, and the remaining runs
-  can be made one piece at a time with `syn/pnr.sh` (Implementation,
-  Layout). In every piece laid out again, WC hold and BC setup had more
-  slack than BC hold and WC setup. This is an open sign-off step, not a
-  known timing failure.
+- The sorter type, the monitor and the tree engine, marked "earlier RTL"
+  under Layout, have no BC setup or WC hold figure, because the runs that
+  kept their other figures predate the sign-off rule that takes all four
+  slacks, so they are not signed off. Their earlier runs took 87, 80 and 207
+  minutes, the engine at 23.6 GB, and each can be laid out alone with
+  `syn/pnr.sh` (Implementation, Layout). In every one of the ten pieces laid
+  out again, WC hold and BC setup had more slack than BC hold and WC setup.
+  This is an open sign-off step, not a known timing failure.
 - Before any hold repair, the stitched tops of `make synth` miss hold at BC
   by -1.5 ps at 512 endpoints between units (the feature former into the spy
   buffer RAMs) and by -7.9 ps at the 12 bits of `marker_xid_i`
