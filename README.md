@@ -324,7 +324,7 @@ The targets below are outside CI. Their times and memory were seen on an
 |---|---|---|---|---|
 | intrinsic latency `L_MIN`, standalone | at most 80 | 76 | `make test` (`skew_max`, decisions at exactly `T0 + 76`) | met |
 | intrinsic latency `L_MIN`, cascade | at most 80 | `78 + W`: 78 at W = 0, 80 at W = 2 | `make test` (`casc_latency_w0`, `casc_latency_w2`) | met for W of 2 or less, above 80 for a larger W |
-| decision time | `T0 + L` for every crossing | exact for every crossing of every case, at L from 76 to 176 (standalone) and from 78 to 150 (cascade) | `make test` | met |
+| decision time | `T0 + L` for every crossing | exact for every crossing of every case in the two-core CI run on commit 0e77fc2, at L from 76 to 176 (standalone) and from 78 to 176 (cascade) | `make test` | met |
 | last word of any lane to decision | at most 88 | 84 at L = 76 and 88 at L = 80 (standalone), 86 at L = 78 and 88 at L = 80 (cascade) | `make test` (`skew_max`, `long_run`, `casc_latency_w0`, `casc_latency_w2`) | met |
 | throughput | one decision per crossing | 1.000 (2990 of 2990 crossings) in `long_run` and 1.000 (581 of 581 results) in `casc_latency_long` | `make test` | met |
 | order-4 logistic error over \|x\| < 8 | within 2^-10 | 1.53e-4 (0.156 of 2^-10), constant outside the range | `make test` (`unit-xform`, model self-test) | met |
@@ -349,10 +349,10 @@ testbenches of `make test` on this repository's RTL.
 | figure | target | measured | measured by | result |
 |---|---|---|---|---|
 | track `L_MIN` | at most 80 | 59, word 0 of every frame at exactly `T0 + 59` | `make trk-tests` (`trk_latency_59`) | met |
-| track frame time | `T0 + L` for every crossing | exact in every frame of the 92 cases, at `L` 59 to 70, 72, 74 to 76, 78, 80 and 176 | `make trk-tests` | met, one `L` from every residue modulo 11 |
+| track frame time | `T0 + L` for every crossing | exact in every frame of the 92 cases in the two-core CI run on commit 0e77fc2, at `L` 59 to 70, 72, 74 to 76, 78, 80, 90 and 176 | `make trk-tests` | met, one `L` from every residue modulo 11 |
 | any lane's last word to word 0 of the track frame | at most 88 | 67 at `L = 59` with 8 cycles of skew (`trk_skew_lmin`, `trk_latency_59`), 88 at `L = 80` | `make trk-tests` | met |
 | track throughput | one frame per crossing at 100% occupancy | every crossing of the 320-crossing `trk_occupancy` case has its frame | `make trk-tests` | met |
-| track frames | bit-exact with the model | bit-exact in all 92 cases, and every fit of every case also equals the float64 evaluation | `make trk-tests` | met |
+| track frames | bit-exact with the model | bit-exact in all 92 cases in the two-core CI run on commit 0e77fc2, and every fit of every case also equals the float64 evaluation | `make trk-tests` | met |
 | fitter, matcher and combination builder alone | bit-exact with the model | 874, 1,506 and 600 checks, none failed | `make trk-unit-fit`, `trk-unit-match`, `trk-unit-comb` | met |
 | track unit timing at WC, 2273 ps | no negative setup slack | least +645.9 ps (the road list network, at its input port), per unit in Implementation, Track trigger | `make synth-trk-units` | met for every unit part run |
 | track soak | every seed passes | seeds 1 to 100 passed on commit 0e77fc2, every frame bit-exact at `T0 + L`, in 5 min 42 s at `JOBS=6` on six cores beside a two-core run | `make trk-soak` | met |
