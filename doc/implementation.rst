@@ -368,7 +368,7 @@ step, 960 over the 48 steps of the four lanes.
 The table gives the worst slack per stage after the split, from the
 ``make synth-units`` run of that change. Both halves of the step now clear
 the margin by about 200 ps, and the worst path of the unit has moved to the
-class scores coming in on the port. In the run of the RTL that ships (see
+class scores coming in on the port. In the run on commit 0dca1a6 (see
 Measured figures) that port path has +673.1 ps, and the worst register to
 register path, from ``part_high_q`` into ``p_o``, has +688.5 ps.
 
@@ -1437,8 +1437,8 @@ bits of the decision unit (``dec.trig``, ``dec.accept``, ``dec.candidate``)
 were known in every cycle of a first run that counted them as control outputs.
 
 Every row is from the netlists of the ``make synth`` pass in Measured
-figures, of the RTL that ships but for comments. ``make gate`` ran in three
-parts on a copy of that commit with ``NETLISTS=build``: the eleven standalone
+figures, on commit 0dca1a6. ``make gate`` ran in three parts on a copy of
+that commit with ``NETLISTS=build``: the eleven standalone
 units with the tree bench and the first two ``smoke`` groups (43 minutes),
 the broadcast with its ``smoke`` group, and the four cascade builds with
 ``casc_saturation`` (8 minutes, 1.5 GB at most). The parts differ only in
@@ -1518,7 +1518,7 @@ of the row. The 24-engine builds were ``dv/gate/unit_tree.sh`` run by hand.
 The build column is Verilator's own wall time with the C++ at ``-O0`` on two
 jobs, and the largest process was Verilator itself. The simulation column is
 CPU time. The whole step with six engines took 10.1 minutes. It passed again
-with the netlist of the RTL that ships, 858 checks passed and 0 failed.
+with the netlist of commit 0dca1a6, 858 checks passed and 0 failed.
 
 .. list-table::
    :header-rows: 1

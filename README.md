@@ -311,10 +311,10 @@ The targets below are outside CI. Their times and memory were seen on an
 | `make soak` | random cases from `SEEDS` seeds (200) from `SEED0` (1), one in four on the cascade testbench | both testbenches (built if missing) | 7 min 1 s for 200 seeds at `JOBS=8` alone, 8 min 35 s at `JOBS=6` beside a two-core run |
 | `make trk-soak` | random track cases from the seeds of `TRK_SEEDS` (1 to 20), failing on any failing seed | the track testbench (built if missing) | see Measured results |
 | `make synth-trk-units` | synthesis and timing of the track trigger's units and unit parts alone | `FLOW_HOME` | 2 to 16 minutes of yosys a unit, the combination builder the longest |
-| `make synth-units` | synthesis, timing and a timing model of every unit alone | `FLOW_HOME` | about 107 minutes of yosys in all, 0.2 to 29 minutes a unit (the broadcast, 3.4 GB), and a few minutes of timing a unit |
+| `make synth-units` | synthesis, timing and a timing model of every unit alone | `FLOW_HOME` | about 107 minutes of yosys in all in the unit runs of the `make synth` pass on commit 0dca1a6, 0.2 to 29 minutes a unit (the broadcast, 3.4 GB), and a few minutes of timing a unit |
 | `make synth` | timing of a top (`TOP=ashl_bdt_top` by default, or `TOP=ashl_bdt_cascade_top`) stitched from the unit netlists | `FLOW_HOME`, and the unit runs of `make synth-units`, which it makes first where they are missing or stale | about 50 minutes for `ashl_bdt_top` from a clean clone with `SYNTH_JOBS=4`, estimated from a 42-minute run at 3.5 GB before the fast corner models were added, and a few minutes more for the cascade top |
 | `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures | `FLOW_HOME`, and nothing else large beside it | 45 minutes to 4 hours a piece, the tree engine 3 h 27 min and 23.6 GB |
-| `make gate` | the gate-level checks of the unit netlists (Implementation, Gate-level checks) | Icarus Verilog, `FLOW_HOME` and the netlists of `make synth-units` | 72 minutes in three parts beside a layout run, with testbench builds of up to 13 minutes and 8.0 GB |
+| `make gate` | the gate-level checks of the unit netlists (Implementation, Gate-level checks) | Icarus Verilog, `FLOW_HOME` and the netlists of `make synth-units` | 72 minutes in three parts beside a layout run on commit 0dca1a6, with testbench builds of up to 13 minutes and 8.0 GB |
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent | eqy | up to 30 minutes a row, where `dv/mutants/equiv.sh` stops a proof |
 | `dv/mutants/top.sh ID...` | the first top-level case that kills each given mutant, for the `top` column of `dv/mutants/mutants.tsv` | its own unmutated builds of both testbenches | about 8 (standalone) and 17 minutes (cascade) for those builds at `JOBS=2` with an empty compiler cache, then 1 to 3.5 minutes a row |
 
@@ -335,10 +335,10 @@ The targets below are outside CI. Their times and memory were seen on an
 | formal proofs | every proof decided | 12 proofs pass in 22 s on commit 0e77fc2, ten of them full and two the latency controller's 24-step bounded check and cover task. The latency controller is proved at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs | `make formal` | met, the latency controller at reduced size only |
 | random soak | every seed passes | all 200 seeds (150 standalone, 50 cascade), 35,063 crossings, 12 redraws, all passed, in 4 min 39 s at `JOBS=6` on six cores beside a two-core run, on commit 0e77fc2, whose RTL and testbench are those that ship. The longest seed took 33 s (seed 91, cascade) | `make soak` | met |
 | soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed, in 22 s from the first generation to the last result at `JOBS=2`, in the two-core CI run on commit 0e77fc2. Seeds 3, 36 and 39 draw extra frame starts | `make soak-ci` (in `make test`) | met |
-| control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for all 16 unit netlists, the cascade builds among them | `make gate` | met |
-| `smoke` with unit netlists in the top | pass | pass, 50 of 50 decisions at exactly `T0 + 80`, with the decision unit netlist, with the decision unit, latency controller, model store and register block netlists together, and with the broadcast netlist. The other unit netlists were not built into the top | `make gate` | met for the default groups |
-| tree unit testbench with the engine netlist | every check passes | pass with six engine netlists in the array, 858 checks passed and 0 failed. Builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` | met with 6 of 24 engines |
-| cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats | `make gate` | met |
+| control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for all 16 unit netlists of commit 0dca1a6, the cascade builds among them | `make gate` | met |
+| `smoke` with unit netlists in the top | pass | pass on the netlists of commit 0dca1a6, 50 of 50 decisions at exactly `T0 + 80`, with the decision unit netlist, with the decision unit, latency controller, model store and register block netlists together, and with the broadcast netlist. The other unit netlists were not built into the top | `make gate` | met for the default groups |
+| tree unit testbench with the engine netlist | every check passes | pass with six engine netlists of commit 0dca1a6 in the array, 858 checks passed and 0 failed. Builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` | met with 6 of 24 engines |
+| cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes with the netlist of commit 0dca1a6, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats | `make gate` | met |
 | mutants | every one killed, at most two waived | 82 rows: the classifier's 52 (27 control, 25 data, two of them planted for the latency controller proof) and the track trigger's 30 (15 control, 15 data). 77 are killed, 3 proved equivalent (`make mutant-equiv`) and 2 waived, in the two-core clean-clone run of commit 0e77fc2 | `make mutants` | met |
 | mutants, top-level column | measured outside CI | the 47 drawn rows that are not proved equivalent, measured again on commit 73f63a5 after the two refused-read cases joined the case order. 44 are killed by a top-level case, and the other 3 drawn rows are proved equivalent. No case catches the waived M13 and M48, or M29. Eleven rows now fail first in a case that joined the order after they were last measured. The proof rows M56 and M57 are not run at the top level, and the two retimed-access cases and the six one-cycle reset cases joined the order after this run | `dv/mutants/top.sh` | met for the 50 drawn rows |
 | CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | A clean-clone run with an empty HOME at commit 0e77fc2, held to cores 0 and 1, took 55.6 min (`make lint` and `make elab` 3.4, `make test` 33.8, `make coverage` 0.04, `make formal` 0.4, `make mutants` 17.8), while the soaks and proofs ran on the other six cores. The last run on six cores, 24.8 min at commit b25a691 (lint and elab 2.7, test 13.9, coverage 0.03, formal 0.4, mutants 7.7), predates the nine one-cycle reset cases, which add a few seconds of simulation each, and no run on all eight cores was made with the track trigger's tests and mutant rows in CI | `.ci/run` (`make ci`) | met |
@@ -363,14 +363,14 @@ testbenches of `make test` on this repository's RTL.
 
 Setup is read at the slow corner (WC) and hold at the fast corner (BC) at
 2273 ps, with ideal clocks and no wires, so these are not sign-off figures.
-Every unit alone has positive WC setup slack after `make synth-units`, the
-least being +471.7 ps (the feature former), and Implementation, Synthesis,
-gives the figures of each unit. The stitched tops below come from one pass
-on commit 0dca1a6. The RTL that ships differs from it in comments,
-whole-word names, the wiring of the register bus in the tops and the register
-block shell, and two port names of the standalone score accumulator shell,
-and each change is shown to leave the logic as it was (Implementation,
-Synthesis).
+Every unit alone has positive WC setup slack after `make synth-units` on
+commit 0dca1a6, the least being +471.7 ps (the feature former), and
+Implementation, Synthesis, gives the figures of each unit. The stitched tops
+below come from one pass on commit 0dca1a6. The RTL that ships differs from
+it in comments, whole-word names, the wiring of the register bus in the tops
+and the register block shell, and two port names of the standalone score
+accumulator shell, and each change is shown to leave the logic as it was
+(Implementation, Synthesis).
 
 | stitched top | cells | WC setup, worst / between units (ps) | BC hold, worst / between units (ps) | measured by |
 |---|---|---|---|---|
