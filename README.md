@@ -368,9 +368,11 @@ commit 0dca1a6, the least being +471.7 ps (the feature former), and
 Implementation, Synthesis, gives the figures of each unit. The stitched tops
 below come from one pass on commit 0dca1a6. The RTL that ships differs from
 it in comments, whole-word names, the wiring of the register bus in the tops
-and the register block shell, and two port names of the standalone score
-accumulator shell, and each change is shown to leave the logic as it was
-(Implementation, Synthesis).
+and the register block shell, two port names of the standalone score
+accumulator shell, and the logic of the receiver, the model store and the
+register block that moved into shared modules for the track trigger. Each
+change is shown to leave the logic as it was (Implementation, Synthesis, and
+Implementation, Track trigger).
 
 | stitched top | cells | WC setup, worst / between units (ps) | BC hold, worst / between units (ps) | measured by |
 |---|---|---|---|---|
