@@ -308,7 +308,7 @@ The targets below are outside CI. Their times and memory were seen on an
 
 | target | what it does | needs | time and memory |
 |---|---|---|---|
-| `make soak` | random cases from `SEEDS` seeds (200) from `SEED0` (1), one in four on the cascade testbench | both testbenches (built if missing) | 7 min 1 s for 200 seeds at `JOBS=8` alone, 8 min 35 s at `JOBS=6` beside a two-core run |
+| `make soak` | random cases from `SEEDS` seeds (200) from `SEED0` (1), one in four on the cascade testbench | both testbenches (built if missing) | 7 min 1 s for 200 seeds at `JOBS=8` alone on commit 75a39b7, 8 min 35 s at `JOBS=6` beside a two-core run on commit 8052e45 |
 | `make trk-soak` | random track cases from the seeds of `TRK_SEEDS` (1 to 20), failing on any failing seed | the track testbench (built if missing) | see Measured results |
 | `make synth-trk-units` | synthesis and timing of the track trigger's units and unit parts alone | `FLOW_HOME` | 2 to 16 minutes of yosys a unit, the combination builder the longest |
 | `make synth-units` | synthesis, timing and a timing model of every unit alone | `FLOW_HOME` | about 107 minutes of yosys in all in the unit runs of the `make synth` pass on commit 0dca1a6, 0.2 to 29 minutes a unit (the broadcast, 3.4 GB), and a few minutes of timing a unit |
