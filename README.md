@@ -565,14 +565,14 @@ No known issue corrupts data or stops the block, and each entry says why.
   figures of the pieces marked "earlier RTL" come from the RTL before that
   change.
 - The track trigger's share of `.ci/run` is 13.0 minutes alone on six
-  cores from an empty compiler cache, above the 6 minutes or so that the
-  project sets for it, after two attempts to cut it (one short killing case
-  for the mutant rows, and mutant builds at `-O0` without coverage that
-  find unchanged objects in the compiler cache). About 4 minutes of it is
+  cores from an empty compiler cache at commit b25a691, above the 6 minutes
+  or so that the project sets for it, after two attempts to cut it (one
+  short killing case for the mutant rows, and mutant builds at `-O0` without
+  coverage that find unchanged objects in the compiler cache). About 4 minutes of it is
   the build of the track testbench, with coverage instrumentation that the
   track figures do not use, and most of the rest is one testbench build per
   mutant row. The whole run stays well inside the CI
-  limit, at 65.2 minutes on two cores (Measured results).
+  limit, at 55.6 minutes on two cores at commit 0e77fc2 (Measured results).
 
 ## Documents and source tree
 
