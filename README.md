@@ -301,7 +301,7 @@ times of a fresh clone, the result files and the job settings.
 | `make mutants` | every deliberate test bug of `dv/mutants/mutants.tsv`, applied to a copy and run against its test |
 | `make trk-tests` | the track trigger's model self-test, its three unit testbenches (`make trk-unit-match`, `trk-unit-comb`, `trk-unit-fit`) and its 92 top-level cases, three of them short soak seeds (`make trk-case-NAME` runs one), all run by `make test` |
 | `make trk-tb-build` | the track trigger's top-level testbench |
-| `make trk-mutant-cases` | the track testbench at `-O0` without coverage and the case `trk_final_writes`, the test of the track mutant rows outside the unit benches, run by `make mutants` |
+| `make trk-mutant-cases` | the track testbench and the case `trk_final_writes`, the test of the track mutant rows outside the unit benches, run by `make mutants`, which builds it at `-O0` without coverage |
 
 The targets below are outside CI. Their times and memory were seen on an
 8-core machine with 24 GB, usually shared with other runs.
