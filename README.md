@@ -196,8 +196,7 @@ of a six-layer barrel tracker for every crossing. It takes the same 16 links,
 crossing marker and AXI4-Lite port as the classifier, reuses its link
 receiver, and sends one track frame per crossing on two output lanes exactly
 `L` cycles after `T0`. The Ashland-BDT track trigger interface specification
-([doc/trk_interface.rst](doc/trk_interface.rst)) gives its ports, formats,
-arithmetic, registers and timing.
+gives its ports, formats, arithmetic, registers and timing.
 
 ```
  16 links ─► ashl_rx ──► ashl_trk_stub ──► ashl_trk_match ──► ashl_trk_comb ──► ashl_trk_fit ──► ashl_trk_sel ──► ashl_trk_out ─► 2 output lanes
