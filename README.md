@@ -339,7 +339,7 @@ The targets below are outside CI. Their times and memory were seen on an
 | tree unit testbench with the engine netlist | every check passes | pass with six engine netlists of commit 0dca1a6 in the array, 858 checks passed and 0 failed. Builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` | met with 6 of 24 engines |
 | cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes with the netlist of commit 0dca1a6, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats | `make gate` | met |
 | mutants | every one killed, at most two waived | 82 rows: the classifier's 52 (27 control, 25 data, two of them planted for the latency controller proof) and the track trigger's 30 (15 control, 15 data). 77 are killed, 3 proved equivalent (`make mutant-equiv`) and 2 waived, in the two-core clean-clone run of commit 0e77fc2 | `make mutants` | met |
-| mutants, top-level column | measured outside CI | the 47 drawn rows that are not proved equivalent, measured again on commit 73f63a5 after the two refused-read cases joined the case order. 44 are killed by a top-level case, and the other 3 drawn rows are proved equivalent. No case catches the waived M13 and M48, or M29. Eleven rows now fail first in a case that joined the order after they were last measured. The proof rows M56 and M57 are not run at the top level, and the two retimed-access cases and the six one-cycle reset cases joined the order after this run | `dv/mutants/top.sh` | met for the 50 drawn rows |
+| mutants, top-level column | measured outside CI | the 47 drawn rows that are not proved equivalent, measured again on commit 73f63a5 after the two refused-read cases joined the case order. 44 are killed by a top-level case. No case catches the waived M13 and M48, or M29, and the 3 drawn rows left out of the run are proved equivalent. Eleven rows now fail first in a case that joined the order after they were last measured. The proof rows M56 and M57 are not run at the top level, and the two retimed-access cases and the six one-cycle reset cases joined the order after this run | `dv/mutants/top.sh` | met for the 50 drawn rows |
 | CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | A clean-clone run with an empty HOME at commit 0e77fc2, held to cores 0 and 1, took 55.6 min (`make lint` and `make elab` 3.4, `make test` 33.8, `make coverage` 0.04, `make formal` 0.4, `make mutants` 17.8), while the soaks and proofs ran on the other six cores. The last run on six cores, 24.8 min at commit b25a691 (lint and elab 2.7, test 13.9, coverage 0.03, formal 0.4, mutants 7.7), predates the nine one-cycle reset cases, which add a few seconds of simulation each, and no run on all eight cores was made with the track trigger's tests and mutant rows in CI | `.ci/run` (`make ci`) | met |
 
 The track trigger's figures below come from the track cases and unit
