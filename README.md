@@ -567,10 +567,10 @@ No known issue corrupts data or stops the block, and each entry says why.
   cores from an empty compiler cache at commit b25a691, above the 6 minutes
   or so that the project sets for it, after two attempts to cut it (one
   short killing case for the mutant rows, and mutant builds at `-O0` without
-  coverage that find unchanged objects in the compiler cache). About 4 minutes of it is
-  the build of the track testbench, with coverage instrumentation that the
-  track figures do not use, and most of the rest is one testbench build per
-  mutant row. The whole run stays well inside the CI
+  coverage that find unchanged objects in the compiler cache). About 4
+  minutes of it is the build of the track testbench, with coverage
+  instrumentation that the track figures do not use, and most of the rest is
+  one testbench build per mutant row. The whole run stays well inside the CI
   limit, at 55.6 minutes on two cores at commit 0e77fc2 (Measured results).
 
 ## Documents and source tree
