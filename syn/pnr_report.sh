@@ -10,8 +10,10 @@ reports=$work/reports/asap7/$top/pnr
 summary=$work/summary.txt
 rm -f "$summary"
 
-fail() { echo "pnr_report: $top: $*"; exit 1; }
-for file in "$results/6_final.odb" "$results/6_final.spef" "$logs/2_1_floorplan.log" "$logs/5_2_route.log"; do
+# Messages go to stderr, because most figures are read through $(...)
+fail() { echo "pnr_report: $top: $*" >&2; exit 1; }
+for file in "$results/6_final.odb" "$results/6_final.spef" "$logs/2_1_floorplan.log" "$logs/5_2_route.log" \
+  "$reports/5_route_drc.rpt"; do
   [ -f "$file" ] || fail "missing $file"
 done
 
@@ -55,37 +57,61 @@ report_power -scene WC
 report_checks -path_delay max -scenes WC -fields {fanout} -digits 1
 report_checks -path_delay min -scenes BC -fields {fanout} -digits 1
 TCL
-openroad -no_init -no_splash -exit "$work/signoff.tcl" > "$work/signoff.log" 2>&1 ||
-  { tail -20 "$work/signoff.log"; fail "signoff timing step failed"; }
+timeout "${SIGNOFF_TIMEOUT:-3600}" openroad -no_init -no_splash -exit "$work/signoff.tcl" > "$work/signoff.log" 2>&1 ||
+  { status=$?; tail -20 "$work/signoff.log"; fail "signoff timing step failed with status $status (124 is a time-out)"; }
 
+# Every figure must match its pattern in full. An unconstrained slack would
+# print as a 43-digit INF, so a slack gets at most six digits before the point.
+number='[0-9]+(\.[0-9]+)?'
+sci='[0-9]\.[0-9]+e[-+][0-9]+'
 field() {
   local value
   value=$(awk -v key="$1" '$1 == "result" && $2 == key { print $3 }' "$work/signoff.log")
-  [ -n "$value" ] || fail "no $1 figure in $work/signoff.log"
+  [[ $value =~ $2 ]] || fail "$1 figure '$value' in $work/signoff.log is not of the form $2"
   echo "$value"
 }
-wc_setup=$(field wc_setup)
-bc_hold=$(field bc_hold)
-bc_setup=$(field bc_setup)
-wc_hold=$(field wc_hold)
-nets=$(field nets)
-unrouted=$(field unrouted)
-macros=$(field macros)
-read -r area util < <(awk '/^Design area/ { sub("%", "", $5); print $3, $5 }' "$work/signoff.log") || true
-[ -n "${util:-}" ] || fail "no design area line in $work/signoff.log"
-power=$(awk '$1 == "Total" && NF >= 5 { print $(NF-1) }' "$work/signoff.log" | head -1)
-[ -n "$power" ] || fail "no total power line in $work/signoff.log"
+slack='^-?[0-9]{1,6}\.[0-9]$'
+wc_setup=$(field wc_setup "$slack")
+bc_hold=$(field bc_hold "$slack")
+bc_setup=$(field bc_setup "$slack")
+wc_hold=$(field wc_hold "$slack")
+nets=$(field nets '^[0-9]+$')
+unrouted=$(field unrouted '^[0-9]+$')
+macros=$(field macros '^[0-9]+$')
+[ "$nets" -gt 0 ] || fail "no signal net in $results/6_final.odb"
 
-# Router violations after the last detailed route iteration
-drc=$( (grep -E 'Number of violations = [0-9]+' "$logs/5_2_route.log" || true) | tail -1 | sed -E 's/.*violations = ([0-9]+).*/\1/')
-[ -n "$drc" ] || fail "no violation count in $logs/5_2_route.log"
+line=$(grep '^Design area' "$work/signoff.log" || true)
+[[ $line =~ ^Design\ area\ ($number)\ um\^2\ ($number)%\ utilization\.$ ]] ||
+  fail "design area line '$line' in $work/signoff.log not understood"
+area=${BASH_REMATCH[1]}
+util=${BASH_REMATCH[3]}
+line=$(grep '^Total ' "$work/signoff.log" || true)
+[[ $line =~ ^Total\ +$sci\ +$sci\ +$sci\ +($sci)\ +100\.0%$ ]] ||
+  fail "total power line '$line' in $work/signoff.log not understood"
+power=${BASH_REMATCH[1]}
+
+# A SPEF cut short still reads without a warning and times the nets it lost
+# without parasitics, so it must hold a D_NET for every signal net.
+spef_nets=$(grep -c '^\*D_NET' "$results/6_final.spef" || true)
+[ "$spef_nets" -ge "$nets" ] || fail "$results/6_final.spef holds $spef_nets of $nets signal nets"
+
+# Router violations after the last detailed route iteration, which the
+# router's own report must list too
+drc=$(awk '/Number of violations = [0-9]+/ { count = $NF; sub(/\.$/, "", count); done = 0 }
+  /Complete detail routing/ { done = 1 }
+  END { if (done) print count }' "$logs/5_2_route.log")
+[[ $drc =~ ^[0-9]+$ ]] || fail "no violation count of a completed detailed route in $logs/5_2_route.log"
+listed=$(grep -c '^violation type:' "$reports/5_route_drc.rpt" || true)
+[ "$listed" = "$drc" ] || fail "violation count $drc in $logs/5_2_route.log but $listed in $reports/5_route_drc.rpt"
 
 cells=$( (grep -E '^ +[0-9]+ +[0-9.E+]+ cells$' "$reports/synth_stat.txt" || true) | tail -1 | awk '{print $1}')
 [ -n "$cells" ] || fail "no cell count in $reports/synth_stat.txt"
 
+# A slack printed as -0.0 was negative before rounding
 verdict=met
-awk -v a="$wc_setup" -v b="$bc_hold" -v c="$bc_setup" -v d="$wc_hold" \
-  'BEGIN { exit !(a < 0 || b < 0 || c < 0 || d < 0) }' && verdict=missed
+for value in "$wc_setup" "$bc_hold" "$bc_setup" "$wc_hold"; do
+  [[ $value != -* ]] || verdict=missed
+done
 [ "$unrouted" = 0 ] && [ "$drc" = 0 ] || verdict=missed
 
 {
