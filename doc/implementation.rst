@@ -747,14 +747,24 @@ The flow's finish report gives one worst hold slack over both corners, so
 extracted ``6_final.spef``) again in OpenROAD. It reads the libraries that
 the flow read for each corner and the committed constraints, and reports
 setup and hold at each corner. A signal net counts as routed when it has a
-wire in the final database. The DRC figure is the violation count after the
-last detailed-route iteration (``5_2_route.log``). Area and utilization come
-from ``report_design_area`` and power from ``report_power`` at WC. The script
-stops with an error when a figure cannot be read.
+wire in the final database, and the SPEF must hold a ``D_NET`` section for
+every signal net, because OpenROAD reads a truncated SPEF without a warning.
+The DRC figure is the violation count after the last detailed-route iteration
+in ``5_2_route.log``. It is taken only when the router's completion message
+follows it, and ``5_route_drc.rpt`` must list the same number of violations. Area and
+utilization come from ``report_design_area`` and power from ``report_power``
+at WC.
+
+The script stops with an error, and writes no summary, when a file is
+missing, when the timing step fails or runs longer than ``SIGNOFF_TIMEOUT``
+seconds (default 3600), or when a figure is not a finite number in the form
+the script expects. A slack must have at most six digits before the point,
+which rules out the INF that OpenSTA gives an unconstrained path.
 
 A piece meets sign-off when every net is routed, the router reports no
 violation, and none of the four worst slacks (setup and hold, each at WC and
-at BC) is negative.
+at BC) is negative. A slack printed as -0.0 ps counts as negative, since it
+was below zero before rounding.
 
 Pieces
 ~~~~~~
