@@ -586,7 +586,7 @@ class Case:
                 self.add("W", system.CTRL, 0, expect=0, **timed)
             elif do == "hrst" and "after" in action:
                 if slot is not None:
-                    raise ValueError("a reset placed after a write has no slot")
+                    raise ValueError("a reset placed after an access has no slot")
                 self.add("HRST", cycles=action.get("cycles", 20), after=action["after"])
             elif do == "hrst":
                 self.add("HRST", cycles=action.get("cycles", 20), **timed)

@@ -192,6 +192,80 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
     playback_count = 0;
   endtask
 
+  // A read met by a hardware reset that begins a set number of cycles after the read is
+  // accepted. As for a write, the response is taken and checked only when it comes first.
+  local task do_read_reset(tb_axi_op op, tb_axi_op reset);
+    bit address_done = 0;
+    bit answered = 0;
+    int delay = $urandom_range(3, 0);
+    int cycles = 0;
+    string outcome;
+
+    vif.s_axi_arvalid = 1;
+    vif.s_axi_araddr  = op.addr;
+    vif.s_axi_arprot  = '0;
+    vif.s_axi_rready  = 0;
+    op.presented      = now_cycle;
+
+    forever begin
+      bit address_fire;
+      #(SETTLE_PS);
+      address_fire = vif.s_axi_arvalid && vif.s_axi_arready;
+      if (address_fire && op.accepted < 0) op.accepted = now_cycle;
+      if (vif.s_axi_rvalid && op.responded < 0) op.responded = now_cycle;
+      if (vif.s_axi_rvalid && !address_done)
+        report_error($sformatf("%s: rvalid before the address was accepted", where(op)));
+      if (vif.s_axi_rvalid && vif.s_axi_rready && !answered) begin
+        answered = 1;
+        if (vif.s_axi_rresp != op.resp)
+          report_error($sformatf("%s: rresp %0d, expected %0d", where(op), vif.s_axi_rresp, op.resp
+                       ));
+        else if ((vif.s_axi_rdata & op.mask) != (op.data & op.mask))
+          report_error($sformatf(
+                       "%s: read %08h, expected %08h under mask %08h",
+                       where(
+                           op
+                       ),
+                       vif.s_axi_rdata,
+                       op.data,
+                       op.mask
+                       ));
+      end
+      if (++cycles > AXI_TIMEOUT) begin
+        report_error($sformatf("%s: read not accepted within %0d cycles", where(op), AXI_TIMEOUT));
+        break;
+      end
+
+      @(negedge vif.clk_i);
+      if (address_fire) begin
+        vif.s_axi_arvalid = 0;
+        address_done = 1;
+      end
+      if (answered) idle_bus();
+      else if (address_done) begin
+        if (delay == 0) vif.s_axi_rready = 1;
+        else delay--;
+      end
+      if (op.accepted >= 0 && now_cycle >= op.accepted + reset.phase) break;
+    end
+
+    if (answered)
+      outcome = $sformatf("response taken, presented in A + %0d", op.responded - op.accepted);
+    else if (op.responded >= 0)
+      outcome = $sformatf("response in A + %0d, not taken", op.responded - op.accepted);
+    else outcome = "no response";
+    report_info($sformatf(
+                "%s: accepted in %0d, reset low from A + %0d, %s",
+                where(
+                    op
+                ),
+                op.accepted,
+                now_cycle - op.accepted,
+                outcome
+                ));
+    run_hard_reset(reset);
+  endtask
+
   local task do_read(tb_axi_op op);
     int delay = prompt_next ? 0 : $urandom_range(3, 0);
     bit answered;
@@ -368,7 +442,9 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
         else if (i + 1 < cs.ops.size() && cs.ops[i+1].slot == SLOT_AFTER)
           do_write_reset(op, cs.ops[i+1]);
         else do_write(op);
-        OP_READ: do_read(op);
+        OP_READ:
+        if (i + 1 < cs.ops.size() && cs.ops[i+1].slot == SLOT_AFTER) do_read_reset(op, cs.ops[i+1]);
+        else do_read(op);
         OP_HRST: run_hard_reset(op);
         OP_SETUP_END: setup_end();
         OP_END: begin

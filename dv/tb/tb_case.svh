@@ -371,8 +371,9 @@ class tb_case;
           (op.kind != OP_READ || ops.size() == 0 || ops[ops.size()-1].kind != OP_WRITE))
         file.error("'&' takes a read after a write");
       if (op.slot == SLOT_AFTER && (op.kind != OP_HRST || op.phase < 1 || ops.size() == 0 ||
-                                    ops[ops.size()-1].kind != OP_WRITE || ops[ops.size()-1].slot < 0))
-        file.error("'^' takes a hardware reset at least one cycle after a timed write");
+                                    !(ops[ops.size()-1].kind inside {OP_WRITE, OP_READ}) ||
+                                    ops[ops.size()-1].slot < 0))
+        file.error("'^' takes a hardware reset at least one cycle after a timed write or read");
       ops.push_back(op);
       op_at_line[file.line_number] = op;
     end

@@ -985,7 +985,7 @@ class Block:
             line = index + 1 if low != high and not (op.prompt or op.together) else None
 
             if op.op == "HRST" and op.after is not None:
-                low = high = self.reset_after_write(ops, index)
+                low = high = self.reset_after_access(ops, index)
 
             if op.op == "HRST":
                 self.advance(low)
@@ -1065,16 +1065,19 @@ class Block:
             return taken
         return max(accepted + read.phase, taken + 1)
 
-    def reset_after_write(self, ops, index):
-        """First low cycle of a hardware reset after a timed model load write, which it can drop."""
-        write = ops[index - 1] if index > 0 else None
-        if write is None or write.op != "W" or write.addr != MODEL_DATA or write.slot is None:
-            raise ModelError("a hardware reset placed after a write must follow a timed MODEL_DATA write")
+    def reset_after_access(self, ops, index):
+        """First low cycle of a hardware reset after a timed model load write, which it can drop,
+        or after a timed model read-back, which leaves the banks as they were."""
+        previous = ops[index - 1] if index > 0 else None
+        if (previous is None or previous.op not in ("W", "R") or previous.addr != MODEL_DATA
+                or previous.slot is None):
+            raise ModelError("a hardware reset placed after an access must follow a timed MODEL_DATA "
+                             "write or read")
         if ops[index].after < 1:
-            raise ModelError("a hardware reset after a write begins in A + 1 or later")
-        accepted = slot_marker(write.slot, self.stream) + write.phase
+            raise ModelError("a hardware reset after an access begins in A + 1 or later")
+        accepted = slot_marker(previous.slot, self.stream) + previous.phase
         after = ops[index].after
-        if write.resp != OKAY:
+        if previous.op == "R" or previous.resp != OKAY:
             return accepted + after
         shadow, address, old = self.last_load
         # Global items reach their memory a cycle before the items of the tree engines
