@@ -76,8 +76,6 @@ class TrackCase:
         self.reset = sorted(entries if isinstance(entries, list) else [entries], key=self.reset_cycle)
         if self.reset and (case.get("faults") or case.get("markers")):
             raise ModelError("a reset case takes no lane fault or marker fault")
-        if len(self.reset) > 1 and self.second:
-            raise ModelError("several resets with a second bank are not modelled")
 
     def stat_interval(self):
         if not self.case.get("statistics", True):
@@ -537,10 +535,10 @@ class TrackCase:
             if "arm" in entry:
                 target = entry["arm"]
                 if "slot" in target:
-                    xid = xid0 + target["slot"]
+                    xid = xid0 + target["slot"] + self.xid_jump(target["slot"])
                 elif "ahead" in target:
                     judged = (cycle + 1 - FIRST_MARKER) // spec.SLOT_CYCLES
-                    xid = xid0 + judged + target["ahead"]
+                    xid = xid0 + judged + self.xid_jump(judged) + target["ahead"]
                 else:
                     xid = number(target["xid"])
                 access = timed.Access(cycle, "W", "SWAP_CTRL", spec.SWAP_ARM | xid % 4096)
@@ -605,6 +603,7 @@ class TrackCase:
         tags = kind(FIRST_MARKER, xid0, self.crossings, final_cycle, timed.Window())
         tags.initial_enable, tags.initial_interval = self.irq_enable, self.settings.stat_interval
         tags.hard_resets = [plan["hard"] for plan in self.reset_plans() if plan["hard"]]
+        tags.jump = self.xid_jump
         tags.run(self.timed_accesses(xid0))
         swaps = tags.completed()
         if self.second:
@@ -618,6 +617,7 @@ class TrackCase:
         self.timeline.initial_interval = self.settings.stat_interval
         self.timeline.initial_path = {"RX_OFFSET": self.rx, "LATENCY": self.latency}
         self.timeline.hard_resets = tags.hard_resets
+        self.timeline.jump = self.xid_jump
         self.accesses = self.timed_accesses(xid0)
         self.timeline.run(self.accesses)
         for access in self.accesses:

@@ -432,6 +432,23 @@ def test_swap_reset():
     check("hardware reset and an armed swap", not line.completed() and not line.sticky
           and status.data & (spec.STATUS_ARMED | spec.STATUS_BANK) == 0 and line.end_state()["active"] == 0)
 
+    # Several resets: a RELOCK ends the drain, a later soft reset leaves SWAP_DONE where it was, and a
+    # hardware reset after a NOW makes bank 0 active again until the next swap
+    line = run(swap_ctrl(20, spec.SWAP_ARM | 0x10A), ctrl(m + 60, spec.CTRL_RELOCK),
+               ctrl(m + 100, spec.CTRL_SOFT_RESET), swap_ctrl(m + 110, spec.SWAP_NOW), ctrl(m + 120, 0),
+               ctrl(m + 215, 0), swap_ctrl(m + 235, spec.SWAP_ARM | 0x123), hard=[(m + 200, 12)])
+    tags = line.tags()
+    check("several resets with a swap", line.swap_done_events() == [m + 63, 8 + 11 * 35 + 122]
+          and tags[9:11] == [1, 0] and tags[20:23] == [0, 1, 1] and tags[28:30] == [1, 0]
+          and tags[34:36] == [0, 1] and line.end_state()["last_swap"] == 0x123,
+          (line.swap_done_events(), tags))
+    try:
+        run(swap_ctrl(20, spec.SWAP_ARM | 0x10A), timed.Access(m + 60, "R", "STATUS"), hard=[(m + 40, 1)])
+        refused = False
+    except bank.ModelError:
+        refused = True
+    check("one-cycle hardware reset in a drain refused", refused)
+
 
 def test_case_files():
     """A small generated case, read back as the testbench reads it."""
@@ -524,6 +541,19 @@ def test_meet():
         kept.append((cut.cut, stored is not None and stored.items.get(address) == 0x2222))
     check("model writes cut by a hardware reset", kept == [(True, False), (True, True), (True, False), (True, True)],
           kept)
+
+    # A target-0 column cut by the same reset reaches both fitters or neither
+    column = spec.const_address(0, 5, 2, 4)
+    kept = []
+    for offset in (5, 6):
+        line = timed.Timeline(8, 0x100, 40, 2000, timed.Window())
+        line.hard_resets = [(140, 16)]
+        line.run([write(100, "W", "MODEL_ADDR", column), write(110, "W", "MODEL_WDATA_EXT[3]", 0x55),
+                  write(140 - offset, "W", "MODEL_DATA", 0x2222)])
+        stored = line.bank_at(0, 200)
+        kept.append(stored is not None and all(stored.readback(spec.const_address(t, 5, 2, 4))[0]
+                                               == 0x55 << 160 | 0x2222 for t in (1, 2)))
+    check("column write cut by a hardware reset", kept == [False, True], kept)
 
     # Statistics intervals of two crossings each, with hardware resets in cycles 150 and 300
     crossings = [irq.Tail(k, 100 + 11 * k, 0, False, False) for k in range(40)]

@@ -1,6 +1,7 @@
 """Bank swaps that meet a soft reset, RELOCK or hardware reset in the traffic."""
 
 from . import spec, timed
+from .bank import ModelError
 
 
 class ResetTimeline(timed.Timeline):
@@ -10,7 +11,8 @@ class ResetTimeline(timed.Timeline):
     SWAP_CANCELLED. A later one ends the drain in F, so SWAP_DONE moves to F + 1. While the
     datapath is in reset an arm is refused and SWAP_CTRL.NOW swaps at once. A hardware reset
     makes bank 0 active, disarms and ends every swap without SWAP_DONE, clears ERR_STICKY and
-    the model window, and leaves the datapath in soft reset until the bring-up clears it.
+    the model window, and leaves the datapath in soft reset until the bring-up clears it. With
+    several resets each one meets the bank state that the ones before it left.
     """
 
     def __init__(self, *args, **kwargs):
@@ -44,7 +46,7 @@ class ResetTimeline(timed.Timeline):
     def start_reset(self, first):
         self.resets.append((first, None))
         for swap in self.swaps:
-            if swap.disarmed_at is not None or swap.armed_at >= first:
+            if swap.disarmed_at is not None or swap.armed_at >= first or self.drain_ended(swap):
                 continue
             if first <= swap.marker + 1:
                 swap.disarmed_at = first - 2
@@ -59,10 +61,15 @@ class ResetTimeline(timed.Timeline):
     def catch_up(self, cycle):
         """Apply the hardware resets that start before an access accepted in cycle."""
         while self.applied < len(self.hard_resets) and self.hard_resets[self.applied][0] < cycle:
-            low, _ = self.hard_resets[self.applied]
+            low, length = self.hard_resets[self.applied]
             self.applied += 1
             for swap in self.swaps:
+                if self.drain_ended(swap):
+                    continue
                 if swap.disarmed_at is None and low <= swap.marker + timed.SWAP_DONE_EVENT - 1:
+                    if length == 1 and low > swap.marker + 1:
+                        raise ModelError("a one-cycle hardware reset in a drain: the specification "
+                                         "moves SWAP_DONE to F + 1 and also resets the drain")
                     # Armed swaps vanish, and a drain ends with no SWAP_DONE that outlives the reset
                     swap.disarmed_at = low - 1 if low <= swap.marker + 1 else None
                     swap.drain_end = low
@@ -72,11 +79,17 @@ class ResetTimeline(timed.Timeline):
             self.window.address = 0
             self.window.staged = {}
             self.window.inject = 0
+            self.window.read_back = (0, 0)
             if self.resets and self.resets[-1][1] is None:
                 self.resets[-1] = (self.resets[-1][0], low)
             self.resets.append((low, None))
 
     # Swaps
+
+    @staticmethod
+    def drain_ended(swap):
+        """A reset before this one has already ended the drain."""
+        return getattr(swap, "drain_end", None) is not None
 
     def drain_last(self, swap):
         """Last acceptance cycle of an access that the drain refuses."""
@@ -88,14 +101,19 @@ class ResetTimeline(timed.Timeline):
     def draining(self, cycle, offset=timed.SWAP_JUDGED):
         return any(s.disarmed_at is None and s.marker + offset <= cycle <= self.drain_last(s) for s in self.swaps)
 
+    def last_hard(self, cycle):
+        """First low cycle of the last hardware reset before cycle, or None."""
+        lows = [low for low, _ in self.hard_resets if low < cycle]
+        return lows[-1] if lows else None
+
     def active(self, cycle, offset):
-        if self.hard_low is not None and cycle > self.hard_low:
-            # Bank 0 from the hardware reset on
-            now = sum(1 for a in self.now_swaps if self.hard_low < a < cycle)
-            taken = [s for s in self.taken(cycle, offset) if s.armed_at > self.hard_low]
-            return (len(taken) + now) % 2
-        now = sum(1 for a in self.now_swaps if a < cycle)
-        return (1 + len(self.taken(cycle, offset)) + now) % 2
+        # Bank 1 from the setup's NOW, and bank 0 from each hardware reset on
+        since = self.last_hard(cycle)
+        start = 1 if since is None else 0
+        after = -1 if since is None else since
+        now = sum(1 for a in self.now_swaps if after < a < cycle)
+        taken = [s for s in self.taken(cycle, offset) if s.armed_at > after]
+        return (start + len(taken) + now) % 2
 
     def swap_done_events(self):
         events = []
@@ -107,15 +125,7 @@ class ResetTimeline(timed.Timeline):
         return events
 
     def tags(self):
-        tags = []
-        for k in range(self.slots):
-            if self.hard_low is not None and self.marker(k) > self.hard_low:
-                tags.append(self.active(self.marker(k), 0))
-                continue
-            taken = sum(1 for s in self.completed() if s.slot <= k)
-            now = sum(1 for a in self.now_swaps if a < self.marker(k))
-            tags.append((1 + taken + now) % 2)
-        return tags
+        return [self.active(self.marker(k), 0) for k in range(self.slots)]
 
     def end_state(self):
         state = super().end_state()

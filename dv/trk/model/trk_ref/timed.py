@@ -34,13 +34,16 @@ AHEAD_MAX = 2047
 # The settings are written in the bring-up after a hardware reset
 SETTINGS = {"CTRL", "RX_OFFSET", "LATENCY", "LOCK_CFG", "LANE_ENABLE", "ERROR_MASK"}
 REGISTER_BLOCK = {"ERR_STICKY", "IRQ_STATUS", "IRQ_ENABLE"} | SETTINGS
-MODEL_STORE = {"MODEL_ADDR", "MODEL_WDATA_HI", "SWAP_STATUS", "GEN_ACTIVE"}
+WDATA_EXT = {f"MODEL_WDATA_EXT[{i}]" for i in range(4)}
+MODEL_STORE = {"MODEL_ADDR", "MODEL_WDATA_HI", "SWAP_STATUS", "GEN_ACTIVE"} | WDATA_EXT
 STATISTICS = {"STAT_INTERVAL", "STAT_STATUS"} | {f"STAT[{i}]" for i in range(spec.STATISTICS)}
 # Read only with a value that the case knows, such as a reset value
 FIXED_ONLY = SETTINGS - {"RX_OFFSET", "LATENCY"} | {"LANE_LOCKED"}
-READABLE = REGISTER_BLOCK | MODEL_STORE | STATISTICS | FIXED_ONLY | {"STATUS", "MODEL_DATA"}
+# Codeword of the last MODEL_DATA read
+READ_BACK = {"MODEL_RDATA_HI", "MODEL_RCHECK"} | {f"MODEL_RDATA_EXT[{i}]" for i in range(4)}
+READABLE = REGISTER_BLOCK | MODEL_STORE | STATISTICS | FIXED_ONLY | READ_BACK | {"STATUS", "MODEL_DATA"}
 WRITABLE = {"ERR_STICKY", "IRQ_STATUS", "IRQ_ENABLE", "STAT_INTERVAL", "MODEL_ADDR", "MODEL_WDATA_HI",
-            "MODEL_DATA", "SWAP_CTRL"} | SETTINGS
+            "MODEL_DATA", "SWAP_CTRL"} | SETTINGS | WDATA_EXT
 # Reads whose value is known only once the crossings have run
 AFTER_RUN = {"IRQ_STATUS", "STAT_STATUS"} | {f"STAT[{i}]" for i in range(spec.STATISTICS)}
 
@@ -58,6 +61,10 @@ def address_of(register):
         return spec.STAT(int(register[5:-1]))
     if register.startswith("TRUNC_COUNT["):
         return spec.TRUNC_COUNT(int(register[12:-1]))
+    if register.startswith("MODEL_WDATA_EXT["):
+        return spec.MODEL_WDATA_EXT(int(register[16:-1]))
+    if register.startswith("MODEL_RDATA_EXT["):
+        return spec.MODEL_RDATA_EXT(int(register[16:-1]))
     return getattr(spec, register)
 
 
@@ -116,6 +123,7 @@ class Window:
         self.address = 0
         self.staged = {}
         self.inject = 0
+        self.read_back = (0, 0)
 
     def follow(self, ops):
         for op in ops:
@@ -131,6 +139,14 @@ class Window:
                 self.inject |= op.data
             else:
                 self.staged[op.addr] = op.data
+
+    def read_register(self, register):
+        data, check = self.read_back
+        if register == "MODEL_RCHECK":
+            return check
+        if register == "MODEL_RDATA_HI":
+            return data >> 32 & 0xFFFFFFFF
+        return data >> (64 + 32 * int(register[16:-1])) & 0xFFFFFFFF
 
     def value(self, data):
         value = data
@@ -173,6 +189,8 @@ class Timeline:
         self.ctrl_writes = []
         self.initial_path = {"RX_OFFSET": 8, "LATENCY": 80}
         self.path_writes = []
+        # Added to the crossing IDs of a slot, from the relock of a reset with xid_jump on
+        self.jump = lambda slot: 0
 
     # Slots
 
@@ -183,7 +201,7 @@ class Timeline:
         return (cycle - self.first_marker) // spec.SLOT_CYCLES
 
     def xid(self, slot):
-        return (self.xid0 + slot) % 4096
+        return (self.xid0 + slot + self.jump(slot)) % 4096
 
     # Swaps as seen from an access accepted in cycle A
 
@@ -365,8 +383,6 @@ class Timeline:
         if kind is None:
             self.refuse(access, RESPONSE_MODEL_STORE)
             return
-        if kind not in ("scalar", "pattern"):
-            raise ModelError(f"{access.note}: a timed write of a constant column is not modelled")
         if self.window.inject:
             raise ModelError(f"{access.note}: a timed write with an inject mask is not modelled")
         access.respond = a + RESPONSE_MODEL_WRITE
@@ -390,7 +406,13 @@ class Timeline:
         if current is not None:
             items = dict(current.items)
             items[address] = value
-            inject = {k: v for k, v in current.inject.items() if k != address}
+            replaced = {address}
+            if isinstance(kind, tuple) and kind[1] == 0:
+                # Target 0 writes both fitters, so neither keeps a copy of its own
+                replaced |= {spec.const_address(t, *kind[2:]) for t in (1, 2)}
+                for own in replaced - {address}:
+                    items.pop(own, None)
+            inject = {k: v for k, v in current.inject.items() if k not in replaced}
             self.versions[shadow].append((a + 1, Bank(items, inject)))
         if not access.cut:
             self.window.address = (address + 1) & 0xFFFF
@@ -454,6 +476,9 @@ class Timeline:
             value = self.window.address
         elif name == "MODEL_DATA":
             value = self.model_read(access)
+        elif name in READ_BACK:
+            access.respond = a + RESPONSE_MODEL_STORE
+            value = self.window.read_register(name)
         else:
             access.respond = a + RESPONSE_MODEL_STORE
             value = self.window.staged.get(access.address, 0)
@@ -481,8 +506,8 @@ class Timeline:
         bank = self.bank_at(1 - self.active(a, SWAP_JUDGED), a)
         if bank is None:
             return 0
-        data, _ = bank.readback(address)
-        return data & 0xFFFFFFFF
+        self.window.read_back = bank.readback(address)
+        return self.window.read_back[0] & 0xFFFFFFFF
 
     def enable_at(self, sample):
         """IRQ_ENABLE as sampled at the end of cycle sample, a write being performed at the end of A + 1."""
