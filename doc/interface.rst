@@ -1934,6 +1934,19 @@ either written in full or keeps its old codeword.
 The write response rises in ``A + 10``, so a reset that first goes low by
 ``A + 9`` leaves the write without a response, even when its item was kept.
 
+A read through the model store is dropped by a reset that first goes low
+before its response rises. The response of a ``MODEL_DATA`` read accepted in
+cycle ``A`` rises in ``A + 12``, so a reset that first goes low in any cycle
+from ``A + 1`` to ``A + 11`` leaves the read without a response. Any other
+access that the model store answers, a ``STATUS`` read and a write to a
+read-only model register included, is answered in ``A + 5`` and dropped by a
+reset that first goes low by ``A + 4``. A single low cycle is enough. Nothing
+of the dropped access is left when ``rst_ni`` rises, so no response for it
+appears later, and ``MODEL_ADDR`` and ``MODEL_RDATA_HI`` read their reset
+values even when the read had loaded them at the end of ``A + 10``. A
+response presented in the first cycle of the reset, like every output then,
+is gone in the next cycle whether or not the master took it.
+
 Soft datapath reset
 ~~~~~~~~~~~~~~~~~~~
 
@@ -2079,6 +2092,10 @@ Concurrent requests
    * - hardware reset and a model write in flight
      - the item is written in full or not at all, from ``A + 5`` or ``A + 6``
        by item, see `Hardware reset`_
+   * - hardware reset and a model read in flight
+     - the read gets no response when the reset first goes low by ``A + 11``
+       (``A + 4`` for the other model store registers), and none appears after
+       ``rst_ni`` rises, see `Hardware reset`_
    * - soft reset or ``RELOCK`` and a due interrupt event
      - an event due by the reset's first cycle happens and a later one is
        dropped, with the exceptions given under `Soft datapath reset`_

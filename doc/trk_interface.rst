@@ -1015,6 +1015,15 @@ the reset either both fitters hold the new column or both hold the old one.
 The write response rises in ``A + 10``, so a reset that first goes low by
 ``A + 9`` leaves the write without a response, even when its item was kept.
 
+A read through the model store meets a hardware reset as in the classifier
+(Ashland-BDT interface specification, Hardware reset).
+A ``MODEL_DATA`` read accepted in cycle ``A`` is answered in ``A + 12`` and
+every other access that the model store answers in ``A + 5``, so a reset that
+first goes low by ``A + 11`` or ``A + 4`` respectively drops the access
+without a response, even for a single low cycle, and no response for it
+appears after ``rst_ni`` rises. ``MODEL_ADDR``, ``MODEL_RDATA_HI``,
+``MODEL_RDATA_EXT`` and ``MODEL_RCHECK`` then read their reset values.
+
 Concurrent requests
 -------------------
 
@@ -1066,6 +1075,9 @@ the track trigger's own tables apply.
      - cannot meet, because the write has completed before its response
    * - hardware reset and a ``MODEL_DATA`` write in flight
      - see `Resets`_
+   * - hardware reset and a ``MODEL_DATA`` read in flight
+     - no response when the reset first goes low by ``A + 11``, and none after
+       ``rst_ni`` rises, see `Resets`_
    * - soft reset, ``RELOCK`` or hardware reset and a due interrupt event or
        count
      - an event due by the first cycle of the reset happens and a later one is
