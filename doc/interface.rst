@@ -1054,6 +1054,19 @@ earlier. A drain is ended this way when the reset begins by ``M + 143``
 (cascade top ``M + 165``), and ``SWAP_DONE`` is then set in the cycle after
 the first cycle of the reset.
 
+A hardware reset also drops an armed swap and ends a drain, but it clears the
+swap state and ``IRQ_STATUS`` with every other register, so neither
+``SWAP_CANCELLED`` nor ``SWAP_DONE`` is left by it. This holds for a reset of
+any length, a single low cycle included, and for a first cycle ``F`` anywhere
+from the arm to the end of the drain, the swap cycle ``M + 1`` included. After
+the reset ``SWAP_STATUS`` and ``SWAP_CTRL`` read 0 and bank 0 is active.
+``SWAP_DONE`` is seen only when the drain ends before the reset, which takes
+``F`` at ``M + 145`` or later (cascade top ``M + 167``). The bit is then set
+in ``M + 144`` as usual, ``irq_o`` is high from ``M + 145`` to ``F`` when the
+source is enabled, and the reset clears both. A reset that begins in
+``M + 144`` (cascade top ``M + 166``) clears the bit in the cycle it would be
+set, so ``irq_o`` does not rise.
+
 Monitor
 -------
 

@@ -638,6 +638,13 @@ the swap slot, a ``MODEL_DATA`` write accepted in ``M + 119`` or later is
 performed, a ``STATUS`` or ``SWAP_STATUS`` read accepted in ``M + 119`` or
 later shows the drain ended, and ``SWAP_DONE`` is raised in ``M + 122``.
 
+A hardware reset of any length drops an armed swap or ends the drain as in
+the classifier, and leaves ``SWAP_STATUS`` at 0 and bank 0 active.
+``SWAP_DONE`` is set before the reset only when the reset first goes low in
+``M + 123`` or later, and the reset then clears it. A reset that first goes
+low by ``M + 122`` leaves no ``SWAP_DONE``, and ``irq_o`` does not rise for
+that drain.
+
 Registers
 ---------
 
