@@ -20,7 +20,7 @@ class tb_trk_timed_op extends tb_trk_op;
   longint respond;
   // Answered in accept + 2 or later and by respond, the cycle being left to the design
   bit respond_bound;
-  // Never answered, because rst_ni falls in respond
+  // Never answered, because rst_ni falls in respond before the response
   bit cut;
 endclass
 
@@ -311,7 +311,7 @@ class tb_trk_case;
         op.respond_bound = 1;
         words[2] = words[2].substr(2, words[2].len() - 1);
       end
-      // A write cut by a hardware reset gives the cycle in which rst_ni falls
+      // An access cut by a hardware reset gives the cycle in which rst_ni falls
       if (ok && words[2] == "-") begin
         op.cut   = 1;
         words[2] = "0";

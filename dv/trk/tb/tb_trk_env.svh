@@ -47,6 +47,9 @@ class tb_trk_env extends tb_run #(virtual tb_trk_if);
       sink.run();
     join_none
     host.reset();
+    fork
+      watch_responses();
+    join_none
     host.run(cs.setup_ops);
     host.wait_done();
 
@@ -67,6 +70,23 @@ class tb_trk_env extends tb_run #(virtual tb_trk_if);
     end
 
     host.run(cs.final_ops);
+  endtask
+
+  // A response is sampled just after the hosts have opened or closed their accesses of the
+  // cycle, so one that outlives its handshake or appears after a cut access shows here.
+  local task watch_responses();
+    bit reported = 0;
+    forever begin
+      @(negedge vif.clk_i);
+      #(SETTLE_PS + 1);
+      if ((vif.s_axi_bvalid || vif.s_axi_rvalid) && !host.open && !timed.open) begin
+        if (!reported)
+          report_error($sformatf("%s asserted in cycle %0d (traffic cycle %0d) with no access open",
+                                 vif.s_axi_bvalid ? "s_axi_bvalid" : "s_axi_rvalid", now_cycle,
+                                 sink.start < 0 ? -1 : now_cycle - sink.start));
+        reported = 1;
+      end else reported = 0;
+    end
   endtask
 
   virtual function longint cycle_bound();

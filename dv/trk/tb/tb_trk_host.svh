@@ -1,6 +1,8 @@
 // Host operations of setup.txt and final.txt, each started after the previous one has completed
 
 class tb_trk_host extends tb_axi_port #(virtual tb_trk_if);
+  // From presentation to the falling edge after the response is taken
+  bit open;
 
   function new(virtual tb_trk_if vif);
     super.new(vif);
@@ -25,15 +27,15 @@ class tb_trk_host extends tb_axi_port #(virtual tb_trk_if);
       bit taken;
 
       wait_until(done_cycle + 1);
-      case (op.kind)
-        TRK_PAUSE: begin
-          done_cycle += op.cycles;
-          continue;
-        end
-        TRK_WRITE: write(op, $urandom_range(3, 0), taken, effect_cycle);
-        default: read(op, $urandom_range(3, 0), taken);
-      endcase
+      if (op.kind == TRK_PAUSE) begin
+        done_cycle += op.cycles;
+        continue;
+      end
+      open = 1;
+      if (op.kind == TRK_WRITE) write(op, $urandom_range(3, 0), taken, effect_cycle);
+      else read(op, $urandom_range(3, 0), taken);
       end_access();
+      open = 0;
     end
   endtask
 

@@ -3,6 +3,8 @@
 class tb_trk_timed extends tb_axi_port #(virtual tb_trk_if);
   tb_trk_case cs;
   bit done;
+  // From presentation to the falling edge after the response or the cut
+  bit open;
 
   function new(virtual tb_trk_if vif, tb_trk_case cs);
     super.new(vif);
@@ -60,6 +62,7 @@ class tb_trk_timed extends tb_axi_port #(virtual tb_trk_if);
       vif.s_axi_arprot  = '0;
     end
     op.presented = now_cycle;
+    open = 1;
 
     forever begin
       bit address_fire;
@@ -104,9 +107,11 @@ class tb_trk_timed extends tb_axi_port #(virtual tb_trk_if);
     vif.s_axi_awvalid = 0;
     vif.s_axi_wvalid  = 0;
     vif.s_axi_arvalid = 0;
+    open = 0;
   endtask
 
-  // rst_ni falls while the access waits for its response
+  // rst_ni falls while the access waits for its response, a write or read that the model store
+  // answers
   local function void check_cut(tb_trk_timed_op op, longint start, longint cut_at);
     if (!op.cut) begin
       report_error($sformatf("%s: rst_ni fell in traffic cycle %0d before the response", where(op),

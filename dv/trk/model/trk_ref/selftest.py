@@ -555,6 +555,28 @@ def test_meet():
                                                == 0x55 << 160 | 0x2222 for t in (1, 2)))
     check("column write cut by a hardware reset", kept == [False, True], kept)
 
+    # A column read through target 1 against a hardware reset in cycle 140, then the window read back
+    outcomes = []
+    for offset in (1, 11, 12):
+        line = timed.Timeline(8, 0x100, 40, 2000, timed.Window())
+        line.hard_resets = [(140, 1)]
+        read = write(140 - offset, "R", "MODEL_DATA")
+        after = [write(160, "R", "MODEL_RDATA_EXT[3]"), write(166, "R", "MODEL_ADDR")]
+        line.run([write(90, "W", "MODEL_ADDR", column), write(96, "W", "MODEL_WDATA_EXT[3]", 0x55),
+                  write(102, "W", "MODEL_DATA", 0x2222), write(113, "W", "MODEL_ADDR", column + 0x200), read]
+                 + after)
+        outcomes.append((read.cut, read.respond - read.accept, [a.data for a in after]))
+    wanted = [(True, 1, [0, 0]), (True, 11, [0, 0]), (False, 12, [0, 0])]
+    check("model read cut by a hardware reset", outcomes == wanted, outcomes)
+    outcomes = []
+    for offset in (4, 5):
+        line = timed.Timeline(8, 0x100, 40, 2000, timed.Window())
+        line.hard_resets = [(140, 3)]
+        read = write(140 - offset, "R", "SWAP_STATUS")
+        line.run([read])
+        outcomes.append((read.cut, read.respond - read.accept))
+    check("model store register read cut by a hardware reset", outcomes == [(True, 4), (False, 5)], outcomes)
+
     # Statistics intervals of two crossings each, with hardware resets in cycles 150 and 300
     crossings = [irq.Tail(k, 100 + 11 * k, 0, False, False) for k in range(40)]
     intervals = irq.Intervals(crossings, 2, [], [300, 150])

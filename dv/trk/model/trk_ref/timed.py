@@ -90,7 +90,7 @@ class Access:
         self.in_soft_reset = False
         # The value a read must return when the case knows it without the model
         self.fixed = None
-        # A MODEL_DATA write whose response a hardware reset cuts off
+        # A model store access whose response a hardware reset cuts off
         self.cut = False
 
     def line(self):
@@ -182,8 +182,9 @@ class Timeline:
         # Setup values of IRQ_ENABLE and STAT_INTERVAL
         self.initial_enable = spec.IRQ_ALL
         self.initial_interval = 0
-        # Hardware resets as (first low cycle, cycles low)
+        # Hardware resets as (first low cycle, cycles low), and those that have cleared the window
         self.hard_resets = []
+        self.window_resets = set()
         # Clearing writes of WC counters as (accepted cycle, name), CTRL writes as (accepted cycle, data)
         self.counter_clears = []
         self.ctrl_writes = []
@@ -248,17 +249,50 @@ class Timeline:
                 # READY stays low in the first cycle after rst_ni rises
                 if access.cycle == low + length:
                     access.accept = access.cycle + 1
+            self.clear_window(access.accept)
             if access.kind == "W":
                 self.write(access)
             else:
                 self.read(access)
-            if not access.cut and any(access.cycle < low <= access.respond for low, _ in self.hard_resets):
+            if not access.cut:
+                self.cut_read(access)
+            # A model store response in the first low cycle is still presented
+            last = access.respond - 1 if self.model_store(access) else access.respond
+            if not access.cut and any(access.cycle < low <= last for low, _ in self.hard_resets):
                 raise ModelError(f"{access.note}: still open when rst_ni falls")
             if access.respond >= self.final_cycle:
                 raise ModelError(f"{access.note}: answered in {access.respond}, after the final operations "
                                  f"start in {self.final_cycle}")
             previous = access
         self.check_swaps()
+
+    def clear_window(self, cycle):
+        """The window registers take their reset values at every hardware reset before cycle."""
+        for low, _ in self.hard_resets:
+            if low < cycle and low not in self.window_resets:
+                self.window_resets.add(low)
+                self.window = Window()
+
+    def model_store(self, access):
+        """Answered by the model store, in A + 5 or, for a MODEL_DATA read, in A + 12."""
+        if access.register == "MODEL_DATA":
+            return True
+        return not access.respond_any and access.respond - access.accept == RESPONSE_MODEL_STORE
+
+    def cut_read(self, access):
+        """A model store read is dropped by a reset that first goes low before its response rises,
+        and the window registers then take their reset values."""
+        if access.kind != "R" or not self.model_store(access):
+            return
+        low = next((low for low, _ in self.hard_resets if access.accept < low < access.respond), None)
+        if low is None:
+            return
+        if access.resp != spec.OKAY:
+            raise ModelError(f"{access.note}: a refused read that meets a hardware reset is not modelled")
+        access.cut = True
+        access.respond = low
+        self.window = Window()
+        self.window_resets.add(low)
 
     def refuse(self, access, response):
         access.resp = spec.SLVERR
