@@ -442,12 +442,12 @@ def test_swap_reset():
           and tags[9:11] == [1, 0] and tags[20:23] == [0, 1, 1] and tags[28:30] == [1, 0]
           and tags[34:36] == [0, 1] and line.end_state()["last_swap"] == 0x123,
           (line.swap_done_events(), tags))
-    try:
-        run(swap_ctrl(20, spec.SWAP_ARM | 0x10A), timed.Access(m + 60, "R", "STATUS"), hard=[(m + 40, 1)])
-        refused = False
-    except bank.ModelError:
-        refused = True
-    check("one-cycle hardware reset in a drain refused", refused)
+    # A hardware reset of one cycle in the drain, and one first low in M + 122, leave no SWAP_DONE
+    outcomes = []
+    for low in (m + 40, m + 122, m + 123):
+        line = run(swap_ctrl(20, spec.SWAP_ARM | 0x10A), timed.Access(m + 160, "R", "STATUS"), hard=[(low, 1)])
+        outcomes.append(line.swap_done_events())
+    check("one-cycle hardware reset in a drain", outcomes == [[], [], [m + 122]], outcomes)
 
 
 def test_case_files():

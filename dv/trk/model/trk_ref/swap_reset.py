@@ -10,8 +10,8 @@ class ResetTimeline(timed.Timeline):
     A reset whose first cycle F is M + 1 of the swap slot or earlier disarms the swap and sets
     SWAP_CANCELLED. A later one ends the drain in F, so SWAP_DONE moves to F + 1. While the
     datapath is in reset an arm is refused and SWAP_CTRL.NOW swaps at once. A hardware reset
-    makes bank 0 active, disarms and ends every swap without SWAP_DONE, clears ERR_STICKY and
-    the model window, and leaves the datapath in soft reset until the bring-up clears it. With
+    of any length first low by M + 122 makes bank 0 active, disarms and ends every swap without
+    SWAP_DONE, clears ERR_STICKY and the model window, and leaves the datapath in soft reset until the bring-up clears it. With
     several resets each one meets the bank state that the ones before it left.
     """
 
@@ -61,16 +61,13 @@ class ResetTimeline(timed.Timeline):
     def catch_up(self, cycle):
         """Apply the hardware resets that start before an access accepted in cycle."""
         while self.applied < len(self.hard_resets) and self.hard_resets[self.applied][0] < cycle:
-            low, length = self.hard_resets[self.applied]
+            low, _ = self.hard_resets[self.applied]
             self.applied += 1
             for swap in self.swaps:
                 if self.drain_ended(swap):
                     continue
-                if swap.disarmed_at is None and low <= swap.marker + timed.SWAP_DONE_EVENT - 1:
-                    if length == 1 and low > swap.marker + 1:
-                        raise ModelError("a one-cycle hardware reset in a drain: the specification "
-                                         "moves SWAP_DONE to F + 1 and also resets the drain")
-                    # Armed swaps vanish, and a drain ends with no SWAP_DONE that outlives the reset
+                if swap.disarmed_at is None and low <= swap.marker + timed.SWAP_DONE_EVENT:
+                    # Armed swaps vanish, and a drain ends with no SWAP_DONE, whatever the length
                     swap.disarmed_at = low - 1 if low <= swap.marker + 1 else None
                     swap.drain_end = low
                     swap.cut = True
