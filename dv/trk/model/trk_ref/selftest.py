@@ -442,12 +442,12 @@ def test_swap_reset():
           and tags[9:11] == [1, 0] and tags[20:23] == [0, 1, 1] and tags[28:30] == [1, 0]
           and tags[34:36] == [0, 1] and line.end_state()["last_swap"] == 0x123,
           (line.swap_done_events(), tags))
-    try:
-        run(swap_ctrl(20, spec.SWAP_ARM | 0x10A), timed.Access(m + 60, "R", "STATUS"), hard=[(m + 40, 1)])
-        refused = False
-    except bank.ModelError:
-        refused = True
-    check("one-cycle hardware reset in a drain refused", refused)
+    # A hardware reset of one cycle in the drain, and one first low in M + 122, leave no SWAP_DONE
+    outcomes = []
+    for low in (m + 40, m + 122, m + 123):
+        line = run(swap_ctrl(20, spec.SWAP_ARM | 0x10A), timed.Access(m + 160, "R", "STATUS"), hard=[(low, 1)])
+        outcomes.append(line.swap_done_events())
+    check("one-cycle hardware reset in a drain", outcomes == [[], [], [m + 122]], outcomes)
 
 
 def test_case_files():
@@ -554,6 +554,28 @@ def test_meet():
         kept.append(stored is not None and all(stored.readback(spec.const_address(t, 5, 2, 4))[0]
                                                == 0x55 << 160 | 0x2222 for t in (1, 2)))
     check("column write cut by a hardware reset", kept == [False, True], kept)
+
+    # A column read through target 1 against a hardware reset in cycle 140, then the window read back
+    outcomes = []
+    for offset in (1, 11, 12):
+        line = timed.Timeline(8, 0x100, 40, 2000, timed.Window())
+        line.hard_resets = [(140, 1)]
+        read = write(140 - offset, "R", "MODEL_DATA")
+        after = [write(160, "R", "MODEL_RDATA_EXT[3]"), write(166, "R", "MODEL_ADDR")]
+        line.run([write(90, "W", "MODEL_ADDR", column), write(96, "W", "MODEL_WDATA_EXT[3]", 0x55),
+                  write(102, "W", "MODEL_DATA", 0x2222), write(113, "W", "MODEL_ADDR", column + 0x200), read]
+                 + after)
+        outcomes.append((read.cut, read.respond - read.accept, [a.data for a in after]))
+    wanted = [(True, 1, [0, 0]), (True, 11, [0, 0]), (False, 12, [0, 0])]
+    check("model read cut by a hardware reset", outcomes == wanted, outcomes)
+    outcomes = []
+    for offset in (4, 5):
+        line = timed.Timeline(8, 0x100, 40, 2000, timed.Window())
+        line.hard_resets = [(140, 3)]
+        read = write(140 - offset, "R", "SWAP_STATUS")
+        line.run([read])
+        outcomes.append((read.cut, read.respond - read.accept))
+    check("model store register read cut by a hardware reset", outcomes == [(True, 4), (False, 5)], outcomes)
 
     # Statistics intervals of two crossings each, with hardware resets in cycles 150 and 300
     crossings = [irq.Tail(k, 100 + 11 * k, 0, False, False) for k in range(40)]
