@@ -1,11 +1,11 @@
 Ashland-BDT functional coverage plan
 ====================================
 
-We check the block with the 154 top-level cases in ``dv/tests/cases`` and the
+We check the block with the 163 top-level cases in ``dv/tests/cases`` and the
 11 unit testbenches under ``dv/unit``. The cases run on two testbenches.
-``tb_top`` holds the standalone top and runs 108 of them. ``tb_casc_top``
+``tb_top`` holds the standalone top and runs 112 of them. ``tb_casc_top``
 holds a cascade pair, or one cascade chip facing a partner model, and runs the
-other 46. Every case compares each decision, monitoring beat and
+other 51. Every case compares each decision, monitoring beat and
 partial-score beat with the reference model, and ``irq_o`` in every cycle. A
 cover point adds no check of its own. It only tells us that a situation was
 reached while those comparisons were running.

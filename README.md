@@ -83,14 +83,21 @@ Ashland-BDT interface specification.
 There is one clock domain, every output comes from a flop, and resets are
 synchronous. The block has no reset synchronizer, so `rst_ni` must come from
 one in the `clk_i` domain. The testbenches hold it low for 10 cycles at the
-start of a case, and under traffic either for 11 to 32 cycles or for a single
-cycle. The one-cycle resets fall in every phase of the 11-cycle slot, with the
-spy buffer frozen as well (`hard_reset_one_cycle_phases`,
-`spy_frozen_reset_one_cycle` and their `casc_` counterparts, and
-`trk_reset_hard_one_cycle`), and so do the one-cycle datapath resets of
-`RELOCK` (`relock_every_phase`, `casc_relock_phases`,
-`trk_relock_every_phase`). Resets of 2 to 10 cycles under traffic have not
-been run.
+start of a case, and under traffic for a single cycle, for every length from
+2 to 10 cycles, or for 11 to 32 cycles. The one-cycle resets fall in every
+phase of the 11-cycle slot, with the spy buffer frozen as well
+(`hard_reset_one_cycle_phases`, `spy_frozen_reset_one_cycle` and their
+`casc_` counterparts, and `trk_reset_hard_one_cycle`), and so do the
+one-cycle datapath resets of `RELOCK` (`relock_every_phase`,
+`casc_relock_phases`, `trk_relock_every_phase`). The resets of 2 to 10
+cycles start and end in every phase (`hard_reset_short_lengths`,
+`casc_reset_short_lengths` with `casc_reset_short_lengths_b_first`, and
+`trk_reset_hard_short_lengths`), and meet the spy buffer and a swap as well
+(`hard_reset_short_spy_swap`, `casc_spy_reset_short`). The track's shortest
+soft resets, three cycles, start in every phase too
+(`trk_reset_soft_shortest`). One-cycle hardware resets also fall in every
+cycle of a model store read (`readback_hard_reset_one_cycle`,
+`trk_reset_hard_model_read`).
 
 The RTL instantiates two ASAP7 RAM macros, `fakeram7_128x64` and
 `fakeram_256x64`, through `ashl_ram_sp`. Their simulation models in
@@ -288,7 +295,7 @@ times of a fresh clone, the result files and the job settings.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the three tops, with and without the checkers, and on every synthesis shell and layout slice |
 | `make elab` | Yosys elaboration of the three tops, failing on a latch, a loop, or an undriven or multiply driven net |
-| `make test` | model self-test, 11 unit testbenches, 154 top-level cases (108 on the standalone testbench, 46 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
+| `make test` | model self-test, 11 unit testbenches, 163 top-level cases (112 on the standalone testbench, 51 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
 | `make unit-NAME`, `make unit-tests` | one unit testbench (NAME is one of `secded rx sort feat tree xform lat regs casc mon play`), or all eleven |
 | `make model-selftest` | the reference model's own checks |
 | `make tb-build`, `make tb-casc-build` | the standalone and cascade testbenches |
@@ -298,7 +305,7 @@ times of a fresh clone, the result files and the job settings.
 | `make formal` | the SymbiYosys proofs of `dv/formal`, failing unless every proof passes |
 | `make formal-lat` | the latency controller's three proof tasks alone |
 | `make mutants` | every deliberate test bug of `dv/mutants/mutants.tsv`, applied to a copy and run against its test |
-| `make trk-tests` | the track trigger's model self-test, its three unit testbenches (`make trk-unit-match`, `trk-unit-comb`, `trk-unit-fit`) and its 92 top-level cases, three of them short soak seeds (`make trk-case-NAME` runs one), all run by `make test` |
+| `make trk-tests` | the track trigger's model self-test, its three unit testbenches (`make trk-unit-match`, `trk-unit-comb`, `trk-unit-fit`) and its 101 top-level cases, three of them short soak seeds (`make trk-case-NAME` runs one), all run by `make test` |
 | `make trk-tb-build` | the track trigger's top-level testbench |
 | `make trk-mutant-cases` | the track testbench and the case `trk_final_writes`, the test of the track mutant rows outside the unit benches, run by `make mutants`, which builds it at `-O0` without coverage |
 
@@ -540,17 +547,17 @@ No known issue corrupts data or stops the block, and each entry says why.
   crossing sent as a default frame keeps its other counts (`SBE_COUNT`,
   `TRUNC_COUNT`, the drop counters), so those cases inject only into
   crossings that have none.
-- Track cases with a reset take no lane or marker faults, the
-  `trk_meet_hard_*` cases place a hardware reset against scalar and pattern
-  writes but not against a constant column, and the track soak never draws
-  directed crossings together with a swap, a reset or an ECC error. These
-  limit the tests, not the design.
-- One-cycle resets meet every phase of the slot, but none falls inside a
-  model read-back, because the case generators keep timed operations clear
-  of `MODEL_DATA` reads. The soaks draw hardware resets of 16 to 32 cycles
-  (classifier) and 11 to 32 cycles (track) only, and the track model refuses
-  a case with several resets and a second bank. These limit the tests, not
-  the design.
+- Track cases with a reset take no lane or marker faults, and the track
+  soak never draws directed crossings together with a swap, a reset or an
+  ECC error. These limit the tests, not the design.
+- The soaks draw hardware resets of 16 to 32 cycles (classifier) and 11 to
+  32 cycles (track) only, so shorter resets are placed by the fixed cases
+  alone. No cascade case places a hardware reset inside a model store read.
+  The classifier generator refuses a timed release 7 or fewer cycles after a
+  timed soft reset, so the shortest classifier soft resets are not placed
+  by timed writes, and the track generator refuses a hardware reset that meets a register
+  block access or a refused model store access in flight. These limit the
+  tests, not the design.
 - A road's combination count is a power of two, so the track case for one
   past the limit of 4 combinations has 8.
 - The track output controller matches a buffered result to its slot by
