@@ -390,6 +390,16 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
     end_access();
   endtask
 
+  // The model gives an untimed access a window, so the log says where it fell
+  local function void note_untimed(tb_axi_op op);
+    longint phase;
+    int slot = cs.slot_at(op.accepted - cs.m0, phase);
+    report_info($sformatf(
+                "%s: untimed, presented in %0d, accepted in %0d (slot %0d phase %0d), answered in %0d",
+                where(op), op.presented - cs.m0, op.accepted - cs.m0, slot, phase,
+                op.responded - cs.m0));
+  endfunction
+
   // The first marker lands a little later at a seed-dependent phase
   virtual task setup_end();
     cs.m0 = now_cycle + 16 + $urandom_range(SLOT_CYCLES - 1, 0);
@@ -453,6 +463,7 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
         end
         default: ;
       endcase
+      if (op.slot == SLOT_UNTIMED && cs.m0 >= 0 && op.kind inside {OP_WRITE, OP_READ}) note_untimed(op);
     end
   endtask
 endclass
