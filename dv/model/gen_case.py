@@ -740,7 +740,13 @@ def main():
         case = gen_cascade.CascadeCase(spec, path.stem)
     else:
         case = Case(spec, path.stem)
-    print(case.generate(pathlib.Path(sys.argv[2])))
+    try:
+        print(case.generate(pathlib.Path(sys.argv[2])))
+    except system.ModelError as error:
+        where = f", line {error.line} of axi.txt ({error.access})" if error.line is not None else ""
+        chip = f", chip {error.chip}" if getattr(error, "chip", None) else ""
+        print(f"{path.stem}: refused{chip}{where}: {error}", file=sys.stderr)
+        return 1
     return 0
 
 

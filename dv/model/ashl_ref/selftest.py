@@ -520,6 +520,43 @@ def test_monitor():
           and words[2][6].tolist() == [(1 << 47) | (200 + w) for w in range(11)])
 
 
+def test_release():
+    """The slot that locks after a clearing write, and the refusal of an untimed one that could
+    fall on either side of the lock bound."""
+
+    class Sequencer(system.Block):
+        def start_crossing(self, k, record):
+            self.started.append(k)
+
+    def timed(op, addr, data, cycle):
+        return system.Op(op, addr, data, slot=cycle // 11, phase=cycle % 11)
+
+    def run(reset_at, release_at=None):
+        quiet = [(5, 0, [0] * 11)] * 16
+        block = Sequencer([system.SlotRecord(k, 0, k, 0, quiet, "background") for k in range(12)], 8, 80)
+        block.started = []
+        release = system.Op("W", system.CTRL, 0)
+        if release_at is not None:
+            release = timed("W", system.CTRL, 0, release_at)
+        ops = [system.Op("SETUP_END"), timed("W", system.CTRL, 0, 0),
+               timed("W", system.CTRL, 1, reset_at), release, system.Op("END")]
+        try:
+            block.run(ops)
+        except system.ModelError as error:
+            return error
+        return min(k for k in block.started if 11 * k > reset_at)
+
+    # A soft reset accepted in 33 + p lets the untimed release be accepted in 36 + p to 42 + p,
+    # and the marker of slot 4 in 44 locks for a release accepted by 42
+    outcomes = [run(33 + phase) for phase in range(10)]
+    check("untimed release before the lock bound", outcomes[0] == 4, outcomes[0])
+    check("untimed release after the lock bound", outcomes[7:] == [5, 5, 5], outcomes[7:])
+    check("untimed release across the lock bound refused",
+          all(isinstance(error, system.ModelError) and error.line == 4 for error in outcomes[1:7]),
+          outcomes[1:7])
+    check("timed release in M - 2 and M - 1", [run(22, 42), run(22, 43)] == [4, 5])
+
+
 def test_header():
     base, (lane_stride, kind_stride) = regmap.base_stride("LANE_ERR")
     check("header lane counters", all(base + lane * lane_stride + kind * kind_stride == address
@@ -560,7 +597,7 @@ def main():
     test_header()
     for test in (test_crc, test_secded, test_pade, test_horner_headroom, test_accuracy,
                  test_transform, test_datapath, test_trees, test_batch, test_dbe_words, test_lanes,
-                 test_monitor, test_cascade):
+                 test_monitor, test_cascade, test_release):
         test()
     test_playback()
     passed = sum(results)

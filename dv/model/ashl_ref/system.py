@@ -1014,6 +1014,11 @@ class Block:
                     self.check_stable(op, effect_low, effect_high)
                 except ModelError as error:
                     raise self.name_access(error, line)
+            elif effect_low != effect_high and op.op == "W" and op.addr == CTRL:
+                try:
+                    self.check_release(op, effect_low, effect_high)
+                except ModelError as error:
+                    raise self.name_access(error, line)
             self.now = effect_low
             self.effect_high = effect_high
             before = self.irq_seen
@@ -1088,6 +1093,18 @@ class Block:
             self.shapes[shadow] = None
             self.views[shadow].invalidate(address)
         return accepted + after
+
+    def check_release(self, op, low, high):
+        """An untimed write that clears SOFT_RESET, performed in low to high, must lock at the same marker."""
+        if op.data & regmap.CTRL_SOFT_RESET_MASK:
+            return
+        # A marker in A + 2 or later locks, so one in low + 1 to high locks only for the earlier cycles
+        for k, record in enumerate(self.stream):
+            marker = slot_marker(k, self.stream)
+            if low + 1 <= marker <= high and record.marker_kind != MARKER_MISSING:
+                raise ModelError(f"untimed write clearing CTRL.SOFT_RESET, accepted in {low - 1} to "
+                                 f"{high - 1}, locks the sequencer at the marker of slot {k} "
+                                 f"(cycle {marker}) only when accepted by {marker - 2}")
 
     def check_stable(self, op, low, high):
         if self.monitor.owns(op.addr):
