@@ -979,11 +979,11 @@ count is the synthesized count before buffering.
      - 40%
      - +303.8
      - +25.2
-     - not measured
-     - not measured
+     - +1040.3
+     - +64.0
      - 0
      - 30,931 of 30,931
-     - ``make pnr`` (``syn/pnr.sh``), third run
+     - ``make pnr`` at commit 6f12f12
    * - ``ashl_mon_syn``
      - 33,859
      - 24

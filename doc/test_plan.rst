@@ -1,9 +1,9 @@
 Ashland-BDT functional coverage plan
 ====================================
 
-We check the block with the 163 top-level cases in ``dv/tests/cases`` and the
+We check the block with the 164 top-level cases in ``dv/tests/cases`` and the
 11 unit testbenches under ``dv/unit``. The cases run on two testbenches.
-``tb_top`` holds the standalone top and runs 112 of them. ``tb_casc_top``
+``tb_top`` holds the standalone top and runs 113 of them. ``tb_casc_top``
 holds a cascade pair, or one cascade chip facing a partner model, and runs the
 other 51. Every case compares each decision, monitoring beat and
 partial-score beat with the reference model, and ``irq_o`` in every cycle. A

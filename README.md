@@ -295,7 +295,7 @@ times of a fresh clone, the result files and the job settings.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the three tops, with and without the checkers, and on every synthesis shell and layout slice |
 | `make elab` | Yosys elaboration of the three tops, failing on a latch, a loop, or an undriven or multiply driven net |
-| `make test` | model self-test, 11 unit testbenches, 163 top-level cases (112 on the standalone testbench, 51 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
+| `make test` | model self-test, 11 unit testbenches, 164 top-level cases (113 on the standalone testbench, 51 on the cascade testbench) and `make soak-ci`, on fixed seeds from random initial state with assertions on |
 | `make unit-NAME`, `make unit-tests` | one unit testbench (NAME is one of `secded rx sort feat tree xform lat regs casc mon play`), or all eleven |
 | `make model-selftest` | the reference model's own checks |
 | `make tb-build`, `make tb-casc-build` | the standalone and cascade testbenches |
