@@ -990,11 +990,11 @@ count is the synthesized count before buffering.
      - 42%
      - +159.4
      - +15.8
-     - not measured
-     - not measured
+     - +701.2
+     - +45.6
      - 0
      - 42,621 of 42,621
-     - ``make pnr`` (``syn/pnr.sh``), second run
+     - ``make pnr`` at commit 6f12f12
 
 The rows measured at commit 4cf1eb4 were laid out again once the sign-off rule
 took all four slacks. Their synthesized RTL is that of the release, because
@@ -1010,6 +1010,18 @@ setup and BC hold only. The cascade score accumulator ends at +684.1 ps of WC
 setup against +757.4 ps in its earlier run, and the other pieces laid out
 again are within 35 ps of their earlier WC setup and BC hold. The paragraphs
 below describe the earlier runs.
+
+The sorter type and the monitor were laid out again at commit 6f12f12, whose
+synthesized RTL is also that of the release, one after the other and each the
+only layout on the machine with eight threads, while testbench builds and
+short cases ran beside them at low priority. The sorter type took 58 minutes
+(43 of them in detailed routing, 13.7 GB at most) and the monitor 50 minutes
+(30 in detailed routing, 18.6 GB at most). Detailed routing went through the
+same violation counts as in their earlier runs, and WC setup and BC hold came
+out the same. BC setup and WC hold are +1040.3 ps and +64.0 ps for the sorter
+type and +701.2 ps and +45.6 ps for the monitor. The report script of these
+two runs already had the checks on its inputs described in Sign-off figures,
+and run again on the ten pieces of commit 4cf1eb4 it gives the same figures.
 
 The model store meets sign-off. In its first run the die was 28.9 um square
 at the default utilization, and its 521 pins filled almost half of the pin

@@ -319,7 +319,7 @@ The targets below are outside CI. Their times and memory were seen on an
 | `make synth-trk-units` | synthesis and timing of the track trigger's units and unit parts alone | `FLOW_HOME` | 2 to 16 minutes of yosys a unit, the combination builder the longest |
 | `make synth-units` | synthesis, timing and a timing model of every unit alone | `FLOW_HOME` | about 107 minutes of yosys in all in the unit runs of the `make synth` pass on commit 0dca1a6, 0.2 to 29 minutes a unit (the broadcast, 3.4 GB), and a few minutes of timing a unit |
 | `make synth` | timing of a top (`TOP=ashl_bdt_top` by default, or `TOP=ashl_bdt_cascade_top`) stitched from the unit netlists | `FLOW_HOME`, and the unit runs of `make synth-units`, which it makes first where they are missing or stale | about 50 minutes for `ashl_bdt_top` from a clean clone with `SYNTH_JOBS=4`, estimated from a 42-minute run at 3.5 GB before the fast corner models were added, and a few minutes more for the cascade top |
-| `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures | `FLOW_HOME`, and nothing else large beside it | 45 minutes to 4 hours a piece, the tree engine 3 h 27 min and 23.6 GB |
+| `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures | `FLOW_HOME`, and nothing else large beside it | 4 to 16 minutes a piece at commit 4cf1eb4, the sorter type 58 minutes at 13.7 GB and the monitor 50 minutes at 18.6 GB at commit 6f12f12, each alone with eight threads, and the tree engine 3 h 27 min and 23.6 GB in an earlier run |
 | `make gate` | the gate-level checks of the unit netlists (Implementation, Gate-level checks) | Icarus Verilog, `FLOW_HOME` and the netlists of `make synth-units` | 72 minutes in three parts beside a layout run on commit 0dca1a6, with testbench builds of up to 13 minutes and 8.0 GB |
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent | eqy | up to 30 minutes a row, where `dv/mutants/equiv.sh` stops a proof |
 | `dv/mutants/top.sh ID...` | the first top-level case that kills each given mutant, for the `top` column of `dv/mutants/mutants.tsv` | its own unmutated builds of both testbenches | about 8 (standalone) and 17 minutes (cascade) for those builds at `JOBS=2` with an empty compiler cache, then 1 to 3.5 minutes a row |
@@ -394,13 +394,17 @@ unit goes as one slice of its repeated part (Implementation, Layout,
 Pieces). A piece meets sign-off with every net routed, no router violation,
 and no negative setup or hold slack at WC or at BC, at 2273 ps.
 
-The first ten pieces below were laid out at commit 4cf1eb4, whose
-synthesized RTL is that of the release, and meet sign-off. The other three
-keep the figures of earlier runs of older RTL, which routed every net with
-no router violation and met WC setup and BC hold, but whose BC setup and WC
-hold were not kept. Those three are not signed off until they are laid out
-again. Implementation, Layout, Results, gives the net counts and how the RTL
-that ships differs from the RTL of each run.
+The first ten pieces below were laid out at commit 4cf1eb4, and the sorter
+type and the monitor at commit 6f12f12. The synthesized RTL of both commits
+is that of the release, and these twelve meet sign-off. The tree engine keeps
+the figures of an earlier run of older RTL, which routed every net with no
+router violation and met WC setup and BC hold, but whose BC setup and WC hold
+were not kept, so it is not signed off until it is laid out again. The
+report script gained stricter checks of its inputs during these runs. It
+read the sorter type and the monitor, and gives the ten earlier pieces the
+same figures when run on them again. Implementation, Layout,
+Results, gives the net counts and how the RTL that ships differs from the RTL
+of each run.
 
 | piece | cells | WC setup (ps) | BC hold (ps) | BC setup (ps) | WC hold (ps) | measured by |
 |---|---|---|---|---|---|---|
@@ -414,9 +418,9 @@ that ships differs from the RTL of each run.
 | broadcast slice (entry register and the filter of one engine) | 14,828 | +625.9 | +17.7 | +1251.5 | +39.3 | `make pnr` at 4cf1eb4 |
 | feature former slice (two feature units with their items) | 20,447 | +611.3 | +21.1 | +1251.0 | +49.5 | `make pnr` at 4cf1eb4 |
 | transform slice (one class lane with its divider) | 35,107 | +251.5 | +23.8 | +1094.7 | +53.4 | `make pnr` at 4cf1eb4 |
+| sorter type (the sorter of one object type) | 32,373 | +303.8 | +25.2 | +1040.3 | +64.0 | `make pnr` at 6f12f12 |
+| monitor, whole, with its 24 RAM macros | 33,859 | +159.4 | +15.8 | +701.2 | +45.6 | `make pnr` at 6f12f12 |
 | tree engine, whole, with its 12 macros (the hard block placed 24 times) | 53,530 | +424.6 | +17.6 | not measured | not measured | `make pnr`, earlier RTL |
-| sorter type (the sorter of one object type) | 32,373 | +303.8 | +25.2 | not measured | not measured | `make pnr`, earlier RTL |
-| monitor, whole, with its 24 RAM macros | 33,859 | +159.4 | +15.8 | not measured | not measured | `make pnr`, earlier RTL |
 
 ## Known issues
 
@@ -427,14 +431,13 @@ No known issue corrupts data or stops the block, and each entry says why.
   run yet). The engine run peaked at 23.6 GB, so only a unit testbench fits
   beside it on a 24 GB machine. This is unfinished physical design and does
   not change the RTL's behaviour.
-- The sorter type, the monitor and the tree engine, marked "earlier RTL"
-  under Layout, have no BC setup or WC hold figure, because the runs that
-  kept their other figures predate the sign-off rule that takes all four
-  slacks, so they are not signed off. Their earlier runs took 87, 80 and 207
-  minutes, the engine at 23.6 GB, and each can be laid out alone with
-  `syn/pnr.sh` (Implementation, Layout). In every one of the ten pieces laid
-  out again, WC hold and BC setup had more slack than BC hold and WC setup.
-  This is an open sign-off step, not a known timing failure.
+- The tree engine, marked "earlier RTL" under Layout, has no BC setup or WC
+  hold figure, because the run that kept its other figures predates the
+  sign-off rule that takes all four slacks, so it is not signed off. That
+  run took 207 minutes at 23.6 GB, and the engine can be laid out alone with
+  `syn/pnr.sh` (Implementation, Layout). In every one of the twelve pieces
+  laid out again, WC hold and BC setup had more slack than BC hold and WC
+  setup. This is an open sign-off step, not a known timing failure.
 - Before any hold repair, the stitched tops of `make synth` miss hold at BC
   by -1.5 ps at 512 endpoints between units (the feature former into the spy
   buffer RAMs) and by -7.9 ps at the 12 bits of `marker_xid_i`
