@@ -17,6 +17,15 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
   // First cycle with rst_ni high after the latest hardware reset
   longint reset_rise = -1;
 
+  // From presentation to the falling edge after the response is taken
+  bit write_open;
+  bit read_open;
+
+  // Accesses cut by the latest hardware reset, which may show their response in its first cycle
+  longint reset_fall = -1;
+  bit write_cut;
+  bit read_cut;
+
   function new(virtual tb_bdt_if vif, tb_case cs, tb_cover coverage, tb_trigger_sink sink,
                std::mailbox#(longint) reset_events);
     super.new(vif);
@@ -33,7 +42,30 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
   // rst_ni low from this cycle for the given number of cycles
   local task hard_reset(int cycles);
     reset_events.put(now_cycle);
+    reset_fall = now_cycle;
+    write_cut  = write_open;
+    read_cut   = read_open;
+    write_open = 0;
+    read_open  = 0;
     hold_reset(cycles);
+  endtask
+
+  // Sampled just after the host has opened or closed its accesses of the cycle, so a response
+  // that outlives its handshake or shows up after a reset is caught even with the bus idle.
+  local task watch_responses();
+    bit reported = 0;
+    forever begin
+      bit stray_write;
+      bit stray_read;
+      @(negedge vif.clk_i);
+      #(SETTLE_PS + 1);
+      stray_write = vif.s_axi_bvalid && !write_open && !(write_cut && now_cycle == reset_fall);
+      stray_read  = vif.s_axi_rvalid && !read_open && !(read_cut && now_cycle == reset_fall);
+      if ((stray_write || stray_read) && !reported)
+        report_error($sformatf("%s asserted in cycle %0d with no access open",
+                               stray_write ? "s_axi_bvalid" : "s_axi_rvalid", now_cycle));
+      reported = stray_write || stray_read;
+    end
   endtask
 
   // The ready signals are low in the first cycle after rst_ni rises, so an access presented then
@@ -53,12 +85,14 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
     bit taken;
     bit okay;
 
+    write_open = 1;
     write(op, delay, taken, effect_cycle);
     check_after_reset(op);
     if (taken && vif.s_axi_bresp != RESP_OKAY)
       coverage.sample_refusal(1, op.addr, op.data, soft_reset);
     okay = taken && vif.s_axi_bresp == RESP_OKAY;
     end_access();
+    write_open = 0;
     note_write(op, okay, effect_cycle);
   endtask
 
@@ -123,6 +157,7 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
     vif.s_axi_wstrb   = '1;
     vif.s_axi_bready  = 0;
     op.presented      = now_cycle;
+    write_open        = 1;
 
     forever begin
       bit address_fire;
@@ -155,8 +190,10 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
         vif.s_axi_wvalid = 0;
         data_done = 1;
       end
-      if (answered) idle_bus();
-      else if (address_done && data_done) begin
+      if (answered) begin
+        idle_bus();
+        write_open = 0;
+      end else if (address_done && data_done) begin
         if (delay == 0) vif.s_axi_bready = 1;
         else delay--;
       end
@@ -206,6 +243,7 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
     vif.s_axi_arprot  = '0;
     vif.s_axi_rready  = 0;
     op.presented      = now_cycle;
+    read_open         = 1;
 
     forever begin
       bit address_fire;
@@ -241,8 +279,10 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
         vif.s_axi_arvalid = 0;
         address_done = 1;
       end
-      if (answered) idle_bus();
-      else if (address_done) begin
+      if (answered) begin
+        idle_bus();
+        read_open = 0;
+      end else if (address_done) begin
         if (delay == 0) vif.s_axi_rready = 1;
         else delay--;
       end
@@ -270,11 +310,13 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
     int delay = prompt_next ? 0 : $urandom_range(3, 0);
     bit answered;
 
+    read_open = 1;
     read(op, delay, answered);
     check_after_reset(op);
     if (answered && vif.s_axi_rresp != RESP_OKAY)
       coverage.sample_refusal(0, op.addr, '0, soft_reset);
     end_access();
+    read_open = 0;
   endtask
 
   // A write and a read presented in the same cycle, or the read the phase field's count of
@@ -296,6 +338,8 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
     vif.s_axi_wstrb   = '1;
     vif.s_axi_bready  = 1;
     write.presented   = now_cycle;
+    write_open        = 1;
+    read_open         = 1;
 
     forever begin
       bit address_fire;
@@ -368,8 +412,14 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
         vif.s_axi_arvalid = 0;
         read_done = 1;
       end
-      if (wrote) vif.s_axi_bready = 0;
-      if (answered) vif.s_axi_rready = 0;
+      if (wrote) begin
+        vif.s_axi_bready = 0;
+        write_open = 0;
+      end
+      if (answered) begin
+        vif.s_axi_rready = 0;
+        read_open = 0;
+      end
     end
 
     if (wrote && write.resp != RESP_OKAY)
@@ -388,6 +438,8 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
                 read.responded - write.accepted
                 ));
     end_access();
+    write_open = 0;
+    read_open  = 0;
   endtask
 
   // The first marker lands a little later at a seed-dependent phase
@@ -398,6 +450,9 @@ class tb_axi_host extends tb_axi_port #(virtual tb_bdt_if);
   task run();
     idle_bus();
     hard_reset(INITIAL_RESET_CYCLES);
+    fork
+      watch_responses();
+    join_none
 
     foreach (cs.ops[i]) begin
       tb_axi_op op = cs.ops[i];
