@@ -559,8 +559,16 @@ No known issue corrupts data or stops the block, and each entry says why.
   The classifier generator refuses a timed release 7 or fewer cycles after a
   timed soft reset, so the shortest classifier soft resets are not placed
   by timed writes, and the track generator refuses a hardware reset that meets a register
-  block access or a refused model store access in flight. These limit the
-  tests, not the design.
+  block access or a refused model store access in flight. No classifier case
+  places a hardware reset in the response cycle of an access, so the hosts'
+  check for a response with no access open never uses its first-cycle
+  exception there (`trk_reset_hard_model_read` does so for the track
+  trigger). These limit the tests, not the design.
+- `syn/pnr_report.sh` counts a net as routed when it has any wire, so a net
+  routed only in part would not show in its unrouted count, and it takes the
+  BC libraries that the flow read without checking that they are the fast
+  corner's. These are gaps in the sign-off script, not known faults in a
+  layout.
 - A road's combination count is a power of two, so the track case for one
   past the limit of 4 combinations has 8.
 - The track output controller matches a buffered result to its slot by
