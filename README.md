@@ -330,24 +330,24 @@ The targets below are outside CI. Their times and memory were seen on an
 |---|---|---|---|---|
 | intrinsic latency `L_MIN`, standalone | at most 80 | 76 | `make test` (`skew_max`, decisions at exactly `T0 + 76`) | met |
 | intrinsic latency `L_MIN`, cascade | at most 80 | `78 + W`: 78 at W = 0, 80 at W = 2 | `make test` (`casc_latency_w0`, `casc_latency_w2`) | met for W of 2 or less, above 80 for a larger W |
-| decision time | `T0 + L` for every crossing | exact for every crossing of every case in the two-core CI run on commit 0e77fc2, at L from 76 to 176 (standalone) and from 78 to 176 (cascade) | `make test` | met |
+| decision time | `T0 + L` for every crossing | exact for every crossing of every case in the six-core CI run on commit 7db5cd0, at L from 76 to 176 (standalone) and from 78 to 176 (cascade) | `make test` | met |
 | last word of any lane to decision | at most 88 | 84 at L = 76 and 88 at L = 80 (standalone), 86 at L = 78 and 88 at L = 80 (cascade) | `make test` (`skew_max`, `long_run`, `casc_latency_w0`, `casc_latency_w2`) | met |
 | throughput | one decision per crossing | 1.000 (2990 of 2990 crossings) in `long_run` and 1.000 (581 of 581 results) in `casc_latency_long` | `make test` | met |
 | order-4 logistic error over \|x\| < 8 | within 2^-10 | 1.53e-4 (0.156 of 2^-10), constant outside the range | `make test` (`unit-xform`, model self-test) | met |
 | scores and trigger bits | bit-exact with the model | bit-exact in every passing case, the 528-tree pair sums included | `make test` (`casc_pair_random`, `casc_pair_trained`) | met |
 | `irq_o` | as the model predicts | exact in every cycle of every standalone case and of both chips of every cascade case | `make test` | met |
-| RTL line and branch coverage | at least 90% each | 99.4% of lines (2281 of 2294), 98.1% of branches (710 of 724), merged over the 11 unit benches and 154 top-level cases on commit 0e77fc2 | `make coverage` | met |
-| functional cover points | every bin hit or listed | 378 of 383 bins hit, the 5 `MISSING` bins listed as misses with their reason | `make coverage` | met |
-| formal proofs | every proof decided | 12 proofs pass in 22 s on commit 0e77fc2, ten of them full and two the latency controller's 24-step bounded check and cover task. The latency controller is proved at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs | `make formal` | met, the latency controller at reduced size only |
-| random soak | every seed passes | all 200 seeds (150 standalone, 50 cascade), 35,063 crossings, 12 redraws, all passed, in 4 min 39 s at `JOBS=6` on six cores beside a two-core run, on commit 0e77fc2, whose RTL and testbench are those that ship. The longest seed took 33 s (seed 91, cascade) | `make soak` | met |
-| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed, in 22 s from the first generation to the last result at `JOBS=2`, in the two-core CI run on commit 0e77fc2. Seeds 3, 36 and 39 draw extra frame starts | `make soak-ci` (in `make test`) | met |
+| RTL line and branch coverage | at least 90% each | 99.4% of lines (2281 of 2294), 98.1% of branches (710 of 724), merged over the 11 unit benches and 164 top-level cases on commit 7db5cd0 | `make coverage` | met |
+| functional cover points | every bin hit or listed | 378 of 383 bins hit on commit 7db5cd0, the 5 `MISSING` bins listed as misses with their reason | `make coverage` | met |
+| formal proofs | every proof decided | 12 proofs pass in 21 s on commit 7db5cd0, ten of them full and two the latency controller's 24-step bounded check and cover task. The latency controller is proved at slots of 3 cycles, `L` up to 12 and 4-bit crossing IDs | `make formal` | met, the latency controller at reduced size only |
+| random soak | every seed passes | all 200 seeds (150 standalone, 50 cascade), 35,063 crossings, 12 redraws, all passed, in 4 min 18 s at `JOBS=6` on six cores beside a two-core run, on commit 7db5cd0, whose RTL and testbench are those that ship. The longest seed took 31 s (seed 91, cascade) | `make soak` | met |
+| soak CI seeds | under 2 minutes | 6 seeds, 1,080 crossings, 1 redraw, all passed, in 21 s from the first generation to the last result at `JOBS=2`, in the two-core CI run on commit 2bb347c. Seeds 3, 36 and 39 draw extra frame starts | `make soak-ci` (in `make test`) | met |
 | control outputs of a unit netlist after reset from X | 0 or 1 in every cycle | known in all 40 cycles for all 16 unit netlists of commit 0dca1a6, the cascade builds among them | `make gate` | met |
 | `smoke` with unit netlists in the top | pass | pass on the netlists of commit 0dca1a6, 50 of 50 decisions at exactly `T0 + 80`, with the decision unit netlist, with the decision unit, latency controller, model store and register block netlists together, and with the broadcast netlist. The other unit netlists were not built into the top | `make gate` | met for the default groups |
 | tree unit testbench with the engine netlist | every check passes | pass with six engine netlists of commit 0dca1a6 in the array, 858 checks passed and 0 failed. Builds with all 24 engine netlists passed 5 GB in Verilator and were stopped | `make gate` | met with 6 of 24 engines |
 | cascade case with the cascade score accumulator netlist in both chips | pass | `casc_saturation` passes with the netlist of commit 0dca1a6, 90 of 90 results per chip at exactly `T0 + 80` and 282 of 282 partial-score beats | `make gate` | met |
-| mutants | every one killed, at most two waived | 82 rows: the classifier's 52 (27 control, 25 data, two of them planted for the latency controller proof) and the track trigger's 30 (15 control, 15 data). 77 are killed, 3 proved equivalent (`make mutant-equiv`) and 2 waived, in the two-core clean-clone run of commit 0e77fc2 | `make mutants` | met |
-| mutants, top-level column | measured outside CI | the 47 drawn rows that are not proved equivalent, measured again on commit 73f63a5 after the two refused-read cases joined the case order. 44 are killed by a top-level case. No case catches the waived M13 and M48, or M29, and the 3 drawn rows left out of the run are proved equivalent. Eleven rows now fail first in a case that joined the order after they were last measured. The proof rows M56 and M57 are not run at the top level, and the two retimed-access cases and the six one-cycle reset cases joined the order after this run | `dv/mutants/top.sh` | met for the 50 drawn rows |
-| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | A clean-clone run with an empty HOME at commit 0e77fc2, held to cores 0 and 1, took 55.6 min (`make lint` and `make elab` 3.4, `make test` 33.8, `make coverage` 0.04, `make formal` 0.4, `make mutants` 17.8), while the soaks and proofs ran on the other six cores. The last run on six cores, 24.8 min at commit b25a691 (lint and elab 2.7, test 13.9, coverage 0.03, formal 0.4, mutants 7.7), predates the nine one-cycle reset cases, which add a few seconds of simulation each, and no run on all eight cores was made with the track trigger's tests and mutant rows in CI | `.ci/run` (`make ci`) | met |
+| mutants | every one killed, at most two waived | 82 rows: the classifier's 52 (27 control, 25 data, two of them planted for the latency controller proof) and the track trigger's 30 (15 control, 15 data). 77 are killed, 3 proved equivalent (`make mutant-equiv`) and 2 waived, in the six-core clean-clone run of commit 7db5cd0 | `make mutants` | met |
+| mutants, top-level column | measured outside CI | the 47 drawn rows that are not proved equivalent, measured again on commit 73f63a5 after the two refused-read cases joined the case order. 44 are killed by a top-level case. No case catches the waived M13 and M48, or M29, and the 3 drawn rows left out of the run are proved equivalent. Eleven rows now fail first in a case that joined the order after they were last measured. The proof rows M56 and M57 are not run at the top level, and the two retimed-access cases, the six one-cycle reset cases and ten later reset cases joined the order after this run | `dv/mutants/top.sh` | met for the 50 drawn rows |
+| CI time | about half an hour for the whole `.ci/run` on 8 cores, well inside 120 minutes on 2 | A clean-clone run with an empty HOME at commit 2bb347c, held to cores 0 and 1, took 56 min (`make lint` and `make elab` 3.3, `make test` 34.3, `make coverage` 0.04, `make formal` 0.4, `make mutants` 18.1). Beside it, on cores 2 to 7, commit 7db5cd0, which adds only the classifier hosts' response check, passed in 21 min (lint and elab 2.4, test 12.1, coverage 0.04, formal 0.4, mutants 6.5). No run on all eight cores was made with the track trigger's tests and mutant rows in CI | `.ci/run` (`make ci`) | met |
 
 The track trigger's figures below come from the track cases and unit
 testbenches of `make test` on this repository's RTL.
@@ -355,15 +355,15 @@ testbenches of `make test` on this repository's RTL.
 | figure | target | measured | measured by | result |
 |---|---|---|---|---|
 | track `L_MIN` | at most 80 | 59, word 0 of every frame at exactly `T0 + 59` | `make trk-tests` (`trk_latency_59`) | met |
-| track frame time | `T0 + L` for every crossing | exact in every frame of the 92 cases in the two-core CI run on commit 0e77fc2, at `L` 59 to 70, 72, 74 to 76, 78, 80, 90 and 176 | `make trk-tests` | met, one `L` from every residue modulo 11 |
+| track frame time | `T0 + L` for every crossing | exact in every frame of the 101 cases in the six-core CI run on commit 7db5cd0, at `L` 59 to 70, 72, 74 to 76, 78, 80, 90 and 176 | `make trk-tests` | met, one `L` from every residue modulo 11 |
 | any lane's last word to word 0 of the track frame | at most 88 | 67 at `L = 59` with 8 cycles of skew (`trk_skew_lmin`, `trk_latency_59`), 88 at `L = 80` | `make trk-tests` | met |
 | track throughput | one frame per crossing at 100% occupancy | every crossing of the 320-crossing `trk_occupancy` case has its frame | `make trk-tests` | met |
-| track frames | bit-exact with the model | bit-exact in all 92 cases in the two-core CI run on commit 0e77fc2, and every fit of every case also equals the float64 evaluation | `make trk-tests` | met |
-| fitter, matcher and combination builder alone | bit-exact with the model | 874, 1,506 and 600 checks, none failed | `make trk-unit-fit`, `trk-unit-match`, `trk-unit-comb` | met |
+| track frames | bit-exact with the model | bit-exact in all 101 cases in the six-core CI run on commit 7db5cd0, and every fit of every case also equals the float64 evaluation | `make trk-tests` | met |
+| fitter, matcher and combination builder alone | bit-exact with the model | 874, 1,509 and 600 checks, none failed, in the six-core CI run on commit 7db5cd0 | `make trk-unit-fit`, `trk-unit-match`, `trk-unit-comb` | met |
 | track unit timing at WC, 2273 ps | no negative setup slack | least +645.9 ps (the road list network, at its input port), per unit in Implementation, Track trigger | `make synth-trk-units` | met for every unit part run |
-| track soak | every seed passes | seeds 1 to 100 passed on commit 0e77fc2, every frame bit-exact at `T0 + L`, in 5 min 42 s at `JOBS=6` on six cores beside a two-core run | `make trk-soak` | met |
+| track soak | every seed passes | seeds 1 to 100 passed on commit 7db5cd0, every frame bit-exact at `T0 + L`, in 5 min 36 s at `JOBS=6` on six cores beside a two-core run | `make trk-soak` | met |
 | track `irq_o` | as the model predicts | exact in every cycle of every track case up to its final register operations | `make trk-tests` | met |
-| track trigger's share of `.ci/run` | about 6 minutes on 8 cores | 13.0 min alone on six cores (2 to 7) from a fresh clone with an empty compiler cache at commit b25a691: lint 0.25, its tests 6.4 and its 30 mutant rows 6.3 | the track targets of `make lint`, `make test` and `make mutants` | not met |
+| track trigger's share of `.ci/run` | about 6 minutes on 8 cores | 11.3 min on six cores (2 to 7) from a fresh clone with an empty compiler cache at commit 1576872, beside a two-core run: lint 0.2, its tests 5.8 and its 30 mutant rows 5.3 | the track targets of `make lint`, `make test` and `make mutants` | not met |
 
 ### Synthesis
 
@@ -581,15 +581,15 @@ No known issue corrupts data or stops the block, and each entry says why.
   the RTL before the move. The stitched-top figures above and the layout
   figures of the pieces marked "earlier RTL" come from the RTL before that
   change.
-- The track trigger's share of `.ci/run` is 13.0 minutes alone on six
-  cores from an empty compiler cache at commit b25a691, above the 6 minutes
-  or so that the project sets for it, after two attempts to cut it (one
-  short killing case for the mutant rows, and mutant builds at `-O0` without
+- The track trigger's share of `.ci/run` is 11.3 minutes on six cores
+  from an empty compiler cache at commit 1576872, above the 6 minutes or so
+  that the project sets for it, after two attempts to cut it (one short
+  killing case for the mutant rows, and mutant builds at `-O0` without
   coverage that find unchanged objects in the compiler cache). About 4
   minutes of it is the build of the track testbench, with coverage
   instrumentation that the track figures do not use, and most of the rest is
   one testbench build per mutant row. The whole run stays well inside the CI
-  limit, at 55.6 minutes on two cores at commit 0e77fc2 (Measured results).
+  limit, at 56 minutes on two cores at commit 2bb347c (Measured results).
 
 ## Documents and source tree
 
