@@ -1308,9 +1308,10 @@ Registers
 
 All registers are 32 bits at 4-byte aligned addresses. Unlisted bits read as
 zero and are ignored on write. An access to an unlisted address is refused
-(SLVERR, read data 0) and answered in ``A + 2``, or in ``A + 3`` when the
-address is aligned and lies in the monitor range ``0x0300`` to ``0x05FF``, the
-cascade top's rate register addresses included. A write with ``s_axi_wstrb``
+(SLVERR, read data 0) and answered in ``A + 2``, or in ``A + 4`` when the
+address is aligned and lies in the monitor range ``0x0300`` to ``0x05FF``. In
+the cascade top, which has no rate registers, such an address from ``0x0300``
+to ``0x03FF`` is answered in ``A + 3``. A write with ``s_axi_wstrb``
 other than ``0xF`` is refused. A refused access changes nothing unless stated,
 and sets ``ERR_STICKY.REFUSED`` and the ``REFUSED`` interrupt source. A
 refused read returns zero.

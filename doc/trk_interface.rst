@@ -421,10 +421,10 @@ Flags
 A crossing with a flag in ``ERROR_MASK`` (reset value ``0x0F``: ``LINK``,
 ``LOCK``, ``MARKER`` and ``ECC``) is sent with its flags, its generation and
 bank, a track count of 0 and every track slot zero. ``TRUNC`` never empties a
-frame unless software sets it in the mask. ``ERROR_MASK`` is sampled as the
-frame is formed, in cycle ``T0 + L - 1``, so a write accepted by
-``T0 + L - 3`` applies to that crossing and one accepted later applies from
-the next crossing on, as for the classifier's ``DEFAULT_DECISION``.
+frame unless software sets it in the mask. ``ERROR_MASK`` is sampled in cycle
+``T0 + L - 2``, as the frame fields are fixed, so a write accepted by
+``T0 + L - 4`` applies to that crossing and one accepted later applies from
+the next crossing on.
 
 Default frame
 ~~~~~~~~~~~~~
