@@ -553,6 +553,11 @@ No known issue corrupts data or stops the block, and each entry says why.
 - Track cases with a reset take no lane or marker faults, and the track
   soak never draws directed crossings together with a swap, a reset or an
   ECC error. These limit the tests, not the design.
+- The track model takes a timed write to `ERROR_MASK` in a case but forms
+  every frame and the statistics with the case's fixed mask, so no case
+  changes the mask under traffic and the cycle in which a crossing samples
+  it (Track trigger interface specification, Flags) is not run by a
+  committed case. This limits the tests, not the design.
 - The soaks draw hardware resets of 16 to 32 cycles (classifier) and 11 to
   32 cycles (track) only, so shorter resets are placed by the fixed cases
   alone. No cascade case places a hardware reset inside a model store read.
