@@ -237,7 +237,7 @@ TOP_F ?= rtl/$(TOP).f
 synth:
 	syn/synth_top.sh $(TOP) $(TOP_F)
 
-# Layout of every piece in turn, smallest first (outside CI). A third field
+# Layout of every piece in turn, roughly by size (outside CI). A third field
 # sets the core utilization of a piece whose pins need a larger die.
 PNR_PIECES := \
 	ashl_model_syn:syn/model/model.f \

@@ -708,7 +708,8 @@ block it will be at the top, and each larger unit goes as one slice of its
 repeated part. Every piece is a flat-port top (``syn/<unit>/`` for a whole
 unit, ``syn/pnr/`` for a slice), and every piece uses the same
 ``syn/config.mk`` and ``syn/constraints.sdc``. The target runs the pieces in
-turn, smallest first, and prints one row of figures per piece.
+turn, roughly by size with the tree engine last, and prints one row of
+figures per piece.
 
 .. code-block:: sh
 
@@ -935,11 +936,11 @@ count is the synthesized count before buffering.
      - 41%
      - +424.6
      - +17.6
-     - not measured
-     - not measured
+     - +1291.4
+     - +54.7
      - 0
      - 54,506 of 54,506
-     - ``make pnr`` (``syn/pnr.sh``), fourth run
+     - ``make pnr`` at commit 8c70e31
    * - ``ashl_bcast_slice``
      - 14,828
      - 0
@@ -1005,11 +1006,11 @@ eight threads (``NUM_CORES=8``), with at most testbench builds and short cases
 beside it at low priority, and each took 4 to 16 minutes from synthesis to the
 final report. In every one of them the least hold slack is at BC and the least
 setup slack at WC, and WC hold and BC setup keep at least +39.3 ps and +1094.7
-ps. The other rows come from earlier runs of older RTL, whose reports kept WC
-setup and BC hold only. The cascade score accumulator ends at +684.1 ps of WC
-setup against +757.4 ps in its earlier run, and the other pieces laid out
-again are within 35 ps of their earlier WC setup and BC hold. The paragraphs
-below describe the earlier runs.
+ps. Their earlier runs, of older RTL, kept WC setup and BC hold only. The
+cascade score accumulator ends at +684.1 ps of WC setup against +757.4 ps in
+its earlier run, and the other pieces laid out again are within 35 ps of their
+earlier WC setup and BC hold. The paragraphs after the next two describe the
+earlier runs.
 
 The sorter type and the monitor were laid out again at commit 6f12f12, whose
 synthesized RTL is also that of the release, one after the other and each the
@@ -1022,6 +1023,15 @@ out the same. BC setup and WC hold are +1040.3 ps and +64.0 ps for the sorter
 type and +701.2 ps and +45.6 ps for the monitor. The report script of these
 two runs already had the checks on its inputs described in Sign-off figures,
 and run again on the ten pieces of commit 4cf1eb4 it gives the same figures.
+
+The tree engine was laid out again at commit 8c70e31, whose synthesized RTL
+is that of the release, as the only layout on the machine with eight threads,
+while three testbench builds at two jobs and a few short cases ran beside it
+in its first 45 minutes. It took 96 minutes, 67 of them in detailed routing
+at 23.6 GB at most (steps below). Synthesis, placement, clock tree synthesis and global
+routing gave the same cell count, hold buffers and wire length as the fourth
+run, detailed routing went through the same violation counts, and WC setup
+and BC hold came out the same. BC setup is +1291.4 ps and WC hold +54.7 ps.
 
 The model store meets sign-off. In its first run the die was 28.9 um square
 at the default utilization, and its 521 pins filled almost half of the pin
@@ -1217,7 +1227,7 @@ CI run shared the other cores. It used the committed configuration and
 constraints unchanged. The table gives its steps, beside those of the fourth
 run, which had the machine to itself as a layout with eight threads
 (``NUM_CORES=8``) and unit testbenches, small builds and equivalence proofs
-beside it.
+beside it, and of the fifth run at commit 8c70e31.
 
 .. list-table::
    :header-rows: 1
@@ -1225,41 +1235,51 @@ beside it.
    * - step
      - third run
      - fourth run
+     - fifth run
      - result
    * - synthesis
      - 3 min
      - 3 min
+     - 2 min
      - 53,530 cells, 13,010 um2 of instances with the 12 macros
    * - floorplan and macro placement
      - 12 min
      - 11 min
+     - 3 min
      - die 182.3 um square at 40% utilization
    * - placement
      - 36 min
      - 26 min
+     - 9 min
      -
    * - clock tree synthesis
      - 5 min
      - 4 min
+     - 2 min
      - 565 hold endpoints repaired with 755 buffers, +534.6 ps WC setup
    * - global routing
      - 18 min
      - 19 min
+     - 6 min
      - no overflow, 20% of the routing resources used (M2 and M3 at 35%),
        597 mm of wire, +507.5 ps WC setup, one hold buffer
    * - detailed routing, first pass
      - 40 min
      - 47 min
+     - 67 min for all passes
      - 21,508 violations, 20.2 GB (third run) and 20.7 GB (fourth run)
    * - detailed routing, later passes
      - stopped after 4 min
      - 89 min
+     -
      - 4,481, 3,582, 132, 10, 1 and 0 violations after passes 2 to 7, 23.6 GB
-       peak in the second pass
+       peak in the second pass (fourth run) and 23.6 GB in all (fifth run)
    * - fill and final report
      -
      - 7 min
-     - +424.6 ps WC setup, +17.6 ps BC hold, 25.6 mW at WC
+     - 5 min
+     - +424.6 ps WC setup, +17.6 ps BC hold, 25.6 mW at WC, and in the fifth
+       run +1291.4 ps BC setup and +54.7 ps WC hold
 
 The fourth run took 3 hours 27 minutes. Detailed routing is the step that
 takes the memory. Its peak of 23.6 GB (the resident size that
@@ -1283,7 +1303,8 @@ and the level 2 and 3 pairs at the top. On the right stand the level 5 pair
 at the bottom and the level 4 pair at the top, with the fourth leaf half
 beside it. The flow's pin placer put the 1,480 pins on all four sides, after the
 cells they drive (490 on the left, 434 on the bottom, 289 on the top and 267
-on the right), in both the third and the fourth run. Most of them are
+on the right), in both the third and the fourth run. Counted by nearest die
+edge in the fifth run, they are 490, 436, 287 and 267. Most of them are
 the feature file write ports from the broadcast (``file_lane_a_i`` and
 ``file_lane_b_i``, 512 bits each, and 64 write, select and zero controls
 each), which are spread over every side. The load bus, window read-back
@@ -1681,9 +1702,8 @@ built into the cascade testbench.
 Not run yet
 -----------
 
-Layout exists for the thirteen pieces (see Results above), not for the whole
-block, and the pieces whose BC setup and WC hold are not measured are not
-signed off under the rule of Sign-off figures. The floorplan of the 24 engine
+Layout exists for the thirteen pieces (see Results above), each signed off
+under the rule of Sign-off figures, not for the whole block. The floorplan of the 24 engine
 copies with the broadcast in three channels is planned (see Engine as a hard
 block) but has not been tried, so the paths between units, with their wires
 and their hold repair, are timed only in the stitched tops after synthesis.
@@ -1799,5 +1819,4 @@ the classifier's units. Each classifier unit was proved equal to its former
 RTL with Yosys equivalence (``equiv_make``, ``equiv_simple`` and
 ``equiv_induct``): both tops with the receiver, the model store and the
 register block in both builds. The classifier's synthesis figures above come
-from the RTL before that change, and the layout rows measured at commit
-4cf1eb4 from the RTL after it.
+from the RTL before that change, and the layout rows from the RTL after it.

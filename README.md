@@ -319,7 +319,7 @@ The targets below are outside CI. Their times and memory were seen on an
 | `make synth-trk-units` | synthesis and timing of the track trigger's units and unit parts alone | `FLOW_HOME` | 2 to 16 minutes of yosys a unit, the combination builder the longest |
 | `make synth-units` | synthesis, timing and a timing model of every unit alone | `FLOW_HOME` | about 107 minutes of yosys in all in the unit runs of the `make synth` pass on commit 0dca1a6, 0.2 to 29 minutes a unit (the broadcast, 3.4 GB), and a few minutes of timing a unit |
 | `make synth` | timing of a top (`TOP=ashl_bdt_top` by default, or `TOP=ashl_bdt_cascade_top`) stitched from the unit netlists | `FLOW_HOME`, and the unit runs of `make synth-units`, which it makes first where they are missing or stale | about 50 minutes for `ashl_bdt_top` from a clean clone with `SYNTH_JOBS=4`, estimated from a 42-minute run at 3.5 GB before the fast corner models were added, and a few minutes more for the cascade top |
-| `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures | `FLOW_HOME`, and nothing else large beside it | 4 to 16 minutes a piece at commit 4cf1eb4, the sorter type 58 minutes at 13.7 GB and the monitor 50 minutes at 18.6 GB at commit 6f12f12, each alone with eight threads, and the tree engine 3 h 27 min and 23.6 GB in an earlier run |
+| `make pnr` | placement and routing of every layout piece in turn, with its sign-off figures | `FLOW_HOME`, and nothing else large beside it | 4 to 16 minutes a piece at commit 4cf1eb4, the sorter type 58 minutes at 13.7 GB and the monitor 50 minutes at 18.6 GB at commit 6f12f12, and the tree engine 96 minutes at 23.6 GB at commit 8c70e31, each alone with eight threads |
 | `make gate` | the gate-level checks of the unit netlists (Implementation, Gate-level checks) | Icarus Verilog, `FLOW_HOME` and the netlists of `make synth-units` | 72 minutes in three parts beside a layout run on commit 0dca1a6, with testbench builds of up to 13 minutes and 8.0 GB |
 | `make mutant-equiv` | the eqy proofs of the mutants listed as equivalent | eqy | up to 30 minutes a row, where `dv/mutants/equiv.sh` stops a proof |
 | `dv/mutants/top.sh ID...` | the first top-level case that kills each given mutant, for the `top` column of `dv/mutants/mutants.tsv` | its own unmutated builds of both testbenches | about 8 (standalone) and 17 minutes (cascade) for those builds at `JOBS=2` with an empty compiler cache, then 1 to 3.5 minutes a row |
@@ -394,17 +394,13 @@ unit goes as one slice of its repeated part (Implementation, Layout,
 Pieces). A piece meets sign-off with every net routed, no router violation,
 and no negative setup or hold slack at WC or at BC, at 2273 ps.
 
-The first ten pieces below were laid out at commit 4cf1eb4, and the sorter
-type and the monitor at commit 6f12f12. The synthesized RTL of both commits
-is that of the release, and these twelve meet sign-off. The tree engine keeps
-the figures of an earlier run of older RTL, which routed every net with no
-router violation and met WC setup and BC hold, but whose BC setup and WC hold
-were not kept, so it is not signed off until it is laid out again. The
-report script gained stricter checks of its inputs during these runs. It
-read the sorter type and the monitor, and gives the ten earlier pieces the
-same figures when run on them again. Implementation, Layout,
-Results, gives the net counts and how the RTL that ships differs from the RTL
-of each run.
+The first ten pieces below were laid out at commit 4cf1eb4, the sorter type
+and the monitor at commit 6f12f12, and the tree engine at commit 8c70e31.
+The synthesized RTL of all three commits is that of the release, and all
+thirteen pieces meet sign-off. The report script gained stricter checks of
+its inputs during these runs. It read the last three pieces, and gives the
+ten earlier pieces the same figures when run on them again. Implementation,
+Layout, Results, gives the net counts and the steps of each run.
 
 | piece | cells | WC setup (ps) | BC hold (ps) | BC setup (ps) | WC hold (ps) | measured by |
 |---|---|---|---|---|---|---|
@@ -420,7 +416,7 @@ of each run.
 | transform slice (one class lane with its divider) | 35,107 | +251.5 | +23.8 | +1094.7 | +53.4 | `make pnr` at 4cf1eb4 |
 | sorter type (the sorter of one object type) | 32,373 | +303.8 | +25.2 | +1040.3 | +64.0 | `make pnr` at 6f12f12 |
 | monitor, whole, with its 24 RAM macros | 33,859 | +159.4 | +15.8 | +701.2 | +45.6 | `make pnr` at 6f12f12 |
-| tree engine, whole, with its 12 macros (the hard block placed 24 times) | 53,530 | +424.6 | +17.6 | not measured | not measured | `make pnr`, earlier RTL |
+| tree engine, whole, with its 12 macros (the hard block placed 24 times) | 53,530 | +424.6 | +17.6 | +1291.4 | +54.7 | `make pnr` at 8c70e31 |
 
 ## Known issues
 
@@ -431,13 +427,6 @@ No known issue corrupts data or stops the block, and each entry says why.
   run yet). The engine run peaked at 23.6 GB, so only a unit testbench fits
   beside it on a 24 GB machine. This is unfinished physical design and does
   not change the RTL's behaviour.
-- The tree engine, marked "earlier RTL" under Layout, has no BC setup or WC
-  hold figure, because the run that kept its other figures predates the
-  sign-off rule that takes all four slacks, so it is not signed off. That
-  run took 207 minutes at 23.6 GB, and the engine can be laid out alone with
-  `syn/pnr.sh` (Implementation, Layout). In every one of the twelve pieces
-  laid out again, WC hold and BC setup had more slack than BC hold and WC
-  setup. This is an open sign-off step, not a known timing failure.
 - Before any hold repair, the stitched tops of `make synth` miss hold at BC
   by -1.5 ps at 512 endpoints between units (the feature former into the spy
   buffer RAMs) and by -7.9 ps at the 12 bits of `marker_xid_i`
@@ -583,9 +572,8 @@ No known issue corrupts data or stops the block, and each entry says why.
 - The classifier's model store and register block were re-synthesized after
   their logic moved into shared modules, and their cell counts and slack
   moved by a few percent (Implementation), although both are proved equal to
-  the RTL before the move. The stitched-top figures above and the layout
-  figures of the pieces marked "earlier RTL" come from the RTL before that
-  change.
+  the RTL before the move. The stitched-top figures above come from the RTL
+  before that change.
 - The track trigger's share of `.ci/run` is 11.3 minutes on six cores
   from an empty compiler cache at commit 1576872, above the 6 minutes or so
   that the project sets for it, after two attempts to cut it (one short
